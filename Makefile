@@ -1,0 +1,38 @@
+# Yardarm-PF build targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+RTL_F := rtl/yd_pf.f
+TOP := yd_pf
+BUILD := build
+JOBS ?= $(shell nproc)
+
+.PHONY: all lint test elab synth formal mutants clean
+
+all: lint elab test
+
+# Lint the simulation build and the synthesis build
+lint:
+	@echo "lint: verilator -Wall, simulation build"
+	verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
+	@echo "lint: slang, simulation build"
+	slang -q -f $(RTL_F) --top $(TOP)
+	@echo "lint: slang, synthesis build"
+	slang -q -DSYNTHESIS -f $(RTL_F) syn/macro_stubs.v --top $(TOP)
+	@echo "lint: clean"
+
+# Read the whole design and look for latches, loops and bad nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: clean"
+
+test:
+	JOBS=$(JOBS) python3 dv/scripts/run_tests.py
+
+synth:
+	bash syn/run_synth.sh
+
+clean:
+	rm -rf $(BUILD)

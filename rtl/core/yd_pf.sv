@@ -1,0 +1,329 @@
+// Yardarm-PF top level
+
+`include "yd_assert.svh"
+
+module yd_pf
+  import yd_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic test_en_i,
+
+    // Observation
+    input yd_obs_t obs_i,
+
+    // Prefetch issue
+    output logic       pf_valid_o,
+    input  logic       pf_ready_i,
+    output yd_pf_req_t pf_o,
+
+    // Feedback
+    input yd_feedback_t fb_unused_i,
+    input yd_feedback_t fb_late_i,
+
+    // Metadata request and response
+    output logic       md_req_valid_o,
+    input  logic       md_req_ready_i,
+    output yd_md_req_t md_req_o,
+    input  logic       md_rsp_valid_i,
+    output logic       md_rsp_ready_o,
+    input  yd_md_rsp_t md_rsp_i,
+
+    // Congestion
+    input logic [YD_CONGESTION_W-1:0] congestion_i,
+
+    // APB4
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [11:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic        pready_o,
+    output logic [31:0] prdata_o,
+    output logic        pslverr_o
+);
+
+  logic                                                            rst_n;
+  yd_cfg_t                                                         cfg;
+  logic                 [ YD_CONGESTION_W-1:0]                     congestion_q;
+  yd_degree_t                                                      congestion_clamp;
+  yd_degree_t           [  YD_NUM_ENGINES-1:0]                     degree_cap;
+
+  // Record path
+  yd_demand_t                                                      demand;
+  logic                                                            flush_req;
+  logic                 [       YD_ASID_W-1:0]                     flush_asid;
+  yd_route_t                                                       lookup_route;
+  yd_routed_t                                                      routed;
+  yd_sample_demand_t                                               sample_demand;
+  logic                                                            sample_alloc;
+  logic                 [YD_ALLOC_ENTRIES-1:0]                     alloc_tag_valid;
+  logic                 [YD_ALLOC_ENTRIES-1:0][YD_ALLOC_TAG_W-1:0] alloc_tag;
+  yd_state_update_t                                                state_update;
+  logic                                                            snap_valid;
+  logic                                                            snap_ready;
+  yd_epoch_snap_t                                                  snap;
+  yd_eval_result_t                                                 eval_result;
+  yd_dead_reset_t                                                  dead_reset;
+
+  // Candidate path
+  logic                 [  YD_NUM_ENGINES-1:0]                     cand_valid;
+  yd_cand_t             [  YD_NUM_ENGINES-1:0]                     cand;
+  logic                                                            filter_valid;
+  yd_filter_req_t                                                  filter_req;
+  yd_pc_engine_report_t                                            confirm_report;
+  yd_pc_report_t                                                   filter_report;
+  yd_pc_engine_report_t                                            issue_report;
+  logic                                                            survivor_valid;
+  yd_queue_entry_t                                                 survivor;
+  logic                                                            unpin_valid;
+  yd_sb_loc_t                                                      unpin_loc;
+  logic                                                            invalidate_valid;
+  yd_sb_loc_t                                                      invalidate_loc;
+  logic                                                            stride_read;
+  logic                                                            stride_write;
+  logic                                                            stride_busy;
+  logic                                                            merge_busy;
+  logic                                                            md_tag_error;
+
+  // Event strobes
+  logic                                                            evt_suppressed;
+  logic                                                            evt_flush_drop;
+  logic                                                            evt_alloc_miss;
+  logic                                                            evt_dead_reset;
+  logic                                                            evt_epoch_postponed;
+  logic                                                            evt_stride_train_drop;
+  logic                 [  YD_NUM_ENGINES-1:0]                     evt_fifo_drop;
+  logic                                                            evt_page_drop;
+  logic                                                            evt_filter_dup;
+  logic                                                            evt_filter_pinned;
+  logic                 [  YD_NUM_ENGINES-1:0]                     evt_queue_drop;
+  logic                 [  YD_NUM_ENGINES-1:0]                     evt_issued;
+  yd_events_t                                                      events;
+
+  // Synchronize reset deassertion
+  yd_reset_sync u_reset_sync (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .rst_no   (rst_n)
+  );
+
+  // Register block
+  yd_regs u_regs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pprot_i       (pprot_i),
+      .pready_o      (pready_o),
+      .prdata_o      (prdata_o),
+      .pslverr_o     (pslverr_o),
+      .md_tag_error_i(md_tag_error),
+      .cfg_o         (cfg)
+  );
+
+  // Register congestion on entry
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      congestion_q <= '0;
+    end else begin
+      congestion_q <= congestion_i;
+    end
+  end
+
+  // Select the congestion clamp
+  assign congestion_clamp = cfg.congestion_clamp[congestion_q];
+
+  // Hold the throttle caps open until the throttle is built
+  assign degree_cap = {YD_NUM_ENGINES{YD_DEGREE_W'(YD_MAX_DEGREE)}};
+
+  // Intake
+  yd_intake u_intake (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .obs_i           (obs_i),
+      .cfg_i           (cfg),
+      .flush_active_i  (1'b0),
+      .demand_o        (demand),
+      .flush_req_o     (flush_req),
+      .flush_asid_o    (flush_asid),
+      .evt_suppressed_o(evt_suppressed),
+      .evt_flush_drop_o(evt_flush_drop)
+  );
+
+  // Allocation table
+  yd_alloc_table u_alloc_table (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .demand_i          (demand),
+      .degree_cap_i      (degree_cap),
+      .congestion_clamp_i(congestion_clamp),
+      .eval_result_i     (eval_result),
+      .dead_reset_i      (dead_reset),
+      .lookup_route_o    (lookup_route),
+      .routed_o          (routed),
+      .sample_demand_o   (sample_demand),
+      .sample_alloc_o    (sample_alloc),
+      .tag_valid_o       (alloc_tag_valid),
+      .tag_o             (alloc_tag),
+      .update_o          (state_update),
+      .evt_alloc_miss_o  (evt_alloc_miss)
+  );
+
+  // Sample table
+  yd_sample_table u_sample_table (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .cfg_i                (cfg),
+      .demand_i             (sample_demand),
+      .alloc_i              (sample_alloc),
+      .confirm_i            (confirm_report),
+      .filter_report_i      (filter_report),
+      .issue_report_i       (issue_report),
+      .tag_valid_i          (alloc_tag_valid),
+      .tag_i                (alloc_tag),
+      .snap_ready_i         (snap_ready),
+      .snap_valid_o         (snap_valid),
+      .snap_o               (snap),
+      .dead_reset_o         (dead_reset),
+      .evt_epoch_postponed_o(evt_epoch_postponed),
+      .evt_dead_reset_o     (evt_dead_reset)
+  );
+
+  // Epoch evaluator
+  yd_epoch_eval u_epoch_eval (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cfg_i       (cfg),
+      .snap_valid_i(snap_valid),
+      .snap_i      (snap),
+      .kill_i      (dead_reset),
+      .snap_ready_o(snap_ready),
+      .result_o    (eval_result)
+  );
+
+  // Stride engine
+  yd_stride_engine u_stride_engine (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .demand_i      (demand),
+      .lookup_train_i(lookup_route.eng[YD_ENG_STRIDE].train),
+      .routed_i      (routed),
+      .flush_i       (1'b0),
+      .cand_valid_o  (cand_valid[YD_ENG_STRIDE]),
+      .cand_o        (cand[YD_ENG_STRIDE]),
+      .train_drop_o  (evt_stride_train_drop),
+      .table_read_o  (stride_read),
+      .table_write_o (stride_write),
+      .busy_o        (stride_busy)
+  );
+
+  // Hold the engines that are not built yet idle
+  assign cand_valid[YD_ENG_STREAM] = 1'b0;
+  assign cand[YD_ENG_STREAM] = '0;
+  assign cand_valid[YD_ENG_SPATIAL] = 1'b0;
+  assign cand[YD_ENG_SPATIAL] = '0;
+  assign cand_valid[YD_ENG_TEMPORAL] = 1'b0;
+  assign cand[YD_ENG_TEMPORAL] = '0;
+
+  // Candidate merge
+  yd_cand_merge u_cand_merge (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cand_valid_i   (cand_valid),
+      .cand_i         (cand),
+      .filter_valid_o (filter_valid),
+      .filter_o       (filter_req),
+      .evt_fifo_drop_o(evt_fifo_drop),
+      .evt_page_drop_o(evt_page_drop),
+      .busy_o         (merge_busy)
+  );
+
+  // Sandbox
+  yd_sandbox u_sandbox (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .demand_i           (demand),
+      .filter_valid_i     (filter_valid),
+      .filter_i           (filter_req),
+      .unpin_valid_i      (unpin_valid),
+      .unpin_loc_i        (unpin_loc),
+      .invalidate_valid_i (invalidate_valid),
+      .invalidate_loc_i   (invalidate_loc),
+      .confirm_o          (confirm_report),
+      .filter_report_o    (filter_report),
+      .survivor_valid_o   (survivor_valid),
+      .survivor_o         (survivor),
+      .evt_filter_dup_o   (evt_filter_dup),
+      .evt_filter_pinned_o(evt_filter_pinned)
+  );
+
+  // Prefetch queue
+  yd_pf_queue u_pf_queue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .congestion_i      (congestion_q),
+      .push_valid_i      (survivor_valid),
+      .push_i            (survivor),
+      .pf_ready_i        (pf_ready_i),
+      .pf_valid_o        (pf_valid_o),
+      .pf_o              (pf_o),
+      .unpin_valid_o     (unpin_valid),
+      .unpin_loc_o       (unpin_loc),
+      .invalidate_valid_o(invalidate_valid),
+      .invalidate_loc_o  (invalidate_loc),
+      .issue_report_o    (issue_report),
+      .evt_queue_drop_o  (evt_queue_drop),
+      .evt_issued_o      (evt_issued)
+  );
+
+  // Collect event strobes for the counter block
+  always_comb begin
+    events = '0;
+    events.rec_suppressed = evt_suppressed;
+    events.rec_flush_drop = evt_flush_drop;
+    events.alloc_miss = evt_alloc_miss;
+    events.dead_reset = evt_dead_reset;
+    events.epoch_postponed = evt_epoch_postponed;
+    events.train_drop[YD_ENG_STRIDE] = evt_stride_train_drop;
+    events.fifo_drop = evt_fifo_drop;
+    events.page_drop = evt_page_drop;
+    events.filter_dup = evt_filter_dup;
+    events.filter_pinned = evt_filter_pinned;
+    events.queue_drop = evt_queue_drop;
+    events.issued = evt_issued;
+    events.confirmed[confirm_report.engine] = confirm_report.valid;
+  end
+
+  // Hold the metadata request idle until the temporal engine is built
+  assign md_req_valid_o = 1'b0;
+  assign md_req_o = '0;
+
+  // Accept every metadata response outside reset. No tag is outstanding
+  // while the temporal engine is absent, so each response is an error.
+  assign md_rsp_ready_o = rst_n;
+  assign md_tag_error = md_rsp_valid_i & md_rsp_ready_o;
+
+  // Unused until the throttle, flush controller and event counters are built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = ^{fb_unused_i, fb_late_i, md_req_ready_i, md_rsp_i, flush_req, flush_asid,
+                    stride_read, stride_write, stride_busy, merge_busy, events};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Interface checks
+  `YD_ASSERT(pf_payload_stable, pf_valid_o && !pf_ready_i |=> pf_valid_o && $stable(pf_o), clk_i,
+             rst_n)
+  `YD_ASSERT_KNOWN(pf_valid_known, pf_valid_o, clk_i, rst_n)
+  `YD_ASSERT_KNOWN(pready_known, pready_o, clk_i, rst_n)
+
+endmodule

@@ -1,0 +1,9 @@
+# Elaborate the synthesis build and check its nets
+read_slang -DSYNTHESIS -f rtl/yd_pf.f --top yd_pf
+read_verilog -lib syn/macro_stubs.v
+hierarchy -check -top yd_pf
+proc
+flatten
+opt_clean
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+check -assert -noinit

@@ -1,0 +1,33 @@
+#!/usr/bin/env bash
+# Synthesize yd_pf for ASAP7 and report cells and the worst setup path
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=$root/build/syn
+flow=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}
+config=$root/syn/config.mk
+mkdir -p "$work"
+
+echo "synth: running the flow's synthesis step"
+make -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$work" synth
+
+results=$work/results/asap7/yd_pf/base
+reports=$work/reports/asap7/yd_pf/base
+netlist=$results/1_2_yosys.v
+stat=$reports/synth_stat.txt
+for file in "$netlist" "$stat"; do
+  [[ -s $file ]] || { echo "synth: missing $file" >&2; exit 1; }
+done
+
+echo "synth: reading the cell count"
+macros=$(grep -cE '^\s*fakeregfile_[0-9x]+\s' "$netlist" || true)
+cells=$(awk '/^ +[0-9]+ +[0-9.]+ +cells$/ {print $1; exit} /Number of cells:/ {print $NF; exit}' "$stat")
+[[ -n $cells ]] || { echo "synth: no cell count in $stat" >&2; exit 1; }
+echo "synth: $cells cells in total, of which $macros are register file macros"
+
+echo "synth: timing the netlist at the WC corner"
+libs=$(make -s -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$work" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
+YD_LIBS="$libs" YD_NETLIST="$netlist" YD_SDC="$root/syn/constraint.sdc" \
+  sta -no_init -exit "$root/syn/report_synth.tcl" | tee "$work/timing.rpt"
+grep -q '^wns' "$work/timing.rpt" || { echo "synth: no wns line in the timing report" >&2; exit 1; }
+echo "synth: standard cells $((cells - macros)), budget 60000"
