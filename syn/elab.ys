@@ -1,6 +1,6 @@
 # Elaborate the synthesis build and check its nets
-read_slang -DSYNTHESIS -f rtl/yd_pf.f --top yd_pf
 read_verilog -lib syn/macro_stubs.v
+read_slang -DSYNTHESIS -f rtl/yd_pf.f --top yd_pf
 hierarchy -check -top yd_pf
 proc
 flatten

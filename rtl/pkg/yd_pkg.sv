@@ -2,6 +2,9 @@
 
 package yd_pkg;
 
+  // Some figures below are named for the testbenches and for units not built yet.
+  /* verilator lint_off UNUSEDPARAM */
+
   // Address and identifier widths
   localparam int unsigned YD_PC_W = 47;  // PC[47:1]
   localparam int unsigned YD_LINE_W = 50;  // PA[55:6]
@@ -60,6 +63,8 @@ package yd_pkg;
   // Congestion
   localparam int unsigned YD_CONGESTION_W = 2;
   localparam int unsigned YD_CONGESTION_LEVELS = 4;
+
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [YD_PC_W-1:0] yd_pc_t;
   typedef logic [YD_LINE_W-1:0] yd_line_t;
@@ -311,7 +316,8 @@ package yd_pkg;
     logic [YD_NUM_ENGINES-1:0] confirmed;
   } yd_events_t;
 
-  // State helpers
+  // State helpers. Each one reads only its own field of the state.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic state_is_ia(yd_state_e state);
     return state[4:3] == 2'b01;
   endfunction
@@ -327,6 +333,7 @@ package yd_pkg;
   function automatic logic [3:0] state_ib_depth(yd_state_e state);
     return state[3:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Fold PC[47:1] into ten bits
   function automatic yd_pc_hash_t pc_fold(yd_pc_t pc);
@@ -336,8 +343,11 @@ package yd_pkg;
   endfunction
 
   // Fold a line into the sandbox tag
+  // Bits [5:0] select the bank and set, so the tag leaves them out.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [YD_SB_TAG_W-1:0] sb_tag_fold(yd_line_t line);
     return line[39:6] ^ {24'd0, line[49:40]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

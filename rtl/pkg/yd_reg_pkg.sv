@@ -1,5 +1,7 @@
 // Yardarm-PF register map
 
+// Not every user reads every constant of the map, so unused ones are expected
+/* verilator lint_off UNUSEDPARAM */
 package yd_reg_pkg;
 
   // APB widths
@@ -187,3 +189,4 @@ package yd_reg_pkg;
   };
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

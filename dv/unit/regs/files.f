@@ -1,0 +1,4 @@
+rtl/pkg/yd_pkg.sv
+rtl/pkg/yd_reg_pkg.sv
+rtl/core/yd_regs.sv
+dv/unit/regs/tb_regs.sv

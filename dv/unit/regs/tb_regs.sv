@@ -1,0 +1,917 @@
+// Register block unit test
+// Plusargs: +SEED=<n> seeds the random traffic (default 1), +TRANSFERS=<n> sets its length (default 20000).
+
+module tb_regs;
+
+  import yd_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam time HalfPeriod = 5ns;
+
+  // Register table, kept apart from the design's package
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrCtrl = 12'h004;
+  localparam logic [11:0] AddrThresh = 12'h008;
+  localparam logic [11:0] AddrDegree = 12'h00C;
+  localparam logic [11:0] AddrEpoch = 12'h010;
+  localparam logic [11:0] AddrDead = 12'h014;
+  localparam logic [11:0] AddrCongestion = 12'h018;
+  localparam logic [11:0] AddrThrottle = 12'h01C;
+  localparam logic [11:0] AddrStatus = 12'h020;
+  localparam logic [11:0] AddrCounterFirst = 12'h100;
+  localparam logic [11:0] AddrCounterLast = 12'h1FC;
+  localparam logic [31:0] IdValue = {16'h5944, 16'h0100};
+
+  localparam int NumMapped = 9;
+  localparam logic [11:0] MappedAddr[NumMapped] = '{
+      AddrId,
+      AddrCtrl,
+      AddrThresh,
+      AddrDegree,
+      AddrEpoch,
+      AddrDead,
+      AddrCongestion,
+      AddrThrottle,
+      AddrStatus
+  };
+  localparam int NumWritable = 7;
+  localparam logic [11:0] WritableAddr[NumWritable] = '{
+      AddrCtrl,
+      AddrThresh,
+      AddrDegree,
+      AddrEpoch,
+      AddrDead,
+      AddrCongestion,
+      AddrThrottle
+  };
+
+  logic               clk;
+  logic               rst_n;
+  logic               psel;
+  logic               penable;
+  logic               pwrite;
+  logic        [11:0] paddr;
+  logic        [31:0] pwdata;
+  logic        [ 3:0] pstrb;
+  logic        [ 2:0] pprot;
+  logic               pready;
+  logic        [31:0] prdata;
+  logic               pslverr;
+  logic               md_tag_error;
+  yd_cfg_t            cfg;
+
+  int unsigned        errors;
+  int unsigned        checked_reads;
+  int unsigned        checked_writes;
+  int unsigned        checked_errors;
+  int unsigned        checked_reset_cycles;
+  int unsigned        aborted_transfers;
+  logic               monitor_on;
+  realtime            reset_fall_time;
+  realtime            last_sample_time;
+
+  // Model images
+  logic        [31:0] model_ctrl;
+  logic        [31:0] model_thresh;
+  logic        [31:0] model_degree;
+  logic        [31:0] model_epoch;
+  logic        [31:0] model_dead;
+  logic        [31:0] model_congestion;
+  logic        [31:0] model_throttle;
+  logic        [31:0] model_status;
+
+  yd_regs u_regs (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .pstrb_i       (pstrb),
+      .pprot_i       (pprot),
+      .pready_o      (pready),
+      .prdata_o      (prdata),
+      .pslverr_o     (pslverr),
+      .md_tag_error_i(md_tag_error),
+      .cfg_o         (cfg)
+  );
+
+  // Generate the clock
+  initial begin
+    clk = 1'b0;
+    forever #HalfPeriod clk = ~clk;
+  end
+
+  // Stop a hung test
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("FAIL tb_regs: watchdog expired after %0d cycles", WatchdogCycles);
+    $fatal(1, "watchdog");
+  end
+
+  task automatic check(logic condition, string what);
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) begin
+        $display("ERROR %0t: %s", $time, what);
+      end
+    end
+  endtask
+
+  // Reference model of the register map
+
+  function automatic logic [31:0] clamp_range(logic [31:0] value, int unsigned low,
+                                              int unsigned high);
+    if (value < low) begin
+      return low;
+    end
+    if (value > high) begin
+      return high;
+    end
+    return value;
+  endfunction
+
+  function automatic void model_reset();
+    model_ctrl       = (32'd1 << 5) | 32'hF;
+    model_thresh     = (32'd13 << 16) | 32'd192;
+    model_degree     = 32'd3;
+    model_epoch      = 32'd100;
+    model_dead       = 32'd150;
+    model_congestion = (32'd2 << 16) | (32'd3 << 12) | (32'd6 << 8) | (32'd9 << 4) | 32'd9;
+    model_throttle   = (32'd64 << 8) | 32'd64;
+    model_status     = 32'd0;
+  endfunction
+
+  function automatic logic model_mapped(logic [11:0] addr);
+    logic [11:0] word = addr & ~12'h003;
+    foreach (MappedAddr[i]) begin
+      if (MappedAddr[i] == word) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [31:0] model_image(logic [11:0] addr);
+    case (addr & ~12'h003)
+      AddrId: return IdValue;
+      AddrCtrl: return model_ctrl;
+      AddrThresh: return model_thresh;
+      AddrDegree: return model_degree;
+      AddrEpoch: return model_epoch;
+      AddrDead: return model_dead;
+      AddrCongestion: return model_congestion;
+      AddrThrottle: return model_throttle;
+      AddrStatus: return model_status;
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  function automatic logic model_error(logic write, logic [11:0] addr);
+    if (!model_mapped(addr)) begin
+      return 1'b1;
+    end
+    return write && ((addr & ~12'h003) == AddrId);
+  endfunction
+
+  // Apply a completed write; STATUS set by the error pulse is applied afterwards
+  function automatic void model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] lanes;
+    logic [31:0] merged;
+    logic [31:0] field  [4];
+    for (int lane = 0; lane < 4; lane++) begin
+      lanes[8*lane+:8] = {8{strb[lane]}};
+    end
+    merged = (model_image(addr) & ~lanes) | (data & lanes);
+    case (addr & ~12'h003)
+      AddrCtrl: model_ctrl = merged & 32'h7F;
+      AddrThresh: begin
+        field[0] = clamp_range(32'(merged[8:0]), 0, 256);
+        field[1] = clamp_range(32'(merged[24:16]), 0, 256);
+        model_thresh = (field[1] << 16) | field[0];
+      end
+      AddrDegree: model_degree = clamp_range(32'(merged[3:0]), 1, 9);
+      AddrEpoch: model_epoch = clamp_range(32'(merged[7:0]), 16, 255);
+      AddrDead: model_dead = clamp_range(32'(merged[7:0]), 1, 255);
+      AddrCongestion: begin
+        for (int level = 0; level < 4; level++) begin
+          field[level] = clamp_range(32'(merged[4*level+:4]), 1, 9);
+        end
+        model_congestion = (32'(merged[17:16]) << 16) | (field[3] << 12) | (field[2] << 8) |
+                           (field[1] << 4) | field[0];
+      end
+      AddrThrottle: model_throttle = merged & 32'hFFFF;
+      AddrStatus: begin
+        if (strb[0] && data[0]) begin
+          model_status = 32'd0;
+        end
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+  function automatic yd_cfg_t model_cfg();
+    yd_cfg_t expected;
+    expected.engine_en      = model_ctrl[3:0];
+    expected.bypass         = model_ctrl[4];
+    expected.flush_en       = model_ctrl[5];
+    expected.clock_force    = model_ctrl[6];
+    expected.pb             = model_thresh[8:0];
+    expected.db             = model_thresh[24:16];
+    expected.cons_degree    = model_degree[3:0];
+    expected.epoch_len      = model_epoch[7:0];
+    expected.dead_threshold = model_dead[7:0];
+    for (int level = 0; level < 4; level++) begin
+      expected.congestion_clamp[level] = model_congestion[4*level+:4];
+    end
+    expected.llc_threshold   = model_congestion[17:16];
+    expected.throttle_window = model_throttle[7:0];
+    expected.throttle_unused = model_throttle[15:8];
+    return expected;
+  endfunction
+
+  // Bus monitor
+
+  // Inputs change just after the rising edge and the monitor samples just before the
+  // next one, so it sees what the edge will take, including a reset asserted mid-cycle.
+  localparam realtime SampleOffset = 2 * HalfPeriod - 100ps;
+
+  always @(negedge rst_n) begin
+    reset_fall_time <= $realtime;
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      #SampleOffset;
+      monitor_sample();
+    end
+  end
+
+  task automatic monitor_sample();
+    if (!monitor_on || !rst_n || reset_fall_time > last_sample_time) begin
+      model_reset();
+    end
+    last_sample_time = $realtime;
+    if (!monitor_on) begin
+      return;
+    end
+    if (!rst_n) begin
+      checked_reset_cycles++;
+      check(pready === 1'b0, "PREADY high during reset");
+      check(pslverr === 1'b0, "PSLVERR high during reset");
+      check(cfg === model_cfg(), "configuration not at reset values during reset");
+      return;
+    end
+    check(pready === 1'b1, "PREADY low outside reset");
+    check(cfg === model_cfg(), $sformatf("configuration %h, expected %h", cfg, model_cfg()));
+    if (psel && penable) begin
+      if (model_error(pwrite, paddr)) begin
+        checked_errors++;
+        check(pslverr === 1'b1, $sformatf(
+              "no PSLVERR for %s of %h", pwrite ? "write" : "read", paddr));
+      end else begin
+        check(pslverr === 1'b0, $sformatf("PSLVERR for %s of %h", pwrite ? "write" : "read", paddr
+              ));
+      end
+      if (pwrite) begin
+        checked_writes++;
+        if (!model_error(1'b1, paddr)) begin
+          model_write(paddr, pwdata, pstrb);
+        end
+      end else begin
+        checked_reads++;
+        check(prdata === model_image(paddr), $sformatf(
+              "read of %h returned %h, expected %h", paddr, prdata, model_image(paddr)));
+      end
+    end else begin
+      check(pslverr === 1'b0, "PSLVERR outside an access phase");
+    end
+    if (md_tag_error) begin
+      model_status = 32'd1;
+    end
+  endtask
+
+  // APB master
+
+  task automatic step(int unsigned cycles = 1);
+    repeat (cycles) @(posedge clk);
+    #1ns;
+  endtask
+
+  task automatic bus_idle();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = '0;
+  endtask
+
+  // Run one transfer; a transfer that meets the block reset is abandoned
+  task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                              input logic [3:0] strb, output logic [31:0] rdata, output logic err,
+                              output logic aborted);
+    rdata   = '0;
+    err     = 1'b0;
+    aborted = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = write ? wdata : $urandom();
+    pstrb   = write ? strb : 4'b0000;
+    pprot   = 3'($urandom_range(0, 7));
+    step();
+    penable = 1'b1;
+
+    // Sample just before the edge that completes the access
+    #(2 * HalfPeriod - 1.1ns);
+    if (!rst_n) begin
+      aborted = 1'b1;
+    end else begin
+      rdata = prdata;
+      err   = pslverr;
+      check(pready === 1'b1, "PREADY low outside reset");
+    end
+    step();
+    bus_idle();
+    if (aborted) begin
+      aborted_transfers++;
+      while (!rst_n) begin
+        step();
+      end
+    end
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
+                           logic expect_err = 1'b0);
+    logic [31:0] unused_data;
+    logic        err;
+    logic        aborted;
+    apb_transfer(1'b1, addr, data, strb, unused_data, err, aborted);
+    check(!aborted, $sformatf("write of %h aborted", addr));
+    check(err === expect_err, $sformatf(
+          "write of %h: PSLVERR %b, expected %b", addr, err, expect_err));
+  endtask
+
+  task automatic apb_read(logic [11:0] addr, output logic [31:0] data, output logic err);
+    logic aborted;
+    apb_transfer(1'b0, addr, 32'd0, 4'h0, data, err, aborted);
+    check(!aborted, $sformatf("read of %h aborted", addr));
+  endtask
+
+  // Read with the monitor as the only check
+  task automatic apb_read_any(logic [11:0] addr);
+    logic [31:0] unused_data;
+    logic        unused_err;
+    apb_read(addr, unused_data, unused_err);
+  endtask
+
+  // Read and compare with a value taken from the register table
+  task automatic expect_read(logic [11:0] addr, logic [31:0] expected, logic expect_err = 1'b0);
+    logic [31:0] data;
+    logic        err;
+    apb_read(addr, data, err);
+    check(data === expected, $sformatf("read of %h returned %h, expected %h", addr, data, expected
+          ));
+    check(err === expect_err, $sformatf("read of %h: PSLVERR %b, expected %b", addr, err, expect_err
+          ));
+  endtask
+
+  task automatic apply_reset(int unsigned cycles = 3);
+    #2ns;
+    rst_n = 1'b0;
+    step(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  // Directed tests
+
+  task automatic test_reset_values();
+    $display("[tb_regs] reset values");
+    expect_read(AddrId, 32'h5944_0100);
+    expect_read(AddrCtrl, 32'h0000_002F);
+    expect_read(AddrThresh, 32'h000D_00C0);
+    expect_read(AddrDegree, 32'h0000_0003);
+    expect_read(AddrEpoch, 32'h0000_0064);
+    expect_read(AddrDead, 32'h0000_0096);
+    expect_read(AddrCongestion, 32'h0002_3699);
+    expect_read(AddrThrottle, 32'h0000_4040);
+    expect_read(AddrStatus, 32'h0000_0000);
+    check(cfg.engine_en == 4'hF && !cfg.bypass && cfg.flush_en && !cfg.clock_force,
+          "CTRL fields not at reset values");
+    check(cfg.pb == 9'd192 && cfg.db == 9'd13, "THRESH fields not at reset values");
+    check(cfg.cons_degree == 4'd3 && cfg.epoch_len == 8'd100 && cfg.dead_threshold == 8'd150,
+          "DEGREE, EPOCH or DEAD not at reset values");
+    check(
+        cfg.congestion_clamp[0] == 4'd9 && cfg.congestion_clamp[1] == 4'd9 &&
+          cfg.congestion_clamp[2] == 4'd6 && cfg.congestion_clamp[3] == 4'd3 &&
+          cfg.llc_threshold == 2'd2,
+        "CONGESTION fields not at reset values");
+    check(cfg.throttle_window == 8'd64 && cfg.throttle_unused == 8'd64,
+          "THROTTLE fields not at reset values");
+  endtask
+
+  // Walk ones and zeros through every bit of every writable register
+  task automatic test_fields();
+    $display("[tb_regs] every field, walking ones and zeros");
+    foreach (WritableAddr[i]) begin
+      for (int bit_index = 0; bit_index < 32; bit_index++) begin
+        apb_write(WritableAddr[i], 32'd1 << bit_index);
+        apb_read_any(WritableAddr[i]);
+        apb_write(WritableAddr[i], ~(32'd1 << bit_index));
+        apb_read_any(WritableAddr[i]);
+      end
+      apb_write(WritableAddr[i], 32'hFFFF_FFFF);
+      apb_read_any(WritableAddr[i]);
+      apb_write(WritableAddr[i], 32'h0000_0000);
+      apb_read_any(WritableAddr[i]);
+    end
+
+    // Check single fields by value
+    apb_write(AddrCtrl, 32'hFFFF_FF80);
+    expect_read(AddrCtrl, 32'h0000_0000);
+    check(cfg.engine_en == 4'h0 && !cfg.bypass && !cfg.flush_en && !cfg.clock_force,
+          "CTRL not cleared");
+    apb_write(AddrCtrl, 32'h0000_0055);
+    expect_read(AddrCtrl, 32'h0000_0055);
+    check(cfg.engine_en == 4'h5 && cfg.bypass && !cfg.flush_en && cfg.clock_force,
+          "CTRL fields do not follow 0x55");
+    apb_write(AddrThrottle, 32'hABCD_1234);
+    expect_read(AddrThrottle, 32'h0000_1234);
+    check(cfg.throttle_window == 8'h34 && cfg.throttle_unused == 8'h12,
+          "THROTTLE fields do not follow 0x1234");
+    apb_write(AddrCongestion, 32'hFFFE_1357);
+    expect_read(AddrCongestion, 32'h0002_1357);
+    check(
+        cfg.congestion_clamp[0] == 4'd7 && cfg.congestion_clamp[1] == 4'd5 &&
+          cfg.congestion_clamp[2] == 4'd3 && cfg.congestion_clamp[3] == 4'd1 &&
+          cfg.llc_threshold == 2'd2,
+        "CONGESTION fields do not follow 0x21357");
+    apb_write(AddrThresh, 32'h0042_0081);
+    expect_read(AddrThresh, 32'h0042_0081);
+    check(cfg.pb == 9'h081 && cfg.db == 9'h042, "THRESH fields do not follow");
+  endtask
+
+  // Byte lanes: every strobe pattern on every writable register
+  task automatic test_strobes();
+    $display("[tb_regs] byte lanes");
+    foreach (WritableAddr[i]) begin
+      for (int strb = 0; strb < 16; strb++) begin
+        apb_write(WritableAddr[i], $urandom(), 4'(strb));
+        apb_read_any(WritableAddr[i]);
+      end
+    end
+
+    // Check lanes by value
+    apb_write(AddrThrottle, 32'h0000_4040);
+    apb_write(AddrThrottle, 32'h0000_AB12, 4'b0010);
+    expect_read(AddrThrottle, 32'h0000_AB40);
+    apb_write(AddrThrottle, 32'h0000_00CD, 4'b0001);
+    expect_read(AddrThrottle, 32'h0000_ABCD);
+    apb_write(AddrThrottle, 32'h0000_0000, 4'b0000);
+    expect_read(AddrThrottle, 32'h0000_ABCD);
+    apb_write(AddrThrottle, 32'hFFFF_0000, 4'b1100);
+    expect_read(AddrThrottle, 32'h0000_ABCD);
+    apb_write(AddrCongestion, 32'h0002_1357);
+    apb_write(AddrCongestion, 32'h0001_0000, 4'b0100);
+    expect_read(AddrCongestion, 32'h0001_1357);
+  endtask
+
+  // Clamping after lane merging
+  task automatic test_clamping();
+    $display("[tb_regs] clamping");
+    for (int value = 0; value < 16; value++) begin
+      apb_write(AddrEpoch, 32'(value));
+      expect_read(AddrEpoch, 32'd16);
+    end
+    apb_write(AddrEpoch, 32'd17);
+    expect_read(AddrEpoch, 32'd17);
+    apb_write(AddrEpoch, 32'd255);
+    expect_read(AddrEpoch, 32'd255);
+    apb_write(AddrEpoch, 32'hFFFF_FF05);
+    expect_read(AddrEpoch, 32'd16);
+    apb_write(AddrEpoch, 32'd100);
+    apb_write(AddrEpoch, 32'h0000_0005, 4'b0001);
+    expect_read(AddrEpoch, 32'd16);
+    apb_write(AddrEpoch, 32'h0000_0005, 4'b0010);
+    expect_read(AddrEpoch, 32'd16);
+    check(cfg.epoch_len == 8'd16, "epoch length below 16 not stored as 16");
+
+    apb_write(AddrDead, 32'd0);
+    expect_read(AddrDead, 32'd1);
+    apb_write(AddrDead, 32'd1);
+    expect_read(AddrDead, 32'd1);
+    apb_write(AddrDead, 32'h0000_0100);
+    expect_read(AddrDead, 32'd1);
+    apb_write(AddrDead, 32'd255);
+    expect_read(AddrDead, 32'd255);
+
+    for (int value = 0; value < 16; value++) begin
+      apb_write(AddrDegree, 32'(value));
+      expect_read(AddrDegree, value == 0 ? 32'd1 : (value > 9 ? 32'd9 : 32'(value)));
+    end
+    apb_write(AddrDegree, 32'hFFFF_FFF3);
+    expect_read(AddrDegree, 32'd3);
+
+    apb_write(AddrThresh, {7'd0, 9'd257, 7'd0, 9'd511});
+    expect_read(AddrThresh, {7'd0, 9'd256, 7'd0, 9'd256});
+    apb_write(AddrThresh, {7'd0, 9'd255, 7'd0, 9'd256});
+    expect_read(AddrThresh, {7'd0, 9'd255, 7'd0, 9'd256});
+    apb_write(AddrThresh, 32'd0);
+    expect_read(AddrThresh, 32'd0);
+    apb_write(AddrThresh, 32'h0000_0100, 4'b0010);
+    expect_read(AddrThresh, 32'h0000_0100);
+    apb_write(AddrThresh, 32'h0000_00FF, 4'b0001);
+    expect_read(AddrThresh, 32'h0000_0100);
+    apb_write(AddrThresh, 32'h0000_00FF, 4'b0001);
+    expect_read(AddrThresh, 32'h0000_0100);
+    apb_write(AddrThresh, 32'h0000_0000, 4'b0010);
+    expect_read(AddrThresh, 32'h0000_0000);
+    apb_write(AddrThresh, 32'h0001_0000, 4'b1000);
+    expect_read(AddrThresh, 32'h0000_0000);
+    apb_write(AddrThresh, 32'h0100_0000, 4'b1000);
+    expect_read(AddrThresh, 32'h0100_0000);
+    apb_write(AddrThresh, 32'h0001_0000, 4'b0100);
+    expect_read(AddrThresh, 32'h0100_0000);
+
+    apb_write(AddrCongestion, 32'h0003_0000);
+    expect_read(AddrCongestion, 32'h0003_1111);
+    apb_write(AddrCongestion, 32'h0000_FA9A);
+    expect_read(AddrCongestion, 32'h0000_9999);
+    apb_write(AddrCongestion, 32'h0001_5F0B);
+    expect_read(AddrCongestion, 32'h0001_5919);
+    apb_write(AddrCongestion, 32'h0000_00F0, 4'b0001);
+    expect_read(AddrCongestion, 32'h0001_5991);
+  endtask
+
+  // Error responses and their lack of side effects
+  task automatic test_errors();
+    logic [11:0] bad_addr[] = '{
+        12'h024,
+        12'h028,
+        12'h0C0,
+        12'h0FC,
+        12'h200,
+        12'h204,
+        12'h7FC,
+        12'hFFC,
+        12'hFFF,
+        12'h026
+    };
+    logic [31:0] saved[NumMapped];
+    logic [31:0] data;
+    logic err;
+    $display("[tb_regs] error responses");
+    foreach (MappedAddr[i]) begin
+      apb_read(MappedAddr[i], saved[i], err);
+    end
+
+    foreach (bad_addr[i]) begin
+      expect_read(bad_addr[i], 32'd0, 1'b1);
+      apb_write(bad_addr[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+    for (int addr = int'(AddrCounterFirst); addr <= int'(AddrCounterLast); addr += 4) begin
+      expect_read(12'(addr), 32'd0, 1'b1);
+      apb_write(12'(addr), 32'hFFFF_FFFF, 4'hF, 1'b1);
+      apb_write(12'(addr + 1), 32'h0, 4'h1, 1'b1);
+    end
+    apb_write(AddrId, 32'd0, 4'hF, 1'b1);
+    apb_write(AddrId, 32'hFFFF_FFFF, 4'h0, 1'b1);
+    expect_read(AddrId, 32'h5944_0100);
+
+    foreach (MappedAddr[i]) begin
+      apb_read(MappedAddr[i], data, err);
+      check(data === saved[i] && !err, $sformatf(
+            "register %h changed by a refused write", MappedAddr[i]));
+    end
+
+    // Byte offset inside the word is ignored
+    apb_write(AddrEpoch + 12'd1, 32'd77);
+    expect_read(AddrEpoch + 12'd3, 32'd77);
+    expect_read(AddrId + 12'd2, 32'h5944_0100);
+    apb_write(AddrId + 12'd3, 32'd0, 4'hF, 1'b1);
+  endtask
+
+  // Pulse the metadata tag error for a number of cycles
+  task automatic pulse_tag_error(int unsigned cycles);
+    md_tag_error = 1'b1;
+    step(cycles);
+    md_tag_error = 1'b0;
+  endtask
+
+  task automatic test_status();
+    logic [31:0] unused_data;
+    logic        unused_err;
+    logic        unused_aborted;
+    $display("[tb_regs] STATUS write-one-to-clear");
+    apb_write(AddrStatus, 32'h1);
+    expect_read(AddrStatus, 32'h0);
+    pulse_tag_error(1);
+    expect_read(AddrStatus, 32'h1);
+    apb_write(AddrStatus, 32'h0);
+    expect_read(AddrStatus, 32'h1);
+    apb_write(AddrStatus, 32'hFFFF_FFFE);
+    expect_read(AddrStatus, 32'h1);
+    apb_write(AddrStatus, 32'h1, 4'b1110);
+    expect_read(AddrStatus, 32'h1);
+    apb_write(AddrStatus, 32'h1, 4'b0001);
+    expect_read(AddrStatus, 32'h0);
+    check(u_regs.md_tag_error_q === 1'b0, "STATUS flop not cleared");
+
+    // Held error keeps the bit set through a clear
+    pulse_tag_error(5);
+    apb_write(AddrStatus, 32'h1);
+    expect_read(AddrStatus, 32'h0);
+    md_tag_error = 1'b1;
+    apb_write(AddrStatus, 32'h1);
+    md_tag_error = 1'b0;
+    expect_read(AddrStatus, 32'h1);
+
+    // An error in the cycle of the clear wins
+    apb_write(AddrStatus, 32'h1);
+    expect_read(AddrStatus, 32'h0);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = AddrStatus;
+    pwdata  = 32'h1;
+    pstrb   = 4'hF;
+    step();
+    penable      = 1'b1;
+    md_tag_error = 1'b1;
+    step();
+    bus_idle();
+    md_tag_error = 1'b0;
+    expect_read(AddrStatus, 32'h1);
+
+    // An error in the cycle of a read is seen by the next read
+    apb_write(AddrStatus, 32'h1);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = AddrStatus;
+    step();
+    penable      = 1'b1;
+    md_tag_error = 1'b1;
+    #1ns;
+    check(prdata === 32'h0, "STATUS read saw the error of its own cycle");
+    step();
+    bus_idle();
+    md_tag_error = 1'b0;
+    expect_read(AddrStatus, 32'h1);
+    apb_transfer(1'b1, AddrStatus, 32'h1, 4'h1, unused_data, unused_err, unused_aborted);
+  endtask
+
+  // Transfers next to the end of reset
+  task automatic test_after_reset();
+    $display("[tb_regs] access in the first cycle after reset");
+
+    // Setup phase in the first cycle after reset
+    apb_write(AddrEpoch, 32'd40);
+    apply_reset();
+    check(pready === 1'b1, "PREADY low in the first cycle after reset");
+    apb_write(AddrEpoch, 32'd55);
+    expect_read(AddrEpoch, 32'd55);
+
+    // Read in the first cycle after reset
+    apb_write(AddrDead, 32'd20);
+    apply_reset();
+    expect_read(AddrDead, 32'd150);
+
+    // Access phase waits through reset and completes in the first cycle after it
+    apb_write(AddrDegree, 32'd7);
+    #2ns;
+    rst_n = 1'b0;
+    step();
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = AddrDegree;
+    pwdata  = 32'd5;
+    pstrb   = 4'hF;
+    step();
+    penable = 1'b1;
+    for (int wait_cycle = 0; wait_cycle < 3; wait_cycle++) begin
+      #1ns;
+      check(pready === 1'b0 && pslverr === 1'b0, "transfer accepted during reset");
+      step();
+    end
+    check(cfg.cons_degree == 4'd3, "write landed during reset");
+    rst_n = 1'b1;
+    #1ns;
+    check(pready === 1'b1 && pslverr === 1'b0, "held transfer not accepted after reset");
+    step();
+    bus_idle();
+    check(cfg.cons_degree == 4'd5, "held write did not land in the first cycle after reset");
+    expect_read(AddrDegree, 32'd5);
+  endtask
+
+  // Reset asserted in the middle of transfers
+  task automatic test_reset_in_access();
+    logic [31:0] unused_data;
+    logic        err;
+    logic        aborted;
+    $display("[tb_regs] reset in the middle of an access");
+
+    // Reset during the access phase of a write
+    apb_write(AddrThrottle, 32'h0000_1111);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = AddrThrottle;
+    pwdata  = 32'h0000_2222;
+    pstrb   = 4'hF;
+    step();
+    penable = 1'b1;
+    #2ns;
+    rst_n = 1'b0;
+    #0.5ns;
+    check(pready === 1'b0, "PREADY not low at once in reset");
+    check(pslverr === 1'b0, "PSLVERR high in reset");
+    step();
+    bus_idle();
+    step(2);
+    rst_n = 1'b1;
+    expect_read(AddrThrottle, 32'h0000_4040);
+
+    // Reset during the setup phase of a write
+    apb_write(AddrCtrl, 32'h0000_0001);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = AddrCtrl;
+    pwdata  = 32'h0000_0050;
+    pstrb   = 4'hF;
+    #2ns;
+    rst_n = 1'b0;
+    step();
+    bus_idle();
+    step();
+    rst_n = 1'b1;
+    expect_read(AddrCtrl, 32'h0000_002F);
+
+    // Reset during the access phase of a read, with the master abandoning it
+    apb_write(AddrEpoch, 32'd99);
+    fork
+      begin
+        step();
+        #2ns;
+        rst_n = 1'b0;
+        step(2);
+        rst_n = 1'b1;
+      end
+    join_none
+    apb_transfer(1'b0, AddrEpoch, 32'd0, 4'h0, unused_data, err, aborted);
+    check(aborted, "read was not refused in reset");
+    check(err === 1'b0, "PSLVERR for a read cut off by reset");
+    expect_read(AddrEpoch, 32'd100);
+  endtask
+
+  // Random traffic
+
+  function automatic logic [11:0] random_addr();
+    int unsigned choice = $urandom_range(0, 99);
+    if (choice < 70) begin
+      return MappedAddr[$urandom_range(0, NumMapped-1)] |
+          12'($urandom_range(0, 3) == 0 ? $urandom_range(0, 3) : 0);
+    end
+    if (choice < 80) begin
+      return 12'($urandom_range(AddrCounterFirst, AddrCounterLast));
+    end
+    return 12'($urandom_range(0, 4095));
+  endfunction
+
+  function automatic logic [31:0] random_data();
+    case ($urandom_range(
+        0, 7
+    ))
+      0: return 32'd0;
+      1: return 32'hFFFF_FFFF;
+      2: return 32'($urandom_range(0, 20));
+      3: return {7'd0, 9'($urandom_range(250, 511)), 7'd0, 9'($urandom_range(250, 511))};
+      4:
+      return {
+        16'($urandom_range(0, 65535)),
+        4'($urandom_range(0, 15)),
+        4'($urandom_range(0, 15)),
+        4'($urandom_range(0, 15)),
+        4'($urandom_range(0, 15))
+      };
+      default: return $urandom();
+    endcase
+  endfunction
+
+  task automatic test_random(int unsigned transfers);
+    logic        [31:0] unused_data;
+    logic               unused_err;
+    logic               unused_aborted;
+    int unsigned        resets = 0;
+    logic        [ 3:0] strobe;
+    $display("[tb_regs] random traffic, %0d transfers", transfers);
+    for (int unsigned index = 0; index < transfers; index++) begin
+      // Raise a tag error now and then, sometimes across a transfer
+      if ($urandom_range(0, 99) < 4) begin
+        fork
+          begin
+            md_tag_error = 1'b1;
+            step($urandom_range(1, 3));
+            md_tag_error = 1'b0;
+          end
+        join_none
+      end
+
+      // Reset the block at a random point of a transfer now and then
+      if ($urandom_range(0, 999) < 2 && rst_n) begin
+        resets++;
+        fork
+          begin
+            step($urandom_range(0, 2));
+            repeat ($urandom_range(1, 8)) #1ns;
+            rst_n = 1'b0;
+            step($urandom_range(1, 4));
+            rst_n = 1'b1;
+          end
+        join_none
+      end
+
+      strobe = 4'($urandom_range(0, 15));
+      apb_transfer($urandom_range(0, 1) == 1, random_addr(), random_data(), strobe, unused_data,
+                   unused_err, unused_aborted);
+      if ($urandom_range(0, 3) == 0) begin
+        step($urandom_range(1, 3));
+      end
+
+      if (index % 5000 == 4999) begin
+        $display("[tb_regs]   %0d transfers, %0d resets", index + 1, resets);
+      end
+    end
+    md_tag_error = 1'b0;
+    step(8);
+    check(rst_n === 1'b1, "reset still asserted after random traffic");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned transfers;
+    errors               = 0;
+    checked_reads        = 0;
+    checked_writes       = 0;
+    checked_errors       = 0;
+    checked_reset_cycles = 0;
+    aborted_transfers    = 0;
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("TRANSFERS=%d", transfers)) begin
+      transfers = 20000;
+    end
+    void'($urandom(seed));
+    $display("[tb_regs] seed %0d", seed);
+
+    monitor_on = 1'b0;
+    reset_fall_time = 0;
+    last_sample_time = 0;
+    model_reset();
+    bus_idle();
+    md_tag_error = 1'b0;
+
+    // Start reset with a falling edge, which the simulated flops need to clear
+    rst_n = 1'b1;
+    #1ns;
+    rst_n = 1'b0;
+    step();
+    monitor_on = 1'b1;
+    step(2);
+    rst_n = 1'b1;
+
+    test_reset_values();
+    test_fields();
+    test_strobes();
+    test_clamping();
+    test_errors();
+    test_status();
+    test_after_reset();
+    test_reset_in_access();
+    test_random(transfers);
+
+    $display("[tb_regs] checked %0d reads, %0d writes, %0d error responses, %0d reset cycles",
+             checked_reads, checked_writes, checked_errors, checked_reset_cycles);
+    $display("[tb_regs] %0d transfers abandoned at a reset", aborted_transfers);
+    check(
+        checked_reads > 1000 && checked_writes > 1000 && checked_errors > 100 &&
+          checked_reset_cycles > 10,
+        "too few transfers reached the monitor");
+    if (errors != 0) begin
+      $display("FAIL tb_regs: %0d errors", errors);
+      $fatal(1, "errors");
+    end
+    $display("PASS tb_regs");
+    $finish;
+  end
+
+endmodule
