@@ -15,7 +15,7 @@ all: lint elab test
 # Lint the simulation build and the synthesis build
 lint:
 	@echo "lint: verilator -Wall, simulation build"
-	verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module $(TOP)
 	@echo "lint: slang, simulation build"
 	slang -q -f $(RTL_F) --top $(TOP)
 	@echo "lint: slang, synthesis build"

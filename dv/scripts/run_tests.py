@@ -17,7 +17,7 @@ SIM_TIMEOUT = int(os.environ.get("SIM_TIMEOUT", "1200"))
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-Irtl/pkg", "--build-jobs", "2", "-CFLAGS", "-O1",
+    "-Irtl/pkg", "--build-jobs", "2", "-CFLAGS", "-O1", "rtl/lint.vlt",
 ]
 
 RESULT = re.compile(r"^(PASS|FAIL) (\S+)(.*)$")

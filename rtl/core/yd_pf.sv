@@ -26,7 +26,10 @@ module yd_pf
     input  logic       md_req_ready_i,
     output yd_md_req_t md_req_o,
     input  logic       md_rsp_valid_i,
+    // Driven by the synchronized reset, see below
+    /* verilator lint_off SYNCASYNCNET */
     output logic       md_rsp_ready_o,
+    /* verilator lint_on SYNCASYNCNET */
     input  yd_md_rsp_t md_rsp_i,
 
     // Congestion
@@ -45,7 +48,11 @@ module yd_pf
     output logic        pslverr_o
 );
 
+  // The synchronized reset clears the flops and also drives the ready
+  // outputs and the assertions' disable condition.
+  /* verilator lint_off SYNCASYNCNET */
   logic                                                            rst_n;
+  /* verilator lint_on SYNCASYNCNET */
   yd_cfg_t                                                         cfg;
   logic                 [ YD_CONGESTION_W-1:0]                     congestion_q;
   yd_degree_t                                                      congestion_clamp;
@@ -61,7 +68,7 @@ module yd_pf
   logic                                                            sample_alloc;
   logic                 [YD_ALLOC_ENTRIES-1:0]                     alloc_tag_valid;
   logic                 [YD_ALLOC_ENTRIES-1:0][YD_ALLOC_TAG_W-1:0] alloc_tag;
-  yd_state_update_t                                                state_update;
+  yd_state_update_t     [YD_UPD_DEAD:YD_UPD_ALLOC]                 state_update;
   logic                                                            snap_valid;
   logic                                                            snap_ready;
   yd_epoch_snap_t                                                  snap;
@@ -309,15 +316,18 @@ module yd_pf
   assign md_req_o = '0;
 
   // Accept every metadata response outside reset. No tag is outstanding
-  // while the temporal engine is absent, so each response is an error.
+  // while the temporal engine is absent, so each response is an error. The
+  // ready is the synchronized reset itself, so it rises in the first cycle
+  // out of reset.
   assign md_rsp_ready_o = rst_n;
+
   assign md_tag_error = md_rsp_valid_i & md_rsp_ready_o;
 
   // Unused until the throttle, flush controller and event counters are built
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   assign unused = ^{fb_unused_i, fb_late_i, md_req_ready_i, md_rsp_i, flush_req, flush_asid,
-                    stride_read, stride_write, stride_busy, merge_busy, events};
+                    stride_read, stride_write, stride_busy, merge_busy, events, state_update};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Interface checks
