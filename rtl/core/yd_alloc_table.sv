@@ -1,0 +1,490 @@
+// Allocation table
+
+`include "yd_assert.svh"
+
+module yd_alloc_table
+  import yd_pkg::*;
+(
+    input logic clk_i,
+    // The assertion macros also sample the reset for their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Only the enables, bypass and conservative degree are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input yd_cfg_t                              cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input yd_demand_t                           demand_i,
+    input yd_degree_t      [YD_NUM_ENGINES-1:0] degree_cap_i,
+    input yd_degree_t                           congestion_clamp_i,
+    input yd_eval_result_t                      eval_result_i,
+    input yd_dead_reset_t                       dead_reset_i,
+
+    output yd_route_t                                                        lookup_route_o,
+    output yd_routed_t                                                       routed_o,
+    output yd_sample_demand_t                                                sample_demand_o,
+    output logic                                                             sample_alloc_o,
+    output logic              [    YD_ALLOC_ENTRIES-1:0]                     tag_valid_o,
+    output logic              [    YD_ALLOC_ENTRIES-1:0][YD_ALLOC_TAG_W-1:0] tag_o,
+    output yd_state_update_t  [YD_UPD_DEAD:YD_UPD_ALLOC]                     update_o,
+    output logic                                                             evt_alloc_miss_o
+);
+
+  localparam int unsigned AgeW = 2;
+  localparam int unsigned RouteLevels = YD_MAX_IA_LEVEL + 2;
+  localparam int unsigned SumW = YD_DEGREE_W + 1;
+
+  typedef yd_state_e [YD_NUM_ENGINES-1:0] engine_states_t;
+  typedef yd_verdict_e [YD_NUM_ENGINES-1:0] engine_verdicts_t;
+  typedef logic [YD_ALLOC_WAYS-1:0][AgeW-1:0] set_ages_t;
+
+  // Apply one epoch's verdicts to the four states of an entry
+  function automatic engine_states_t next_states(engine_states_t current,
+                                                 engine_verdicts_t verdict);
+    logic           [YD_NUM_ENGINES-1:0] promote;
+    logic           [YD_NUM_ENGINES-1:0] was_ia;
+    logic           [YD_NUM_ENGINES-1:0] was_ib0;
+    logic           [YD_NUM_ENGINES-1:0] now_ia;
+    logic                                other_qualifies;
+    logic           [               2:0] level;
+    logic           [               3:0] depth;
+    engine_states_t                      next;
+
+    // Find promotion candidates among UI engines
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      was_ia[e]  = state_is_ia(current[e]);
+      was_ib0[e] = (current[e] == YD_ST_IB0);
+      promote[e] = (current[e] == YD_ST_UI) && (verdict[e] == YD_VERDICT_HIGH);
+    end
+
+    // Hold temporal back when another engine qualifies or is aggressive
+    other_qualifies = 1'b0;
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      if (e != int'(YD_ENG_TEMPORAL)) begin
+        other_qualifies |= promote[e] || was_ia[e];
+      end
+    end
+    if (other_qualifies) begin
+      promote[YD_ENG_TEMPORAL] = 1'b0;
+    end
+
+    // Move each engine on its own verdict
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      level   = state_ia_level(current[e]);
+      depth   = state_ib_depth(current[e]);
+      next[e] = current[e];
+      if (state_is_ib(current[e])) begin
+        if (depth != 4'd0) begin
+          next[e] = yd_state_e'({1'b1, depth - 4'd1});
+        end
+      end else if (was_ia[e]) begin
+        unique case (verdict[e])
+          YD_VERDICT_HIGH: begin
+            if (level < 3'(YD_MAX_IA_LEVEL)) begin
+              next[e] = yd_state_e'({2'b01, level + 3'd1});
+            end
+          end
+          YD_VERDICT_MID, YD_VERDICT_LOW: begin
+            next[e] = (level == 3'd0) ? YD_ST_UI : yd_state_e'({2'b01, level - 3'd1});
+          end
+          default: ;
+        endcase
+      end else if (promote[e]) begin
+        next[e] = YD_ST_IA0;
+      end else if (verdict[e] == YD_VERDICT_LOW) begin
+        next[e] = YD_ST_IB8;
+      end
+    end
+
+    // Block engines left UI, or revive IB 0 when nothing is aggressive
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      now_ia[e] = state_is_ia(next[e]);
+    end
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      if (|now_ia) begin
+        if (next[e] == YD_ST_UI) begin
+          next[e] = YD_ST_IB0;
+        end
+      end else if (was_ib0[e]) begin
+        next[e] = YD_ST_UI;
+      end
+    end
+    return next;
+  endfunction
+
+  function automatic logic state_is_legal(yd_state_e state);
+    return (state == YD_ST_UI) ||
+        (state_is_ia(state) && (state_ia_level(state) <= 3'(YD_MAX_IA_LEVEL))) ||
+        (state_is_ib(state) && (state_ib_depth(state) <= 4'(YD_MAX_IB_DEPTH)));
+  endfunction
+
+  // Table
+  logic              [YD_ALLOC_ENTRIES-1:0]                     valid_q;
+  logic              [YD_ALLOC_ENTRIES-1:0][YD_ALLOC_TAG_W-1:0] tag_q;
+  engine_states_t    [YD_ALLOC_ENTRIES-1:0]                     state_q;
+  engine_states_t    [YD_ALLOC_ENTRIES-1:0]                     state_d;
+  set_ages_t         [   YD_ALLOC_SETS-1:0]                     age_q;
+
+  // Lookup
+  logic              [  YD_ALLOC_SET_W-1:0]                     lookup_set;
+  logic              [  YD_ALLOC_TAG_W-1:0]                     lookup_tag;
+  logic              [   YD_ALLOC_WAYS-1:0]                     way_valid;
+  logic              [   YD_ALLOC_WAYS-1:0]                     way_hit;
+  engine_states_t    [   YD_ALLOC_WAYS-1:0]                     way_state;
+  set_ages_t                                                    set_ages;
+  set_ages_t                                                    set_ages_next;
+  logic                                                         hit;
+  logic              [  YD_ALLOC_WAY_W-1:0]                     hit_way;
+  logic              [  YD_ALLOC_WAY_W-1:0]                     free_way;
+  logic              [  YD_ALLOC_WAY_W-1:0]                     lru_way;
+  logic              [  YD_ALLOC_WAY_W-1:0]                     lookup_way;
+  yd_alloc_idx_t                                                lookup_entry;
+  engine_states_t                                               lookup_state;
+  logic                                                         lookup_has_ia;
+  logic                                                         allocate;
+
+  // Routing
+  logic              [            SumW-1:0]                     degree_limit;
+  yd_degree_t        [  YD_NUM_ENGINES-1:0][   RouteLevels-1:0] degree_table;
+  yd_route_t                                                    lookup_route;
+
+  // Updates
+  engine_states_t                                               eval_current;
+  engine_states_t                                               eval_next;
+  engine_states_t                                               dead_current;
+  logic                                                         eval_match;
+  logic                                                         dead_match;
+  logic                                                         eval_apply;
+  logic                                                         dead_apply;
+
+  // Registered outputs. The valid bits inside the payload copies are unused
+  // because the reset valid registers carry them.
+  logic                                                         routed_valid_q;
+  logic                                                         sample_alloc_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  yd_routed_t                                                   routed_q;
+  yd_sample_demand_t                                            sample_demand_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read the four ways of the demand's set
+  assign lookup_set = demand_i.pc_hash[YD_ALLOC_SET_W-1:0];
+  assign lookup_tag = demand_i.pc_hash[YD_PC_HASH_W-1:YD_ALLOC_SET_W];
+  assign set_ages   = age_q[lookup_set];
+
+  always_comb begin
+    for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
+      way_valid[w] = valid_q[{lookup_set, YD_ALLOC_WAY_W'(w)}];
+      way_state[w] = state_q[{lookup_set, YD_ALLOC_WAY_W'(w)}];
+      way_hit[w]   = way_valid[w] && (tag_q[{lookup_set, YD_ALLOC_WAY_W'(w)}] == lookup_tag);
+    end
+  end
+
+  // Pick the hit way, else the lowest invalid way, else the least recent way
+  always_comb begin
+    hit = |way_hit;
+    hit_way = '0;
+    lru_way = '0;
+    free_way = '0;
+    for (int w = YD_ALLOC_WAYS - 1; w >= 0; w--) begin
+      if (way_hit[w]) begin
+        hit_way = YD_ALLOC_WAY_W'(w);
+      end
+      if (set_ages[w] == AgeW'(YD_ALLOC_WAYS - 1)) begin
+        lru_way = YD_ALLOC_WAY_W'(w);
+      end
+      if (!way_valid[w]) begin
+        free_way = YD_ALLOC_WAY_W'(w);
+      end
+    end
+    if (hit) begin
+      lookup_way = hit_way;
+    end else if (!(&way_valid)) begin
+      lookup_way = free_way;
+    end else begin
+      lookup_way = lru_way;
+    end
+  end
+
+  assign allocate = demand_i.valid && !hit;
+  assign lookup_entry = {lookup_set, lookup_way};
+
+  // Take the states of the hit way. A miss reads as all UI, which is what the
+  // allocation writes.
+  always_comb begin
+    lookup_state = '{default: YD_ST_UI};
+    for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
+      if (way_hit[w]) begin
+        lookup_state = way_state[w];
+      end
+    end
+  end
+
+  always_comb begin
+    lookup_has_ia = 1'b0;
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      lookup_has_ia |= state_is_ia(lookup_state[e]);
+    end
+  end
+
+  // Age the set around the touched way
+  always_comb begin
+    for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
+      if (YD_ALLOC_WAY_W'(w) == lookup_way) begin
+        set_ages_next[w] = '0;
+      end else if (set_ages[w] < set_ages[lookup_way]) begin
+        set_ages_next[w] = set_ages[w] + 1'b1;
+      end else begin
+        set_ages_next[w] = set_ages[w];
+      end
+    end
+  end
+
+  // Precompute the clamped degree of every level. It depends on configuration
+  // and clamps only, which keeps the clamp off the tag compare path.
+  always_comb begin
+    degree_limit = SumW'(YD_MAX_DEGREE);
+    if (SumW'(congestion_clamp_i) < degree_limit) begin
+      degree_limit = SumW'(congestion_clamp_i);
+    end
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      for (int l = 0; l < RouteLevels; l++) begin
+        logic [SumW-1:0] degree;
+        degree = SumW'(cfg_i.cons_degree) + SumW'(l);
+        if (degree > degree_limit) begin
+          degree = degree_limit;
+        end
+        if (degree > SumW'(degree_cap_i[e])) begin
+          degree = SumW'(degree_cap_i[e]);
+        end
+        if (degree == '0) begin
+          degree = SumW'(1);
+        end
+        degree_table[e][l] = YD_DEGREE_W'(degree);
+      end
+    end
+  end
+
+  // Route each engine from its state at lookup
+  always_comb begin
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      yd_level_t level;
+      level = '0;
+      if (!cfg_i.bypass && state_is_ia(lookup_state[e])) begin
+        level = state_ia_level(lookup_state[e]) + 1'b1;
+      end
+      lookup_route.eng[e].train = cfg_i.engine_en[e] &&
+          (cfg_i.bypass || !state_is_ib(lookup_state[e]));
+      lookup_route.eng[e].degree = lookup_route.eng[e].train ? degree_table[e][level] : '0;
+      lookup_route.eng[e].level = lookup_route.eng[e].train ? level : '0;
+    end
+  end
+
+  assign lookup_route_o = lookup_route;
+
+  // Check the evaluation result and the dead reset against the stored PC hash
+  assign eval_current = state_q[eval_result_i.entry];
+  assign dead_current = state_q[dead_reset_i.entry];
+
+  assign eval_match = eval_result_i.valid && valid_q[eval_result_i.entry]
+      && (tag_q[eval_result_i.entry] == eval_result_i.pc_hash[YD_PC_HASH_W-1:YD_ALLOC_SET_W])
+      && (eval_result_i.entry[YD_ALLOC_IDX_W-1:YD_ALLOC_WAY_W]
+          == eval_result_i.pc_hash[YD_ALLOC_SET_W-1:0]);
+
+  assign dead_match = dead_reset_i.valid && valid_q[dead_reset_i.entry]
+      && (tag_q[dead_reset_i.entry] == dead_reset_i.pc_hash[YD_PC_HASH_W-1:YD_ALLOC_SET_W])
+      && (dead_reset_i.entry[YD_ALLOC_IDX_W-1:YD_ALLOC_WAY_W]
+          == dead_reset_i.pc_hash[YD_ALLOC_SET_W-1:0]);
+
+  // Allocation wins over both updates, and a dead reset over an evaluation
+  assign dead_apply = dead_match && !(allocate && (lookup_entry == dead_reset_i.entry));
+  assign eval_apply = eval_match && !(allocate && (lookup_entry == eval_result_i.entry))
+      && !(dead_match && (dead_reset_i.entry == eval_result_i.entry));
+
+  assign eval_next = next_states(eval_current, eval_result_i.verdict);
+
+  // Merge the writes into the state array
+  always_comb begin
+    state_d = state_q;
+    if (eval_apply) begin
+      state_d[eval_result_i.entry] = eval_next;
+    end
+    if (dead_apply) begin
+      state_d[dead_reset_i.entry] = '{default: YD_ST_UI};
+    end
+    if (allocate) begin
+      state_d[lookup_entry] = '{default: YD_ST_UI};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '{default: '{default: YD_ST_UI}};
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Allocate the tag and touch the set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      tag_q   <= '0;
+      for (int s = 0; s < YD_ALLOC_SETS; s++) begin
+        for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
+          age_q[s][w] <= AgeW'(w);
+        end
+      end
+    end else if (demand_i.valid) begin
+      age_q[lookup_set] <= set_ages_next;
+      if (!hit) begin
+        valid_q[lookup_entry] <= 1'b1;
+        tag_q[lookup_entry]   <= lookup_tag;
+      end
+    end
+  end
+
+  // Register the routed demand for cycle n+2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      routed_valid_q <= 1'b0;
+      sample_alloc_q <= 1'b0;
+    end else begin
+      routed_valid_q <= demand_i.valid;
+      sample_alloc_q <= allocate;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (demand_i.valid) begin
+      routed_q.demand <= demand_i;
+      routed_q.route <= lookup_route;
+      routed_q.entry <= lookup_entry;
+      sample_demand_q.valid <= 1'b1;
+      sample_demand_q.entry <= lookup_entry;
+      sample_demand_q.pc_hash <= demand_i.pc_hash;
+      sample_demand_q.has_ia <= lookup_has_ia;
+    end
+  end
+
+  always_comb begin
+    routed_o = routed_q;
+    routed_o.demand.valid = routed_valid_q;
+    sample_demand_o = sample_demand_q;
+    sample_demand_o.valid = routed_valid_q;
+  end
+
+  assign sample_alloc_o = sample_alloc_q;
+  assign evt_alloc_miss_o = sample_alloc_q;
+  assign tag_valid_o = valid_q;
+  assign tag_o = tag_q;
+
+  // Report every change in the cycle whose edge applies it
+  always_comb begin
+    update_o[YD_UPD_ALLOC].valid = allocate;
+    update_o[YD_UPD_ALLOC].cause = YD_UPD_ALLOC;
+    update_o[YD_UPD_ALLOC].entry = lookup_entry;
+    update_o[YD_UPD_ALLOC].pc_hash = demand_i.pc_hash;
+    update_o[YD_UPD_ALLOC].old_state = way_state[lookup_way];
+    update_o[YD_UPD_ALLOC].new_state = '{default: YD_ST_UI};
+
+    update_o[YD_UPD_EPOCH].valid = eval_apply;
+    update_o[YD_UPD_EPOCH].cause = YD_UPD_EPOCH;
+    update_o[YD_UPD_EPOCH].entry = eval_result_i.entry;
+    update_o[YD_UPD_EPOCH].pc_hash = eval_result_i.pc_hash;
+    update_o[YD_UPD_EPOCH].old_state = eval_current;
+    update_o[YD_UPD_EPOCH].new_state = eval_next;
+
+    update_o[YD_UPD_DEAD].valid = dead_apply;
+    update_o[YD_UPD_DEAD].cause = YD_UPD_DEAD;
+    update_o[YD_UPD_DEAD].entry = dead_reset_i.entry;
+    update_o[YD_UPD_DEAD].pc_hash = dead_reset_i.pc_hash;
+    update_o[YD_UPD_DEAD].old_state = dead_current;
+    update_o[YD_UPD_DEAD].new_state = '{default: YD_ST_UI};
+  end
+
+`ifndef SYNTHESIS
+  logic [YD_ALLOC_SETS-1:0] ages_permuted;
+  logic                     states_legal;
+
+  always_comb begin
+    for (int s = 0; s < YD_ALLOC_SETS; s++) begin
+      logic [YD_ALLOC_WAYS-1:0] seen;
+      seen = '0;
+      for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
+        seen[age_q[s][w]] = 1'b1;
+      end
+      ages_permuted[s] = &seen;
+    end
+  end
+
+  always_comb begin
+    states_legal = 1'b1;
+    for (int i = 0; i < YD_ALLOC_ENTRIES; i++) begin
+      for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+        states_legal &= state_is_legal(state_q[i][e]);
+      end
+    end
+  end
+
+  // Table invariants
+  `YD_ASSERT(lru_permutation, &ages_permuted)
+  `YD_ASSERT(states_are_legal, states_legal)
+  `YD_ASSERT_ONEHOT0(single_hit, way_hit)
+  `YD_ASSERT(alloc_installs, allocate |=> tag_valid_o[$past(lookup_entry)] && (tag_o[$past
+                             (lookup_entry)] == $past(lookup_tag)))
+  `YD_ASSERT(
+      one_change_per_entry,
+      (!update_o[YD_UPD_ALLOC].valid || !update_o[YD_UPD_EPOCH].valid || (update_o[YD_UPD_ALLOC].entry != update_o[YD_UPD_EPOCH].entry)) && (!update_o[YD_UPD_ALLOC].valid || !update_o[YD_UPD_DEAD].valid || (update_o[YD_UPD_ALLOC].entry != update_o[YD_UPD_DEAD].entry)) && (!update_o[YD_UPD_DEAD].valid || !update_o[YD_UPD_EPOCH].valid || (update_o[YD_UPD_DEAD].entry != update_o[YD_UPD_EPOCH].entry)))
+
+  // Routing rules per engine
+  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : gen_route_checks
+    `YD_ASSERT_NEVER(blocked_trains, demand_i.valid && !cfg_i.bypass && state_is_ib(lookup_state[e]
+                     ) && lookup_route_o.eng[e].train)
+    `YD_ASSERT_NEVER(disabled_trains, !cfg_i.engine_en[e] && lookup_route_o.eng[e].train)
+    `YD_ASSERT(degree_in_range,
+               lookup_route_o.eng[e].train
+               ? (lookup_route_o.eng[e].degree >= YD_DEGREE_W'(1))
+                 && (lookup_route_o.eng[e].degree <= YD_DEGREE_W'(YD_MAX_DEGREE))
+                 && (lookup_route_o.eng[e].level <= YD_LEVEL_W'(YD_MAX_IA_LEVEL + 1))
+               : (lookup_route_o.eng[e].degree == '0) && (lookup_route_o.eng[e].level == '0))
+    `YD_ASSERT(routed_degree_in_range,
+               routed_o.demand.valid && routed_o.route.eng[e].train
+               |-> (routed_o.route.eng[e].degree >= YD_DEGREE_W'(1))
+                   && (routed_o.route.eng[e].degree <= YD_DEGREE_W'(YD_MAX_DEGREE)))
+  end
+
+  // Update inputs name an entry of their own set
+  `YD_ASSERT(
+      eval_entry_in_set,
+      eval_result_i.valid |-> eval_result_i.entry[YD_ALLOC_IDX_W-1:YD_ALLOC_WAY_W] == eval_result_i.pc_hash[YD_ALLOC_SET_W-1:0])
+  `YD_ASSERT(
+      dead_entry_in_set,
+      dead_reset_i.valid |-> dead_reset_i.entry[YD_ALLOC_IDX_W-1:YD_ALLOC_WAY_W] == dead_reset_i.pc_hash[YD_ALLOC_SET_W-1:0])
+
+  // Outputs are known
+  `YD_ASSERT_KNOWN(routed_valid_known, routed_o.demand.valid)
+  `YD_ASSERT_KNOWN(sample_valid_known, sample_demand_o.valid)
+  `YD_ASSERT_KNOWN(sample_alloc_known, sample_alloc_o)
+  `YD_ASSERT_KNOWN(tag_valid_known, tag_valid_o)
+  `YD_ASSERT_KNOWN(tag_known, tag_o)
+  `YD_ASSERT_KNOWN(update_valid_known, {update_o[YD_UPD_ALLOC].valid, update_o[YD_UPD_EPOCH].valid,
+                                        update_o[YD_UPD_DEAD].valid})
+  `YD_ASSERT(lookup_route_known, demand_i.valid |-> !$isunknown(lookup_route_o))
+  `YD_ASSERT(routed_known, routed_o.demand.valid |-> !$isunknown(routed_o))
+  `YD_ASSERT(sample_demand_known, sample_demand_o.valid |-> !$isunknown(sample_demand_o))
+  `YD_ASSERT(sample_alloc_with_demand, sample_alloc_o |-> sample_demand_o.valid)
+
+  // Corner cases
+  `YD_COVER(cover_alloc_eval_same_entry,
+            allocate && eval_match && (lookup_entry == eval_result_i.entry))
+  `YD_COVER(cover_alloc_dead_same_entry,
+            allocate && dead_match && (lookup_entry == dead_reset_i.entry))
+  `YD_COVER(cover_dead_eval_same_entry,
+            dead_match && eval_match && (dead_reset_i.entry == eval_result_i.entry))
+  `YD_COVER(cover_hit_after_alloc, allocate ##1 demand_i.valid && hit && (lookup_entry == $past
+                                   (lookup_entry)))
+  `YD_COVER(cover_evict_valid, allocate && (&way_valid))
+`endif
+
+endmodule

@@ -1,0 +1,149 @@
+// Record intake
+
+`include "yd_assert.svh"
+
+module yd_intake
+  import yd_pkg::*;
+(
+    input logic clk_i,
+    // The assertion macros also sample the reset for their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input yd_obs_t obs_i,
+    // Only the flush enable of the configuration is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input yd_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    flush_active_i,
+
+    output yd_demand_t                 demand_o,
+    output logic                       flush_req_o,
+    output logic       [YD_ASID_W-1:0] flush_asid_o,
+    output logic                       evt_suppressed_o,
+    output logic                       evt_flush_drop_o
+);
+
+  localparam int unsigned HistoryPtrW = $clog2(YD_HISTORY_DEPTH);
+
+  logic                            record_valid_q;
+  // The stored copy of the valid bit is unused, record_valid_q carries it
+  /* verilator lint_off UNUSEDSIGNAL */
+  yd_obs_t                         record_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic     [YD_HISTORY_DEPTH-1:0] history_valid_q;
+  yd_line_t [YD_HISTORY_DEPTH-1:0] history_line_q;
+  logic     [     HistoryPtrW-1:0] history_ptr_q;
+  logic     [YD_HISTORY_DEPTH-1:0] history_hit;
+  logic                            duplicate;
+
+  logic                            asid_valid_q;
+  logic     [       YD_ASID_W-1:0] asid_q;
+  logic                            asid_change;
+
+  logic                            flush_drop;
+  logic                            accepted;
+
+  // Register the record at the end of cycle n
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q <= 1'b0;
+    end else begin
+      record_valid_q <= obs_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (obs_i.valid) begin
+      record_q <= obs_i;
+    end
+  end
+
+  // Compare the line against the last 16 records
+  always_comb begin
+    for (int unsigned i = 0; i < YD_HISTORY_DEPTH; i++) begin
+      history_hit[i] = history_valid_q[i] && (history_line_q[i] == record_q.line);
+    end
+  end
+
+  assign duplicate = |history_hit;
+
+  // Compare the ASID with the current one
+  assign asid_change = asid_valid_q && (record_q.asid != asid_q);
+
+  // Classify the record. An ASID change is checked ahead of the duplicate
+  // check, so a flush-dropped record is never counted as suppressed.
+  assign flush_drop = record_valid_q && (flush_active_i || (asid_change && cfg_i.flush_en));
+  assign accepted = record_valid_q && !flush_drop;
+
+  assign flush_req_o = record_valid_q && !flush_active_i && asid_change && cfg_i.flush_en;
+  assign flush_asid_o = record_q.asid;
+  assign evt_flush_drop_o = flush_drop;
+  assign evt_suppressed_o = accepted && duplicate;
+
+  // Form the demand
+  always_comb begin
+    demand_o.valid = accepted && !duplicate;
+    demand_o.pc = record_q.pc;
+    demand_o.pc_hash = pc_fold(record_q.pc);
+    demand_o.line = record_q.line;
+    demand_o.huge = record_q.huge;
+    demand_o.access = record_q.access;
+    demand_o.l2_hit = record_q.l2_hit;
+    demand_o.first_use = record_q.first_use;
+  end
+
+  // Track the current ASID. Records dropped while a flush is active leave it
+  // unchanged, so the flush controller sees the ASID it was started for.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asid_valid_q <= 1'b0;
+      asid_q <= '0;
+    end else if (record_valid_q && !flush_active_i) begin
+      asid_valid_q <= 1'b1;
+      asid_q <= record_q.asid;
+    end
+  end
+
+  // Write every accepted line into the history ring
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q <= '0;
+      history_ptr_q   <= '0;
+    end else if (accepted) begin
+      history_valid_q[history_ptr_q] <= 1'b1;
+      history_ptr_q <= history_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accepted) begin
+      history_line_q[history_ptr_q] <= record_q.line;
+    end
+  end
+
+  // Check that each record has one outcome
+  `YD_ASSERT_ONEHOT0(outcome_onehot, {demand_o.valid, evt_suppressed_o, evt_flush_drop_o})
+  `YD_ASSERT(flush_req_drops, flush_req_o |-> evt_flush_drop_o)
+  `YD_ASSERT_NEVER(demand_in_flush, flush_active_i && demand_o.valid)
+
+  // Check the fill order. The ring fills from entry 0 and stays full until reset.
+  `YD_ASSERT(history_fill_order,
+             (&history_valid_q) || (history_valid_q == YD_HISTORY_DEPTH'((1 << history_ptr_q) - 1)))
+
+  // Check that outputs are known
+  `YD_ASSERT_KNOWN(demand_valid_known, demand_o.valid)
+  `YD_ASSERT_KNOWN(flush_req_known, flush_req_o)
+  `YD_ASSERT_KNOWN(suppressed_known, evt_suppressed_o)
+  `YD_ASSERT_KNOWN(flush_drop_known, evt_flush_drop_o)
+  `YD_ASSERT(demand_known, demand_o.valid |-> !$isunknown(demand_o))
+  `YD_ASSERT(flush_asid_known, flush_req_o |-> !$isunknown(flush_asid_o))
+
+  // Cover the record outcomes
+  `YD_COVER(cover_suppressed, evt_suppressed_o)
+  `YD_COVER(cover_flush_req, flush_req_o)
+  `YD_COVER(cover_asid_change_kept, accepted && asid_change)
+
+endmodule
