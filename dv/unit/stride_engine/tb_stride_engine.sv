@@ -1,0 +1,760 @@
+// Stride engine unit testbench
+// Plusargs: +SEED=<n> seeds the random phases (default 1).
+
+module tb_stride_engine;
+  import yd_pkg::*;
+
+  timeunit 1ns; timeprecision 100ps;
+
+  localparam int unsigned MaxCycles = 2_000_000;
+  localparam int unsigned Entries = 128;
+  localparam int unsigned BufferJobs = 8;
+  localparam int unsigned MaxErrors = 10;
+
+  // One cycle of stimulus: a demand in n+1 and an optional flush
+  typedef struct {
+    bit         valid;
+    bit         train;
+    yd_pc_t     pc;
+    yd_line_t   line;
+    bit         huge;
+    yd_degree_t degree;
+    yd_level_t  level;
+    bit         flush;
+  } stim_t;
+
+  typedef struct {
+    bit          valid;
+    logic [31:0] tag;
+    logic [15:0] last;
+    int          stride;
+    int          conf;
+    int          generated;
+  } model_entry_t;
+
+  logic       clk_i;
+  logic       rst_ni;
+  yd_demand_t demand_i;
+  logic       lookup_train_i;
+  yd_routed_t routed_i;
+  logic       flush_i;
+  logic       cand_valid_o;
+  yd_cand_t   cand_o;
+  logic       train_drop_o;
+  logic       table_read_o;
+  logic       table_write_o;
+  logic       busy_o;
+
+  yd_stride_engine u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .demand_i      (demand_i),
+      .lookup_train_i(lookup_train_i),
+      .routed_i      (routed_i),
+      .flush_i       (flush_i),
+      .cand_valid_o  (cand_valid_o),
+      .cand_o        (cand_o),
+      .train_drop_o  (train_drop_o),
+      .table_read_o  (table_read_o),
+      .table_write_o (table_write_o),
+      .busy_o        (busy_o)
+  );
+
+  // Reference model state
+  model_entry_t model_table[Entries];
+  yd_cand_t expect_queue[$];
+  int job_left[$];
+  bit expect_valid;
+  yd_cand_t expect_cand;
+  bit expect_write;
+  stim_t routed_stim;
+
+  // Scoreboard and statistics
+  longint cycle;
+  int errors;
+  longint cands_seen;
+  longint drops_seen;
+  longint demands_sent;
+  int cand_count[yd_line_t];
+  longint first_cycle[yd_line_t];
+  longint demand_cycle[yd_line_t];
+
+  // Free-running clock
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  // Cycle watchdog
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk_i);
+      cycle++;
+      if (cycle > longint'(MaxCycles)) begin
+        $display("FAIL stride_engine: watchdog expired after %0d cycles", cycle);
+        $fatal(1, "stride_engine watchdog");
+      end
+    end
+  end
+
+  task automatic error(string msg);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, msg);
+    if (errors >= MaxErrors) begin
+      $display("FAIL stride_engine: %0d errors, first shown above", errors);
+      $fatal(1, "stride_engine failed");
+    end
+  endtask
+
+  function automatic stim_t no_stim();
+    stim_t s;
+    s.valid = 1'b0;
+    s.train = 1'b0;
+    s.pc = '0;
+    s.line = '0;
+    s.huge = 1'b0;
+    s.degree = '0;
+    s.level = '0;
+    s.flush = 1'b0;
+    return s;
+  endfunction
+
+  function automatic stim_t demand(yd_pc_t pc, yd_line_t line, bit huge, int degree, int level,
+                                   bit train = 1'b1);
+    stim_t s;
+    s = no_stim();
+    s.valid = 1'b1;
+    s.train = train;
+    s.pc = pc;
+    s.line = line;
+    s.huge = huge;
+    s.degree = yd_degree_t'(degree);
+    s.level = yd_level_t'(level);
+    return s;
+  endfunction
+
+  function automatic yd_demand_t to_demand(stim_t s);
+    yd_demand_t d;
+    d = '0;
+    d.valid = s.valid;
+    d.pc = s.pc;
+    d.pc_hash = pc_fold(s.pc);
+    d.line = s.line;
+    d.huge = s.huge;
+    d.access = YD_ACC_LOAD;
+    return d;
+  endfunction
+
+  function automatic yd_routed_t to_routed(stim_t s);
+    yd_routed_t r;
+    r = '0;
+    r.demand = to_demand(s);
+    r.route.eng[YD_ENG_STRIDE].train = s.valid && s.train;
+    r.route.eng[YD_ENG_STRIDE].degree = s.degree;
+    r.route.eng[YD_ENG_STRIDE].level = s.level;
+    return r;
+  endfunction
+
+  function automatic bit same_page(yd_line_t a, yd_line_t b, bit huge);
+    if (huge) return a[YD_LINE_W-1:YD_PAGE_2M_LINE_BITS] == b[YD_LINE_W-1:YD_PAGE_2M_LINE_BITS];
+    return a[YD_LINE_W-1:YD_PAGE_4K_LINE_BITS] == b[YD_LINE_W-1:YD_PAGE_4K_LINE_BITS];
+  endfunction
+
+  // Clear the model as a reset does
+  function automatic void model_reset();
+    for (int i = 0; i < Entries; i++) model_table[i].valid = 1'b0;
+    expect_queue.delete();
+    job_left.delete();
+    expect_valid = 1'b0;
+    expect_write = 1'b0;
+    routed_stim  = no_stim();
+  endfunction
+
+  // Train one routed demand and return its drop decision
+  function automatic bit model_train(stim_t s, output bit write);
+    int index;
+    model_entry_t e;
+    yd_cand_t cands[$];
+    logic [15:0] delta16;
+    int delta;
+    bit drop;
+    write = 1'b0;
+    if (!(s.valid && s.train)) return 1'b0;
+    index = int'(pc_fold(s.pc)) % Entries;
+    e = model_table[index];
+    if (!e.valid || e.tag != s.pc[31:0]) begin
+      e.valid = 1'b1;
+      e.tag = s.pc[31:0];
+      e.last = s.line[15:0];
+      e.stride = 0;
+      e.conf = 0;
+      e.generated = 0;
+      write = 1'b1;
+    end else begin
+      delta16 = s.line[15:0] - e.last;
+      delta   = int'($signed(delta16));
+      if (delta != 0) begin
+        write = 1'b1;
+        if (delta == e.stride) begin
+          e.conf = (e.conf == 3) ? 3 : e.conf + 1;
+          e.generated = (e.generated == 0) ? 0 : e.generated - 1;
+        end else begin
+          e.generated = 0;
+          if (e.conf >= 2) begin
+            e.conf = e.conf - 1;
+          end else if (delta >= -32 && delta <= 32) begin
+            e.stride = delta;
+            e.conf   = 1;
+          end else begin
+            e.stride = 0;
+            e.conf   = 0;
+          end
+        end
+        e.last = s.line[15:0];
+        if (e.conf >= 2 && e.stride != 0) begin
+          for (int j = e.generated + 1; j <= int'(s.degree); j++) begin
+            yd_line_t target;
+            yd_cand_t c;
+            target = s.line + yd_line_t'(longint'(j * e.stride));
+            if (!same_page(target, s.line, s.huge)) break;
+            c.trigger = s.line;
+            c.offset = yd_offset_t'(j * e.stride);
+            c.huge = s.huge;
+            c.engine = YD_ENG_STRIDE;
+            c.pc_hash = pc_fold(s.pc);
+            c.level = s.level;
+            cands.push_back(c);
+          end
+          e.generated = e.generated + cands.size();
+        end
+      end
+    end
+    drop = (cands.size() != 0) && (job_left.size() == BufferJobs) && (job_left[0] > 1);
+    if (drop) begin
+      write = 1'b0;
+      return 1'b1;
+    end
+    model_table[index] = e;
+    if (cands.size() != 0) begin
+      job_left.push_back(cands.size());
+      foreach (cands[i]) expect_queue.push_back(cands[i]);
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic string describe_mismatch(yd_cand_t got, yd_cand_t want);
+    int got_offset;
+    int want_offset;
+    got_offset  = int'($signed(got.offset));
+    want_offset = int'($signed(want.offset));
+    return $sformatf(
+        "cand_o %h %0d %0d %h, expected %h %0d %0d %h (trigger offset level hash)",
+        got.trigger,
+        got_offset,
+        got.level,
+        got.pc_hash,
+        want.trigger,
+        want_offset,
+        want.level,
+        want.pc_hash
+    );
+  endfunction
+
+  // Run one clock cycle: drive, check, and advance the model
+  task automatic step(stim_t s);
+    bit drop;
+    bit write;
+    @(negedge clk_i);
+    demand_i = to_demand(s);
+    lookup_train_i = s.valid && s.train;
+    routed_i = to_routed(routed_stim);
+    flush_i = s.flush;
+    #1;
+
+    // Check the registered outputs against last cycle's prediction
+    if (cand_valid_o !== expect_valid) begin
+      error($sformatf("cand_valid_o %b, expected %b", cand_valid_o, expect_valid));
+    end else if (expect_valid && (cand_o !== expect_cand)) begin
+      error(describe_mismatch(cand_o, expect_cand));
+    end
+    if (table_write_o !== expect_write) begin
+      error($sformatf("table_write_o %b, expected %b", table_write_o, expect_write));
+    end
+    if (table_read_o !== (s.valid && s.train)) begin
+      error($sformatf("table_read_o %b, expected %b", table_read_o, s.valid && s.train));
+    end
+    if (cand_valid_o === 1'b1) begin
+      cands_seen++;
+      if (cand_count.exists(cand_o.trigger)) cand_count[cand_o.trigger]++;
+      else cand_count[cand_o.trigger] = 1;
+      if (!first_cycle.exists(cand_o.trigger)) first_cycle[cand_o.trigger] = cycle;
+    end
+
+    // Train the routed demand and compare the drop decision
+    drop = model_train(routed_stim, write);
+    if (train_drop_o !== drop) begin
+      error($sformatf("train_drop_o %b, expected %b", train_drop_o, drop));
+    end
+    if (drop) drops_seen++;
+    if (s.flush) begin
+      for (int i = 0; i < Entries; i++) model_table[i].valid = 1'b0;
+    end
+
+    // Register this cycle's candidate and write
+    expect_write = write;
+    expect_valid = 1'b0;
+    if (expect_queue.size() != 0) begin
+      expect_valid = 1'b1;
+      expect_cand  = expect_queue.pop_front();
+      job_left[0]--;
+      if (job_left[0] == 0) void'(job_left.pop_front());
+    end
+
+    if (s.valid) begin
+      demands_sent++;
+      demand_cycle[s.line] = cycle;
+    end
+    routed_stim = s;
+  endtask
+
+  task automatic idle(int n);
+    repeat (n) step(no_stim());
+  endtask
+
+  // Let every job drain
+  task automatic drain();
+    int guard;
+    guard = 0;
+    idle(2);
+    while ((expect_queue.size() != 0 || busy_o) && guard < 200) begin
+      idle(1);
+      guard++;
+    end
+    if (busy_o) error("engine still busy after draining");
+  endtask
+
+  task automatic clear_stats();
+    cand_count.delete();
+    first_cycle.delete();
+    demand_cycle.delete();
+  endtask
+
+  function automatic int count_of(yd_line_t trigger);
+    return cand_count.exists(trigger) ? cand_count[trigger] : 0;
+  endfunction
+
+  // Assert reset for a few cycles in the middle of a cycle
+  task automatic reset_mid(int cycles);
+    @(posedge clk_i);
+    #2;
+    rst_ni = 1'b0;
+    demand_i = '0;
+    lookup_train_i = 1'b0;
+    routed_i = '0;
+    flush_i = 1'b0;
+    model_reset();
+    #1;
+    if (cand_valid_o !== 1'b0) error("cand_valid_o high during reset");
+    repeat (cycles) begin
+      @(negedge clk_i);
+      if (cand_valid_o !== 1'b0 || busy_o !== 1'b0) error("outputs active during reset");
+    end
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
+  // Make a PC of the same hash: kind 0 and 1 change the tag in its lowest or
+  // highest bit, kind 2 changes only bits above the tag
+  function automatic yd_pc_t alias_pc(yd_pc_t pc, int kind = 0);
+    case (kind)
+      0: return pc ^ 47'h401;
+      1: return pc ^ (47'd1 << 31) ^ (47'd1 << 41);
+      default: return pc ^ (47'd1 << 32) ^ (47'd1 << 42);
+    endcase
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Directed cases
+  //--------------------------------------------------------------------------
+
+  task automatic test_first_timing();
+    yd_pc_t   pc;
+    yd_line_t base;
+    $display("[%0d] first candidate timing", cycle);
+    clear_stats();
+    pc   = 47'h1000_2040;
+    base = 50'h12_3400_0010;
+    step(demand(pc, base, 0, 4, 2));
+    idle(5);
+    step(demand(pc, base + 3, 0, 4, 2));
+    idle(5);
+    step(demand(pc, base + 6, 0, 4, 2));
+    idle(8);
+    step(demand(pc, base + 9, 0, 4, 2));
+    idle(8);
+    if (count_of(base) != 0 || count_of(base + 3) != 0) error("untrained demand generated");
+    if (count_of(base + 6) != 4)
+      error($sformatf("training demand gave %0d candidates, expected 4", count_of(base + 6)));
+    if (count_of(base + 9) != 1)
+      error($sformatf("steady demand gave %0d candidates, expected 1", count_of(base + 9)));
+    foreach (first_cycle[t]) begin
+      // demand_i is cycle n+1, so the first candidate must be valid two cycles later
+      if (first_cycle[t] != demand_cycle[t] + 2) begin
+        error($sformatf(
+              "first candidate of %h at cycle %0d, demand in n+1 at %0d",
+              t,
+              first_cycle[t],
+              demand_cycle[t]
+              ));
+      end
+    end
+    drain();
+  endtask
+
+  task automatic test_steady_state();
+    yd_pc_t pc;
+    yd_line_t base;
+    int gap;
+    $display("[%0d] steady state, one candidate per demand", cycle);
+    for (int pass = 0; pass < 3; pass++) begin
+      clear_stats();
+      gap  = (pass == 0) ? 3 : (pass == 1) ? 0 : 1;
+      pc   = 47'h2000_0100 + 47'(pass * 8);
+      base = 50'h3_0000_8000 + 50'(pass) * 50'h10_0000;
+      for (int k = 0; k < 200; k++) begin
+        step(demand(pc, base + yd_line_t'(k), 1, 9, 6));
+        if (gap != 0) idle(gap);
+      end
+      drain();
+      if (count_of(base + 2) != 9)
+        error($sformatf("warm-up gave %0d candidates, expected 9", count_of(base + 2)));
+      for (int k = 3; k < 200; k++) begin
+        if (count_of(base + yd_line_t'(k)) != 1) begin
+          error($sformatf(
+                "gap %0d demand %0d gave %0d candidates, expected exactly 1",
+                gap,
+                k,
+                count_of(
+                    base + yd_line_t'(k)
+                )
+                ));
+        end
+      end
+      $display("[%0d]   gap %0d: 197 steady demands, one candidate each, drops so far %0d", cycle,
+               gap, drops_seen);
+    end
+    if (drops_seen != 0) error("steady state dropped a demand");
+  endtask
+
+  task automatic test_page_limit();
+    yd_pc_t pc;
+    yd_line_t page;
+    int stride;
+    int gap;
+    $display("[%0d] page limit, stride 8 lines on 4 KB pages at degree 8", cycle);
+    for (int pass = 0; pass < 4; pass++) begin
+      clear_stats();
+      stride = (pass < 2) ? 8 : -8;
+      gap = (pass % 2 == 0) ? 0 : 2;
+      pc = 47'h3000_0200 + 47'(pass * 16);
+      page = 50'h4_0000_0000 + 50'(pass) * 50'h1000;
+      for (int k = 0; k < 32; k++) begin
+        yd_line_t l;
+        l = (stride > 0) ? page + yd_line_t'(8 * k) : page + 50'd255 - yd_line_t'(8 * k);
+        step(demand(pc, l, 0, 8, 3));
+        if (gap != 0) idle(gap);
+      end
+      drain();
+      // Every line of the walk after the training demand is generated exactly once
+      for (int k = 0; k < 32; k++) begin
+        yd_line_t l;
+        int expected;
+        int pos;
+        l   = (stride > 0) ? page + yd_line_t'(8 * k) : page + 50'd255 - yd_line_t'(8 * k);
+        pos = k % 8;
+        if (k < 2) expected = 0;
+        else if (k == 2) expected = 5;
+        else if (pos == 0) expected = 7;
+        else expected = 0;
+        if (count_of(l) != expected) begin
+          error($sformatf(
+                "stride %0d demand %0d (page slot %0d) gave %0d candidates, expected %0d",
+                stride,
+                k,
+                pos,
+                count_of(
+                    l
+                ),
+                expected
+                ));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_negative_and_changes();
+    yd_pc_t pc;
+    yd_line_t l;
+    int strides[6] = '{-1, -5, -32, 32, 33, -33};
+    $display("[%0d] negative strides and stride changes", cycle);
+    pc = 47'h4000_0300;
+    l  = 50'h5_0000_4000;
+    foreach (strides[i]) begin
+      for (int k = 0; k < 12; k++) begin
+        l = l + yd_line_t'(longint'(strides[i]));
+        step(demand(pc, l, (i % 2) == 1, 9, 1));
+        idle(k % 3);
+      end
+    end
+    // Alternate two strides so confidence rises and falls
+    for (int k = 0; k < 40; k++) begin
+      l = l + ((k % 5 == 4) ? 50'd3 : 50'd2);
+      step(demand(pc, l, 1, 5, 2));
+    end
+    // Repeat a line, then jump far away and come back
+    step(demand(pc, l, 1, 5, 2));
+    step(demand(pc, l + 50'd1000, 1, 5, 2));
+    step(demand(pc, l + 50'd1002, 1, 5, 2));
+    step(demand(pc, l + 50'd1004, 1, 5, 2));
+    step(demand(pc, l + 50'd1006, 1, 5, 2));
+    // Lower the degree below the count already generated
+    for (int k = 0; k < 12; k++) begin
+      step(demand(pc, l + 50'd1008 + yd_line_t'(2 * k), 1, (k < 2) ? 9 : 3, 2));
+    end
+    drain();
+  endtask
+
+  task automatic test_back_to_back();
+    yd_pc_t   a;
+    yd_pc_t   b;
+    yd_pc_t   c;
+    yd_line_t la;
+    yd_line_t lb;
+    $display("[%0d] back-to-back demands of one PC and of two PCs", cycle);
+    a  = 47'h5000_0400;
+    b  = 47'h5000_0800;
+    c  = alias_pc(a);
+    la = 50'h6_0000_1000;
+    lb = 50'h6_0040_2000;
+    // Two PCs with different indices, interleaved every cycle
+    for (int k = 0; k < 30; k++) begin
+      step(demand(a, la + yd_line_t'(k), 1, 5, 1));
+      step(demand(b, lb - yd_line_t'(2 * k), 1, 4, 2));
+    end
+    drain();
+    // Two PCs of one index, interleaved with gaps of zero, one and two cycles
+    for (int gap = 0; gap < 3; gap++) begin
+      for (int k = 0; k < 10; k++) begin
+        step(demand(a, la + 50'd100 + yd_line_t'(k), 1, 5, 1));
+        idle(gap);
+        step(demand(c, lb + yd_line_t'(3 * k), 1, 5, 1));
+        idle(gap);
+      end
+    end
+    drain();
+    // One PC with mixed gaps, then an alias in between two of its demands
+    for (int k = 0; k < 30; k++) begin
+      step(demand(a, la + 50'd200 + yd_line_t'(2 * k), 1, 7, 4));
+      idle(k % 3);
+    end
+    step(demand(c, lb, 1, 7, 4));
+    step(demand(a, la + 50'd262, 1, 7, 4));
+    step(demand(alias_pc(a, 1), lb + 50'd40, 1, 7, 4));
+    step(demand(a, la + 50'd264, 1, 7, 4));
+    step(demand(alias_pc(a, 2), la + 50'd266, 1, 7, 4));
+    step(demand(a, la + 50'd264, 1, 7, 4));
+    step(demand(a, la + 50'd266, 1, 7, 4));
+    step(demand(a, la + 50'd268, 1, 7, 4));
+    drain();
+  endtask
+
+  task automatic test_huge_pages();
+    yd_pc_t   pc;
+    yd_line_t edge_line;
+    $display("[%0d] huge pages", cycle);
+    pc = 47'h6000_0500;
+    // Walk up to the end of a 2 MB page at stride 32, and across it
+    edge_line = 50'h7_0000_8000;
+    for (int k = -12; k < 6; k++) begin
+      step(demand(pc, edge_line + yd_line_t'(longint'(32 * k)), 1, 9, 5));
+    end
+    drain();
+    // Walk down from the start of a 2 MB page at stride -32
+    for (int k = 12; k > -6; k--) begin
+      step(demand(pc, edge_line + yd_line_t'(longint'(32 * k)), 1, 9, 5));
+    end
+    drain();
+    // Cross a 4 KB boundary inside a huge page, then the same lines as 4 KB pages
+    for (int k = 0; k < 20; k++) begin
+      step(demand(pc + 1, 50'h7_1234_0030 + yd_line_t'(k), 1, 9, 5));
+    end
+    drain();
+    for (int k = 0; k < 20; k++) begin
+      step(demand(pc + 2, 50'h7_1234_2030 + yd_line_t'(k), 0, 9, 5));
+    end
+    drain();
+  endtask
+
+  task automatic test_drop_rule();
+    yd_pc_t pcs[10];
+    yd_line_t base[10];
+    longint drops_before;
+    $display("[%0d] generation buffer full", cycle);
+    for (int i = 0; i < 10; i++) begin
+      pcs[i]  = 47'h7000_0000 + 47'(i * 47'h1_0000) + 47'(i);
+      base[i] = 50'h8_0000_0000 + 50'(i) * 50'h10_0000;
+    end
+    // Bring ten PCs to one confirmation short of generating
+    for (int i = 0; i < 10; i++) begin
+      step(demand(pcs[i], base[i], 1, 9, 3));
+      idle(2);
+      step(demand(pcs[i], base[i] + 50'd4, 1, 9, 3));
+      idle(2);
+    end
+    drain();
+    // Ten bursts of nine back to back: the tenth finds eight jobs ahead of it
+    drops_before = drops_seen;
+    for (int i = 0; i < 10; i++) begin
+      step(demand(pcs[i], base[i] + 50'd8, 1, 9, 3));
+    end
+    // A demand that generates nothing is taken even now
+    step(demand(47'h7fff_0000, 50'h9_0000_0000, 1, 9, 3));
+    drain();
+    if (drops_seen - drops_before != 1) begin
+      error($sformatf("%0d drops, expected exactly the tenth burst", drops_seen - drops_before));
+    end
+    // The dropped demand left its entry untouched, so the next one sees a double stride
+    step(demand(pcs[9], base[9] + 50'd12, 1, 9, 3));
+    step(demand(pcs[9], base[9] + 50'd16, 1, 9, 3));
+    drain();
+  endtask
+
+  task automatic test_flush();
+    yd_pc_t pc;
+    $display("[%0d] flush clears the table", cycle);
+    pc = 47'h0800_0600;
+    for (int k = 0; k < 6; k++) step(demand(pc, 50'h9_1000_0000 + yd_line_t'(k), 1, 4, 0));
+    drain();
+    begin
+      stim_t s;
+      s = no_stim();
+      s.flush = 1'b1;
+      step(s);
+    end
+    for (int k = 6; k < 12; k++) step(demand(pc, 50'h9_1000_0000 + yd_line_t'(k), 1, 4, 0));
+    drain();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Random traffic
+  //--------------------------------------------------------------------------
+
+  task automatic test_random(int seed, int cycles, bit with_reset, bit stress);
+    yd_pc_t pcs[16];
+    yd_line_t lines[16];
+    int strides[16];
+    bit huges[16];
+    int degrees[16];
+    int levels[16];
+    int busy_rate;
+    void'($urandom(seed));
+    $display("[%0d] random traffic, seed %0d, %0d cycles, resets %0d, stress %0d", cycle, seed,
+             cycles, with_reset, stress);
+    for (int i = 0; i < 16; i++) begin
+      pcs[i] = (i >= 12) ? alias_pc(pcs[i-12], i % 3) : 47'({$urandom(), $urandom()});
+      huges[i] = stress || $urandom_range(0, 3) == 0;
+      lines[i] = yd_line_t'({$urandom(), $urandom()});
+      strides[i] = stress ? $urandom_range(1, 4) : $urandom_range(0, 64) - 32;
+      degrees[i] = stress ? 9 : $urandom_range(1, 9);
+      levels[i] = $urandom_range(0, 6);
+    end
+    // Stress runs a demand every cycle and breaks strides often, so bursts pile up
+    busy_rate = stress ? 100 : $urandom_range(30, 100);
+    for (int c = 0; c < cycles; c++) begin
+      stim_t s;
+      int i;
+      s = no_stim();
+      if ($urandom_range(0, 99) < busy_rate) begin
+        i = $urandom_range(0, 15);
+        case (stress ? 1 + 4 * int'($urandom_range(
+            0, 4
+        ) != 0) : $urandom_range(
+            0, 19
+        ))
+          0: strides[i] = $urandom_range(0, 80) - 40;
+          1: lines[i] = lines[i] + yd_line_t'($urandom_range(0, 200));
+          2: degrees[i] = stress ? 9 : $urandom_range(1, 9);
+          3: levels[i] = $urandom_range(0, 6);
+          4: huges[i] = !huges[i];
+          default: lines[i] = lines[i] + yd_line_t'(longint'(strides[i]));
+        endcase
+        s = demand(pcs[i], lines[i], huges[i], degrees[i], levels[i], $urandom_range(0, 9) != 0);
+      end
+      step(s);
+      if (c % 20000 == 19999 && !stress) busy_rate = $urandom_range(30, 100);
+      if (with_reset && (c % 5000 == 2500)) begin
+        $display("[%0d]   reset in mid traffic", cycle);
+        reset_mid($urandom_range(1, 4));
+      end
+      if (c % 7000 == 6999 && !busy_o && !routed_stim.valid && !s.valid) begin
+        stim_t f;
+        f = no_stim();
+        f.flush = 1'b1;
+        step(f);
+      end
+    end
+    drain();
+    $display("[%0d]   %0d demands, %0d candidates, %0d drops so far", cycle, demands_sent,
+             cands_seen, drops_seen);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Sequence
+  //--------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    errors = 0;
+    cands_seen = 0;
+    drops_seen = 0;
+    demands_sent = 0;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    $display("tb_stride_engine: seed %0d", seed);
+
+    rst_ni = 1'b0;
+    demand_i = '0;
+    lookup_train_i = 1'b0;
+    routed_i = '0;
+    flush_i = 1'b0;
+    model_reset();
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    test_first_timing();
+    test_steady_state();
+    test_page_limit();
+    test_negative_and_changes();
+    test_back_to_back();
+    test_huge_pages();
+    test_drop_rule();
+    test_flush();
+    reset_mid(2);
+    test_first_timing();
+    for (int r = 0; r < 4; r++) begin
+      test_random(seed * 1000 + r, 40000, r >= 2, 1'b0);
+    end
+    test_random(seed * 1000 + 4, 20000, 1'b1, 1'b1);
+
+    if (drops_seen == 0) error("no demand was dropped in the whole run");
+    if (errors != 0) begin
+      $display("FAIL stride_engine: %0d errors", errors);
+      $fatal(1, "stride_engine failed");
+    end
+    $display("tb_stride_engine: %0d demands, %0d candidates, %0d drops, %0d cycles", demands_sent,
+             cands_seen, drops_seen, cycle);
+    $display("PASS stride_engine");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,252 @@
+// Candidate merge
+
+`include "yd_assert.svh"
+
+module yd_cand_merge
+  import yd_pkg::*;
+(
+    input logic clk_i,
+    // The assertion macros also sample the reset for their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic     [YD_NUM_ENGINES-1:0] cand_valid_i,
+    input yd_cand_t [YD_NUM_ENGINES-1:0] cand_i,
+
+    output logic                                filter_valid_o,
+    output yd_filter_req_t                      filter_o,
+    output logic           [YD_NUM_ENGINES-1:0] evt_fifo_drop_o,
+    output logic                                evt_page_drop_o,
+    output logic                                busy_o
+);
+
+  localparam int unsigned Depth = YD_CAND_FIFO_DEPTH;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned SmallSumW = YD_OFFSET_W + 1;
+  localparam int unsigned HugeSumW = YD_PAGE_2M_LINE_BITS + 1;
+
+  typedef logic [YD_ENGINE_W-1:0] engine_index_t;
+
+  // The FIFO index names the engine, so a slot does not store it
+  typedef struct packed {
+    yd_line_t    line;
+    yd_pc_hash_t pc_hash;
+    yd_level_t   level;
+  } slot_t;
+
+  logic          [YD_NUM_ENGINES-1:0][SmallSumW-1:0] small_sum;
+  logic          [YD_NUM_ENGINES-1:0][ HugeSumW-1:0] huge_sum;
+  logic          [YD_NUM_ENGINES-1:0]                in_page;
+  logic          [YD_NUM_ENGINES-1:0]                arrive;
+  logic          [YD_NUM_ENGINES-1:0]                page_drop;
+  slot_t         [YD_NUM_ENGINES-1:0]                arrival;
+
+  slot_t         [YD_NUM_ENGINES-1:0][    Depth-1:0] fifo_q;
+  logic          [YD_NUM_ENGINES-1:0][     PtrW-1:0] head_q;
+  logic          [YD_NUM_ENGINES-1:0][     PtrW-1:0] tail_q;
+  logic          [YD_NUM_ENGINES-1:0][   CountW-1:0] count_q;
+  logic          [YD_NUM_ENGINES-1:0]                stored;
+  logic          [YD_NUM_ENGINES-1:0]                full;
+
+  logic          [YD_NUM_ENGINES-1:0]                head_valid;
+  slot_t         [YD_NUM_ENGINES-1:0]                head;
+  logic          [YD_NUM_ENGINES-1:0]                top_level;
+  logic          [YD_NUM_ENGINES-1:0]                grant;
+  engine_index_t                                     grant_index;
+  logic                                              pick;
+  engine_index_t                                     last_q;
+
+  logic          [YD_NUM_ENGINES-1:0]                pop;
+  logic          [YD_NUM_ENGINES-1:0]                bypass;
+  logic          [YD_NUM_ENGINES-1:0]                push;
+  logic          [YD_NUM_ENGINES-1:0]                fifo_drop;
+
+  // Form the line and check the page. An in-page line differs from its
+  // trigger only below the page bits, so no carry leaves the page offset.
+  always_comb begin
+    for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
+      small_sum[e] = SmallSumW'(cand_i[e].trigger[YD_PAGE_4K_LINE_BITS-1:0]) +
+          SmallSumW'($signed(cand_i[e].offset));
+      huge_sum[e] = HugeSumW'(cand_i[e].trigger[YD_PAGE_2M_LINE_BITS-1:0]) +
+          HugeSumW'($signed(cand_i[e].offset));
+      if (cand_i[e].huge) begin
+        in_page[e] = !huge_sum[e][HugeSumW-1];
+        arrival[e].line = {
+          cand_i[e].trigger[YD_LINE_W-1:YD_PAGE_2M_LINE_BITS], huge_sum[e][YD_PAGE_2M_LINE_BITS-1:0]
+        };
+      end else begin
+        in_page[e] = (small_sum[e][SmallSumW-1:YD_PAGE_4K_LINE_BITS] == '0);
+        arrival[e].line = {
+          cand_i[e].trigger[YD_LINE_W-1:YD_PAGE_4K_LINE_BITS],
+          small_sum[e][YD_PAGE_4K_LINE_BITS-1:0]
+        };
+      end
+      arrival[e].pc_hash = cand_i[e].pc_hash;
+      arrival[e].level   = cand_i[e].level;
+    end
+  end
+
+  assign arrive = cand_valid_i & in_page;
+  assign page_drop = cand_valid_i & ~in_page;
+
+  // Present each engine's oldest candidate, or its arrival when the FIFO is empty
+  always_comb begin
+    for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
+      stored[e] = (count_q[e] != '0);
+      full[e] = (count_q[e] == CountW'(Depth));
+      head_valid[e] = stored[e] || arrive[e];
+      head[e] = stored[e] ? fifo_q[e][head_q[e]] : arrival[e];
+    end
+  end
+
+  // Keep the heads no other head outranks
+  always_comb begin
+    for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
+      top_level[e] = head_valid[e];
+      for (int unsigned f = 0; f < YD_NUM_ENGINES; f++) begin
+        if (head_valid[f] && (head[f].level > head[e].level)) begin
+          top_level[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Grant round robin among them, starting after the last engine picked
+  always_comb begin
+    engine_index_t candidate;
+    grant = '0;
+    grant_index = last_q;
+    for (int unsigned k = YD_NUM_ENGINES; k >= 1; k--) begin
+      candidate = last_q + engine_index_t'(k);
+      if (top_level[candidate]) begin
+        grant = '0;
+        grant[candidate] = 1'b1;
+        grant_index = candidate;
+      end
+    end
+  end
+
+  assign pick = |top_level;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= '0;
+    end else if (pick) begin
+      last_q <= grant_index;
+    end
+  end
+
+  // Pop the picked head, store an arrival that was not picked
+  assign pop = grant & stored;
+  assign bypass = grant & ~stored;
+  assign push = arrive & ~bypass & (~full | pop);
+  assign fifo_drop = arrive & ~bypass & full & ~pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
+        if (push[e]) begin
+          tail_q[e] <= tail_q[e] + 1'b1;
+        end
+        if (pop[e]) begin
+          head_q[e] <= head_q[e] + 1'b1;
+        end
+        count_q[e] <= count_q[e] + CountW'(push[e]) - CountW'(pop[e]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
+      if (push[e]) begin
+        fifo_q[e][tail_q[e]] <= arrival[e];
+      end
+    end
+  end
+
+  // Drive the filter request and the events
+  always_comb begin
+    filter_o.line = head[grant_index].line;
+    filter_o.engine = yd_engine_e'(grant_index);
+    filter_o.pc_hash = head[grant_index].pc_hash;
+    filter_o.level = head[grant_index].level;
+  end
+
+  assign filter_valid_o = pick;
+  assign evt_fifo_drop_o = fifo_drop;
+  assign evt_page_drop_o = |page_drop;
+  assign busy_o = (|stored) || (|cand_valid_i);
+
+`ifndef SYNTHESIS
+
+  // Tag stored candidates to check their order
+  int unsigned serial_q     [YD_NUM_ENGINES] [Depth];
+  int unsigned push_serial_q[YD_NUM_ENGINES];
+  int unsigned pop_serial_q [YD_NUM_ENGINES];
+  logic        level_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
+        push_serial_q[e] <= 0;
+        pop_serial_q[e]  <= 0;
+      end
+    end else begin
+      for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
+        if (push[e]) begin
+          serial_q[e][tail_q[e]] <= push_serial_q[e];
+          push_serial_q[e] <= push_serial_q[e] + 1;
+        end
+        if (pop[e]) begin
+          pop_serial_q[e] <= pop_serial_q[e] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    level_ok = 1'b1;
+    for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
+      if (head_valid[e] && (head[e].level > filter_o.level)) begin
+        level_ok = 1'b0;
+      end
+    end
+  end
+
+`endif
+
+  // Inputs
+  `YD_ASSERT_KNOWN(CandValidKnown, cand_valid_i)
+  `YD_ASSERT(CandEngine0, cand_valid_i[0] |-> cand_i[0].engine == yd_engine_e'(0))
+  `YD_ASSERT(CandEngine1, cand_valid_i[1] |-> cand_i[1].engine == yd_engine_e'(1))
+  `YD_ASSERT(CandEngine2, cand_valid_i[2] |-> cand_i[2].engine == yd_engine_e'(2))
+  `YD_ASSERT(CandEngine3, cand_valid_i[3] |-> cand_i[3].engine == yd_engine_e'(3))
+
+  // FIFOs
+  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_fifo_check
+    `YD_ASSERT_NEVER(FifoOverflow, push[e] && full[e] && !pop[e])
+    `YD_ASSERT_NEVER(FifoUnderflow, pop[e] && !stored[e])
+    `YD_ASSERT(FifoOrder, pop[e] |-> serial_q[e][head_q[e]] == pop_serial_q[e])
+    `YD_ASSERT(FifoCount, count_q[e] <= CountW'(Depth))
+    `YD_ASSERT(BypassOnlyWhenEmpty, bypass[e] |-> !stored[e] && arrive[e])
+    `YD_ASSERT_ONEHOT0(OneOutcome, {push[e], bypass[e], fifo_drop[e], page_drop[e]})
+  end
+
+  // Pick
+  `YD_ASSERT_ONEHOT0(OnePick, grant)
+  `YD_ASSERT(PickWhenWaiting, (|head_valid) |-> filter_valid_o)
+  `YD_ASSERT(PickHighestLevel, filter_valid_o |-> level_ok)
+  `YD_ASSERT(FilterKnown, filter_valid_o |-> !$isunknown(filter_o))
+
+  `YD_COVER(CoverFifoDrop, |fifo_drop)
+  `YD_COVER(CoverPageDrop, |page_drop)
+  `YD_COVER(CoverBypass, |bypass)
+  `YD_COVER(CoverContention, $countones(head_valid) > 1)
+
+endmodule

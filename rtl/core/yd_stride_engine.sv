@@ -1,0 +1,506 @@
+// PC stride engine
+
+`include "yd_assert.svh"
+
+module yd_stride_engine
+  import yd_pkg::*;
+(
+    input logic clk_i,
+    // The assertion macros also sample the reset for their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // The read in n+1 needs only the valid bit and the PC hash, and n+2 has no
+    // use for the allocation entry index
+    /* verilator lint_off UNUSEDSIGNAL */
+    input yd_demand_t demand_i,
+    input logic       lookup_train_i,
+    input yd_routed_t routed_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       flush_i,
+
+    output logic     cand_valid_o,
+    output yd_cand_t cand_o,
+    output logic     train_drop_o,
+    output logic     table_read_o,
+    output logic     table_write_o,
+    output logic     busy_o
+);
+
+  // Table geometry and entry fields
+  localparam int unsigned Entries = 128;
+  localparam int unsigned IndexW = $clog2(Entries);
+  localparam int unsigned WordW = 64;
+  localparam int unsigned TagW = 32;
+  localparam int unsigned LastW = 16;
+  localparam int unsigned StrideW = 7;
+  localparam int unsigned ConfW = 2;
+  localparam int unsigned PadW = WordW - TagW - LastW - StrideW - ConfW - YD_DEGREE_W;
+  localparam logic signed [LastW-1:0] DeltaMax = 16'sd32;
+  localparam logic signed [StrideW-1:0] StrideMax = 7'sd32;
+  localparam yd_degree_t MaxDegree = yd_degree_t'(YD_MAX_DEGREE);
+  localparam logic [ConfW-1:0] ConfMax = 2'd3;
+  localparam logic [ConfW-1:0] ConfGenerate = 2'd2;
+
+  // Generation buffer: one job being pushed plus the waiting jobs
+  localparam int unsigned WaitDepth = YD_MAX_DEGREE - 2;
+  localparam int unsigned WaitPtrW = $clog2(WaitDepth);
+  localparam int unsigned WaitCountW = $clog2(WaitDepth + 1);
+
+  // Offsets are clamped to this reach before the page compare
+  localparam int unsigned ReachMax = 2 ** (YD_OFFSET_W - 1) - 1;
+
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic signed [StrideW-1:0] stride_t;
+
+  typedef struct packed {
+    logic [PadW-1:0]  pad;
+    logic [TagW-1:0]  tag;
+    logic [LastW-1:0] last;
+    stride_t          stride;
+    logic [ConfW-1:0] conf;
+    yd_degree_t       generated;
+  } entry_t;
+
+  // A job's offset is that of the candidate pushed last, or of the line
+  // before its first candidate while nothing has been pushed.
+  typedef struct packed {
+    yd_line_t    trigger;
+    logic        huge_page;
+    yd_pc_hash_t pc_hash;
+    yd_level_t   level;
+    stride_t     stride;
+    yd_offset_t  offset;
+    yd_degree_t  remaining;
+  } job_t;
+
+  // Read stage (n+1)
+  logic                                     read_en;
+  index_t                                   read_index;
+  logic                                     read_q;
+  index_t                                   read_index_q;
+  logic          [               WordW-1:0] read_data;
+
+  // Evaluate stage (n+2)
+  yd_eng_route_t                            route;
+  logic                                     train;
+  index_t                                   index;
+  yd_line_t                                 line;
+  logic                                     forward_new;
+  logic                                     forward_old;
+  entry_t                                   entry;
+  logic                                     hit;
+  logic          [               LastW-1:0] delta;
+  logic          [               LastW-1:0] stride_wide;
+  logic                                     delta_zero;
+  logic                                     delta_match;
+  logic                                     delta_small;
+  entry_t                                   entry_new;
+  yd_degree_t                               generated_base;
+  logic                                     generate_ok;
+
+  // Offsets and page reach
+  yd_offset_t    [         YD_MAX_DEGREE:0] step;
+  logic          [YD_PAGE_2M_LINE_BITS-1:0] page_pos;
+  logic          [YD_PAGE_4K_LINE_BITS-1:0] room_up_small;
+  logic          [YD_PAGE_2M_LINE_BITS-1:0] room_up;
+  yd_offset_t                               limit_up;
+  yd_offset_t                               limit_down;
+  logic          [         YD_MAX_DEGREE:1] reach;
+  yd_degree_t                               reach_last;
+
+  // New job
+  logic                                     job_valid;
+  yd_degree_t                               job_count;
+  yd_offset_t                               job_base;
+  yd_offset_t                               job_first;
+  job_t                                     job;
+  logic                                     drop;
+  logic                                     take;
+  logic                                     launch;
+
+  // Table write and forwarding
+  logic                                     write_valid_q;
+  index_t                                   write_index_q;
+  entry_t                                   write_entry_q;
+  logic                                     retire_valid_q;
+  index_t                                   retire_index_q;
+  entry_t                                   retire_entry_q;
+  logic          [             Entries-1:0] entry_valid_q;
+  logic          [             Entries-1:0] entry_valid_d;
+
+  // Generator
+  logic                                     cur_valid_q;
+  logic                                     cur_valid_d;
+  job_t                                     cur_q;
+  job_t                                     cur_d;
+  logic                                     cur_last;
+  yd_offset_t                               cur_next_offset;
+  job_t          [           WaitDepth-1:0] wait_q;
+  logic          [            WaitPtrW-1:0] wait_head_q;
+  logic          [            WaitPtrW-1:0] wait_tail_q;
+  logic          [          WaitCountW-1:0] wait_count_q;
+  logic                                     wait_empty;
+  logic                                     wait_full;
+  logic                                     wait_push;
+  logic                                     wait_pop;
+  logic                                     cand_valid_d;
+  yd_cand_t                                 cand_d;
+  logic                                     cand_valid_q;
+  yd_cand_t                                 cand_q;
+
+  // Launch the table read in n+1
+  assign read_en = demand_i.valid && lookup_train_i;
+  assign read_index = demand_i.pc_hash[IndexW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= read_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_en) begin
+      read_index_q <= read_index;
+    end
+  end
+
+  yd_ram_1r1w #(
+      .DEPTH(Entries),
+      .WIDTH(WordW)
+  ) u_table (
+      .clk_i    (clk_i),
+      .rd_en_i  (read_en),
+      .rd_addr_i(read_index),
+      .rd_data_o(read_data),
+      .wr_en_i  (write_valid_q),
+      .wr_addr_i(write_index_q),
+      .wr_data_i(write_entry_q)
+  );
+
+  // Decode the routed demand in n+2
+  assign route = routed_i.route.eng[YD_ENG_STRIDE];
+  assign train = routed_i.demand.valid && route.train;
+  assign index = routed_i.demand.pc_hash[IndexW-1:0];
+  assign line = routed_i.demand.line;
+
+  // Forward the writes the macro read could not see. The write issued this
+  // cycle is newer than the one issued last cycle.
+  assign forward_new = write_valid_q && (write_index_q == index);
+  assign forward_old = retire_valid_q && (retire_index_q == index);
+
+  always_comb begin
+    if (forward_new) begin
+      entry = write_entry_q;
+    end else if (forward_old) begin
+      entry = retire_entry_q;
+    end else begin
+      entry = entry_t'(read_data);
+    end
+  end
+
+  // Compare tag and stride
+  assign hit = entry_valid_q[index] && (entry.tag == routed_i.demand.pc[TagW-1:0]);
+  assign delta = line[LastW-1:0] - entry.last;
+  assign stride_wide = LastW'($signed(entry.stride));
+  assign delta_zero = (delta == '0);
+  assign delta_match = (delta == stride_wide);
+  assign delta_small = ($signed(delta) >= -DeltaMax) && ($signed(delta) <= DeltaMax);
+
+  // Train the entry
+  always_comb begin
+    entry_new = entry;
+    entry_new.pad = '0;
+    entry_new.last = line[LastW-1:0];
+    generated_base = '0;
+    if (!hit) begin
+      entry_new = '0;
+      entry_new.tag = routed_i.demand.pc[TagW-1:0];
+      entry_new.last = line[LastW-1:0];
+    end else if (delta_match) begin
+      entry_new.conf = (entry.conf == ConfMax) ? ConfMax : entry.conf + 1'b1;
+      generated_base = (entry.generated == '0) ? '0 : entry.generated - 1'b1;
+    end else if (entry.conf >= ConfGenerate) begin
+      entry_new.conf = entry.conf - 1'b1;
+    end else if (delta_small) begin
+      entry_new.stride = stride_t'(delta);
+      entry_new.conf   = 2'd1;
+    end else begin
+      entry_new.stride = '0;
+      entry_new.conf   = '0;
+    end
+    entry_new.generated = job_valid ? reach_last : generated_base;
+  end
+
+  // Generation keeps the stored stride, because it needs a confidence of two
+  assign generate_ok = hit && !delta_zero && (entry_new.conf >= ConfGenerate) &&
+      (entry.stride != '0);
+
+  // Form j x stride by shift and add
+  always_comb begin
+    yd_offset_t x1;
+    x1 = yd_offset_t'($signed(entry.stride));
+    step[0] = '0;
+    step[1] = x1;
+    step[2] = x1 <<< 1;
+    step[3] = (x1 <<< 1) + x1;
+    step[4] = x1 <<< 2;
+    step[5] = (x1 <<< 2) + x1;
+    step[6] = (x1 <<< 2) + (x1 <<< 1);
+    step[7] = (x1 <<< 3) - x1;
+    step[8] = x1 <<< 3;
+    step[9] = (x1 <<< 3) + x1;
+  end
+
+  // Measure the room left in the trigger's page on either side
+  assign page_pos = routed_i.demand.huge ? line[YD_PAGE_2M_LINE_BITS-1:0] :
+      YD_PAGE_2M_LINE_BITS'(line[YD_PAGE_4K_LINE_BITS-1:0]);
+  assign room_up_small = ~line[YD_PAGE_4K_LINE_BITS-1:0];
+  assign room_up = routed_i.demand.huge ? ~line[YD_PAGE_2M_LINE_BITS-1:0] :
+      YD_PAGE_2M_LINE_BITS'(room_up_small);
+  assign limit_up = (room_up > YD_PAGE_2M_LINE_BITS'(ReachMax)) ? yd_offset_t'(ReachMax) :
+      yd_offset_t'(room_up);
+  assign limit_down = (page_pos > YD_PAGE_2M_LINE_BITS'(ReachMax)) ? -yd_offset_t'(ReachMax) :
+      -yd_offset_t'(page_pos);
+
+  // Find the last j within both the page and the degree
+  always_comb begin
+    for (int unsigned j = 1; j <= YD_MAX_DEGREE; j++) begin
+      reach[j] = (step[j] <= limit_up) && (step[j] >= limit_down) &&
+          (yd_degree_t'(j) <= route.degree);
+    end
+  end
+
+  always_comb begin
+    reach_last = '0;
+    for (int unsigned j = 1; j <= YD_MAX_DEGREE; j++) begin
+      if (reach[j]) begin
+        reach_last = yd_degree_t'(j);
+      end
+    end
+  end
+
+  // Size the new job
+  assign job_valid = train && generate_ok && (reach_last > generated_base);
+  assign job_count = reach_last - generated_base;
+  assign job_base  = step[generated_base];
+  assign job_first = step[generated_base+1'b1];
+
+  always_comb begin
+    job.trigger = line;
+    job.huge_page = routed_i.demand.huge;
+    job.pc_hash = routed_i.demand.pc_hash;
+    job.level = route.level;
+    job.stride = entry.stride;
+    job.offset = job_base;
+    job.remaining = job_count;
+  end
+
+  // Drop a demand whose job finds every buffer slot taken
+  assign cur_last = cur_valid_q && (cur_q.remaining == 1);
+  assign wait_empty = (wait_count_q == '0);
+  assign wait_full = (wait_count_q == WaitCountW'(WaitDepth));
+  assign drop = job_valid && cur_valid_q && !cur_last && wait_full;
+  assign take = train && !drop;
+  assign launch = job_valid && take;
+
+  assign train_drop_o = train && drop;
+
+  // Register the table write for n+3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q  <= 1'b0;
+      retire_valid_q <= 1'b0;
+    end else begin
+      write_valid_q  <= take && !(hit && delta_zero);
+      retire_valid_q <= write_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_index_q  <= index;
+    write_entry_q  <= entry_new;
+    retire_index_q <= write_index_q;
+    retire_entry_q <= write_entry_q;
+  end
+
+  // Set a valid bit on allocation, clear all on a flush
+  always_comb begin
+    entry_valid_d = entry_valid_q;
+    if (take && !hit) begin
+      entry_valid_d[index] = 1'b1;
+    end
+    if (flush_i) begin
+      entry_valid_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+    end else begin
+      entry_valid_q <= entry_valid_d;
+    end
+  end
+
+  // Push one candidate a cycle, the current job ahead of a new one
+  assign cur_next_offset = cur_q.offset + yd_offset_t'($signed(cur_q.stride));
+  assign wait_pop = cur_last && !wait_empty;
+  assign wait_push = launch && cur_valid_q && !(cur_last && wait_empty);
+
+  always_comb begin
+    cur_valid_d = cur_valid_q;
+    cur_d = cur_q;
+    cand_valid_d = 1'b0;
+    cand_d = cand_q;
+    if (cur_valid_q) begin
+      cand_valid_d = 1'b1;
+      cand_d.trigger = cur_q.trigger;
+      cand_d.offset = cur_next_offset;
+      cand_d.huge = cur_q.huge_page;
+      cand_d.pc_hash = cur_q.pc_hash;
+      cand_d.level = cur_q.level;
+      if (!cur_last) begin
+        cur_d.offset = cur_next_offset;
+        cur_d.remaining = cur_q.remaining - 1'b1;
+      end else if (!wait_empty) begin
+        cur_d = wait_q[wait_head_q];
+      end else if (launch) begin
+        cur_d = job;
+      end else begin
+        cur_valid_d = 1'b0;
+      end
+    end else if (launch) begin
+      cand_valid_d = 1'b1;
+      cand_d.trigger = job.trigger;
+      cand_d.offset = job_first;
+      cand_d.huge = job.huge_page;
+      cand_d.pc_hash = job.pc_hash;
+      cand_d.level = job.level;
+      cur_valid_d = (job_count != 1);
+      cur_d = job;
+      cur_d.offset = job_first;
+      cur_d.remaining = job_count - 1'b1;
+    end
+    cand_d.engine = YD_ENG_STRIDE;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q  <= 1'b0;
+      cand_valid_q <= 1'b0;
+    end else begin
+      cur_valid_q  <= cur_valid_d;
+      cand_valid_q <= cand_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cur_q  <= cur_d;
+    cand_q <= cand_d;
+  end
+
+  // Queue waiting jobs in arrival order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_head_q  <= '0;
+      wait_tail_q  <= '0;
+      wait_count_q <= '0;
+    end else begin
+      if (wait_push) begin
+        wait_tail_q <= (wait_tail_q == WaitPtrW'(WaitDepth - 1)) ? '0 : wait_tail_q + 1'b1;
+      end
+      if (wait_pop) begin
+        wait_head_q <= (wait_head_q == WaitPtrW'(WaitDepth - 1)) ? '0 : wait_head_q + 1'b1;
+      end
+      wait_count_q <= wait_count_q + WaitCountW'(wait_push) - WaitCountW'(wait_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wait_push) begin
+      wait_q[wait_tail_q] <= job;
+    end
+  end
+
+  // Drive the outputs
+  assign cand_valid_o = cand_valid_q;
+  assign cand_o = cand_q;
+  assign table_read_o = read_en;
+  assign table_write_o = write_valid_q;
+  assign busy_o = read_q || write_valid_q || cur_valid_q || cand_valid_q;
+
+`ifndef SYNTHESIS
+
+  // Only the trigger, offset and page size matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic cand_in_page(yd_cand_t cand);
+    yd_line_t target;
+    target = cand.trigger + yd_line_t'($signed(cand.offset));
+    if (cand.huge) begin
+      return target[YD_LINE_W-1:YD_PAGE_2M_LINE_BITS] ==
+          cand.trigger[YD_LINE_W-1:YD_PAGE_2M_LINE_BITS];
+    end
+    return target[YD_LINE_W-1:YD_PAGE_4K_LINE_BITS] ==
+        cand.trigger[YD_LINE_W-1:YD_PAGE_4K_LINE_BITS];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tag waiting jobs to check their order
+  int unsigned wait_serial_q [WaitDepth];
+  int unsigned push_serial_q;
+  int unsigned pop_serial_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_serial_q <= 0;
+      pop_serial_q  <= 0;
+    end else begin
+      if (wait_push) begin
+        wait_serial_q[wait_tail_q] <= push_serial_q;
+        push_serial_q <= push_serial_q + 1;
+      end
+      if (wait_pop) begin
+        pop_serial_q <= pop_serial_q + 1;
+      end
+    end
+  end
+
+`endif
+
+  // Read and training order
+  `YD_ASSERT(TrainAfterRead, train |-> read_q && (read_index_q == index))
+  `YD_ASSERT(DegreeInRange, train |-> route.degree <= MaxDegree)
+  `YD_ASSERT_NEVER(DropWithoutTrain, train_drop_o && !train)
+
+  // Entry invariants
+  `YD_ASSERT(GeneratedInRange, train && hit |-> entry.generated <= MaxDegree)
+  `YD_ASSERT(StrideInRange,
+             train && hit |-> (entry.stride >= -StrideMax) && (entry.stride <= StrideMax))
+  `YD_ASSERT(WrittenGeneratedInRange, write_valid_q |-> write_entry_q.generated <= MaxDegree)
+
+  // Generation buffer
+  `YD_ASSERT_NEVER(WaitOverflow, wait_push && wait_full && !wait_pop)
+  `YD_ASSERT_NEVER(WaitUnderflow, wait_pop && wait_empty)
+  `YD_ASSERT(WaitOrder, wait_pop |-> wait_serial_q[wait_head_q] == pop_serial_q)
+  `YD_ASSERT(WaitBehindCurrent, !wait_empty |-> cur_valid_q)
+  `YD_ASSERT(CurrentNotEmpty, cur_valid_q |-> cur_q.remaining != '0)
+  `YD_ASSERT(JobSize, launch |-> job_count != '0 && job_count <= MaxDegree)
+
+  // Candidate output
+  `YD_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
+  `YD_ASSERT(CandKnown, cand_valid_o |-> !$isunknown(cand_o))
+  `YD_ASSERT(CandEngine, cand_valid_o |-> cand_o.engine == YD_ENG_STRIDE)
+  `YD_ASSERT(CandOffsetNonZero, cand_valid_o |-> cand_o.offset != '0)
+  `YD_ASSERT(CandInPage, cand_valid_o |-> cand_in_page(cand_o))
+  `YD_ASSERT(CandEveryCycle, cur_valid_q |=> cand_valid_o)
+
+  `YD_COVER(CoverDrop, train_drop_o)
+  `YD_COVER(CoverWaitFull, wait_full)
+  `YD_COVER(CoverForwardNew, train && forward_new)
+  `YD_COVER(CoverForwardOld, train && forward_old && !forward_new)
+
+endmodule
