@@ -7,11 +7,16 @@ read_verilog $::env(YD_NETLIST)
 link_design yd_pf
 read_sdc $::env(YD_SDC)
 
-# Time data pins only, because resets are not yet buffered
-set reset_pins [get_pins -hierarchical -quiet */RESETN]
-if {[llength $reset_pins] > 0} {
-  set_false_path -through $reset_pins
+# Time data pins only. The reset tree is not buffered before placement, so
+# paths that start at the reset synchronizer are left out.
+set sync_cells [get_cells -quiet u_reset_sync*]
+if {[llength $sync_cells] == 0} {
+  puts "report: no reset synchronizer cells found"
+  exit 1
 }
+set_false_path -from $sync_cells
+
 report_checks -path_delay max -group_path_count 1 -digits 1 -fields {fanout}
+report_checks -path_delay max -group_path_count 12 -endpoint_path_count 1 -format end -digits 1
 report_wns -digits 1
 report_tns -digits 1

@@ -21,7 +21,7 @@ done
 
 echo "synth: reading the cell count"
 macros=$(grep -cE '^\s*fakeregfile_[0-9x]+\s' "$netlist" || true)
-cells=$(awk '/^ +[0-9]+ +[0-9.]+ +cells$/ {print $1; exit} /Number of cells:/ {print $NF; exit}' "$stat")
+cells=$(awk '/^ +[0-9]+ +[0-9.E+-]+ +cells$/ {print $1; exit} /Number of cells:/ {print $NF; exit}' "$stat")
 [[ -n $cells ]] || { echo "synth: no cell count in $stat" >&2; exit 1; }
 echo "synth: $cells cells in total, of which $macros are register file macros"
 
