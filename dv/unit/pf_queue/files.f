@@ -1,0 +1,4 @@
+rtl/pkg/yd_pkg.sv
+rtl/core/yd_pf_queue.sv
+dv/unit/sandbox_queue/yd_sbq_model_pkg.sv
+dv/unit/pf_queue/tb_pf_queue.sv

@@ -1,0 +1,286 @@
+// Prefetch queue unit testbench
+// Plusargs: +SEED=<n> reseeds the stimulus (default from +verilator+seed), +CYCLES=<n> random cycles (default 100000)
+
+module tb_pf_queue;
+  import yd_pkg::*;
+  import yd_sbq_model_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned DrainLimit = 200;
+
+  logic                                       clk_i;
+  logic                                       rst_ni;
+
+  // Stimulus
+  yd_cfg_t                                    cfg;
+  logic                 [YD_CONGESTION_W-1:0] congestion;
+  logic                                       push_valid;
+  yd_queue_entry_t                            push;
+  logic                                       pf_ready;
+
+  // Outputs
+  logic                                       pf_valid;
+  yd_pf_req_t                                 pf;
+  logic                                       unpin_valid;
+  yd_sb_loc_t                                 unpin_loc;
+  logic                                       invalidate_valid;
+  yd_sb_loc_t                                 invalidate_loc;
+  yd_pc_engine_report_t                       issue_report;
+  logic                 [ YD_NUM_ENGINES-1:0] evt_queue_drop;
+  logic                 [ YD_NUM_ENGINES-1:0] evt_issued;
+
+  yd_pf_queue u_pf_queue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg),
+      .congestion_i      (congestion),
+      .push_valid_i      (push_valid),
+      .push_i            (push),
+      .pf_ready_i        (pf_ready),
+      .pf_valid_o        (pf_valid),
+      .pf_o              (pf),
+      .unpin_valid_o     (unpin_valid),
+      .unpin_loc_o       (unpin_loc),
+      .invalidate_valid_o(invalidate_valid),
+      .invalidate_loc_o  (invalidate_loc),
+      .issue_report_o    (issue_report),
+      .evt_queue_drop_o  (evt_queue_drop),
+      .evt_issued_o      (evt_issued)
+  );
+
+  // Clock and watchdog
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  longint cycle;
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk_i);
+      cycle++;
+      if (cycle > WatchdogCycles) begin
+        $display("FAIL pf_queue: watchdog expired after %0d cycles", cycle);
+        $fatal(1);
+      end
+    end
+  end
+
+  event_log coverage = new();
+  queue_model queue = new(coverage);
+  string test_name;
+  int unsigned checks;
+
+  // Every pushed entry carries a serial number in its line and leaves once
+  longint next_serial;
+  bit outstanding[longint];
+  yd_line_t issued_lines[$];
+  int unsigned drops;
+
+  function automatic void fail(string reason);
+    $display("FAIL pf_queue: [%s] cycle %0d: %s", test_name, cycle, reason);
+    $fatal(1);
+  endfunction
+
+  function automatic void expect_true(bit condition, string what);
+    checks++;
+    if (!condition) fail(what);
+  endfunction
+
+  function automatic void check_cycle();
+    bit expect_valid;
+    yd_queue_entry_t expect_out;
+    yd_fill_e expect_fill;
+
+    if (!rst_ni) begin
+      queue.reset();
+      outstanding.delete();
+      if (pf_valid || unpin_valid || invalidate_valid || issue_report.valid
+          || (evt_issued != '0) || (evt_queue_drop != '0))
+        fail("an output is valid during reset");
+      return;
+    end
+
+    expect_valid = queue.out_valid;
+    expect_out   = queue.out_entry;
+    expect_fill  = queue.out_fill;
+    queue.cycle(pf_ready, congestion, cfg.llc_threshold, push_valid, push);
+
+    checks++;
+    if (pf_valid !== expect_valid) fail("pf_valid differs from the model");
+    if (pf_valid && ((pf.line !== expect_out.line) || (pf.engine !== expect_out.engine)
+                     || (pf.fill !== expect_fill)))
+      fail($sformatf("prefetch %p, model line %h", pf, expect_out.line));
+    if (unpin_valid !== queue.issued) fail("unpin differs");
+    if (unpin_valid && (unpin_loc !== queue.issued_entry.loc)) fail("unpin location differs");
+    if (issue_report.valid !== queue.issued) fail("issue report differs");
+    if (issue_report.valid && ((issue_report.pc_hash !== queue.issued_entry.pc_hash)
+                               || (issue_report.engine !== queue.issued_entry.engine)))
+      fail("issue report payload differs");
+    if (evt_issued !== (queue.issued ? 4'(1 << queue.issued_entry.engine) : 4'd0))
+      fail("issued event differs");
+    if (invalidate_valid !== queue.dropped) fail("invalidate differs");
+    if (invalidate_valid && (invalidate_loc !== queue.dropped_entry.loc))
+      fail("invalidate location differs");
+    if (evt_queue_drop !== (queue.dropped ? 4'(1 << queue.dropped_entry.engine) : 4'd0))
+      fail("drop event differs");
+
+    // Nothing is lost or duplicated except by a counted drop
+    if (unpin_valid) begin
+      if (!outstanding.exists(longint'(pf.line))) fail("issued an entry twice or never pushed");
+      outstanding.delete(longint'(pf.line));
+      issued_lines.push_back(pf.line);
+    end
+    if (invalidate_valid) begin
+      if (!outstanding.exists(longint'(queue.dropped_entry.line))) fail("dropped an unknown entry");
+      outstanding.delete(longint'(queue.dropped_entry.line));
+      drops++;
+    end
+    if (push_valid) outstanding[longint'(push.line)] = 1;
+    if (queue.occupancy() > YD_QUEUE_DEPTH + 1) fail("occupancy above the depth");
+  endfunction
+
+  task automatic step();
+    #1;
+    check_cycle();
+    @(negedge clk_i);
+    push_valid = 1'b0;
+    push = yd_queue_entry_t'({$urandom, $urandom, $urandom});
+  endtask
+
+  task automatic put(int level, yd_engine_e engine);
+    push_valid = 1'b1;
+    push.line = yd_line_t'(next_serial);
+    push.engine = engine;
+    push.pc_hash = 10'($urandom);
+    push.level = 3'(level);
+    push.loc = 8'(next_serial);
+    next_serial++;
+  endtask
+
+  task automatic drain();
+    int waited = 0;
+    pf_ready = 1'b1;
+    while (queue.out_valid || queue.slots.size() != 0) begin
+      step();
+      if (++waited > DrainLimit) fail("queue did not drain");
+    end
+    step();
+    expect_true(outstanding.size() == 0, "every entry issued or dropped");
+  endtask
+
+  task automatic start_test(string name);
+    test_name = name;
+    $display("[%0d] test %s", cycle, name);
+    rst_ni = 1'b0;
+    step();
+    rst_ni = 1'b1;
+    pf_ready = 1'b1;
+    congestion = '0;
+    cfg.llc_threshold = 2'd2;
+    issued_lines.delete();
+    drops = 0;
+  endtask
+
+  // Push on every cycle into a full queue while the port accepts now and then
+  task automatic test_full_queue();
+    start_test("full queue with occasional accepts");
+    pf_ready = 1'b0;
+    for (int i = 0; i < 33; i++) begin
+      put(i % 7, yd_engine_e'(i % 4));
+      step();
+    end
+    expect_true(drops == 0, "33 entries fit with the output register");
+    for (int i = 0; i < 40; i++) begin
+      pf_ready = (i % 3 == 0);
+      put($urandom_range(6), yd_engine_e'($urandom_range(3)));
+      step();
+    end
+    expect_true(drops == 40 - 14, "one drop for every push without an accept");
+    drain();
+  endtask
+
+  // Equal levels leave in arrival order
+  task automatic test_age_order();
+    longint first_serial;
+    start_test("age order within a level");
+    first_serial = next_serial;
+    pf_ready = 1'b0;
+    for (int i = 0; i < 20; i++) begin
+      put(3, YD_ENG_STREAM);
+      step();
+    end
+    drain();
+    expect_true(issued_lines.size() == 20, "all issued");
+    foreach (issued_lines[i]) begin
+      expect_true(issued_lines[i] == yd_line_t'(first_serial + i), "arrival order");
+    end
+  endtask
+
+  task automatic test_random(int cycles);
+    int push_pct, ready_pct;
+    start_test("random traffic");
+    for (int i = 0; i < cycles; i++) begin
+      if (i % 500 == 0) begin
+        push_pct = $urandom_range(100);
+        ready_pct = $urandom_range(3) * 33 + 1;
+        cfg.llc_threshold = 2'($urandom);
+      end
+      if ($urandom_range(99) < push_pct) put($urandom_range(7), yd_engine_e'($urandom_range(3)));
+      pf_ready = ($urandom_range(99) < ready_pct);
+      if ($urandom_range(9) == 0) congestion = 2'($urandom);
+      if ($urandom_range(4999) == 0) begin
+        coverage.hit("reset_mid_traffic");
+        rst_ni = 1'b0;
+        step();
+        rst_ni = 1'b1;
+      end
+      step();
+    end
+    drain();
+  endtask
+
+  string required[] = '{
+      "queue_overtake",
+      "queue_full_push_on_issue",
+      "queue_full_backpressure",
+      "queue_drop",
+      "fill_llc",
+      "fill_l2",
+      "issued",
+      "reset_mid_traffic"
+  };
+
+  initial begin
+    int seed;
+    int cycles;
+    rst_ni = 1'b0;
+    cfg = '0;
+    congestion = '0;
+    push_valid = 1'b0;
+    push = '0;
+    pf_ready = 1'b0;
+    next_serial = 1;
+    checks = 0;
+    test_name = "setup";
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 100000;
+    @(negedge clk_i);
+
+    test_full_queue();
+    test_age_order();
+    test_random(cycles);
+
+    test_name = "coverage";
+    foreach (coverage.count[name]) $display("  %-28s %0d", name, coverage.count[name]);
+    foreach (required[i]) begin
+      if (coverage.get(required[i]) == 0) fail($sformatf("event %s never reached", required[i]));
+    end
+    $display("%0d cycles, %0d checks", cycle, checks);
+    $display("PASS pf_queue");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,388 @@
+// Sandbox unit testbench
+// Plusargs: +SEED=<n> reseeds the stimulus (default from +verilator+seed), +CYCLES=<n> random cycles (default 100000)
+
+module tb_sandbox;
+  import yd_pkg::*;
+  import yd_sbq_model_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 200000;
+
+  logic                 clk_i;
+  logic                 rst_ni;
+
+  // Stimulus
+  yd_demand_t           demand;
+  logic                 filter_valid;
+  yd_filter_req_t       filter_req;
+  logic                 unpin_valid;
+  yd_sb_loc_t           unpin_loc;
+  logic                 invalidate_valid;
+  yd_sb_loc_t           invalidate_loc;
+
+  // Outputs
+  yd_pc_engine_report_t confirm;
+  yd_pc_report_t        filter_report;
+  logic                 survivor_valid;
+  yd_queue_entry_t      survivor;
+  logic                 evt_filter_dup;
+  logic                 evt_filter_pinned;
+
+  yd_sandbox u_sandbox (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .demand_i           (demand),
+      .filter_valid_i     (filter_valid),
+      .filter_i           (filter_req),
+      .unpin_valid_i      (unpin_valid),
+      .unpin_loc_i        (unpin_loc),
+      .invalidate_valid_i (invalidate_valid),
+      .invalidate_loc_i   (invalidate_loc),
+      .confirm_o          (confirm),
+      .filter_report_o    (filter_report),
+      .survivor_valid_o   (survivor_valid),
+      .survivor_o         (survivor),
+      .evt_filter_dup_o   (evt_filter_dup),
+      .evt_filter_pinned_o(evt_filter_pinned)
+  );
+
+  // Clock and watchdog
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  longint cycle;
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk_i);
+      cycle++;
+      if (cycle > WatchdogCycles) begin
+        $display("FAIL sandbox: watchdog expired after %0d cycles", cycle);
+        $fatal(1);
+      end
+    end
+  end
+
+  event_log coverage = new();
+  sandbox_model sandbox = new(coverage);
+  string test_name;
+  int unsigned checks;
+
+  // Pinned entries the testbench holds, as a queue would
+  yd_sb_loc_t held[$];
+  longint held_since[$];
+  yd_pc_engine_report_t confirms[$];
+  yd_line_t survivor_lines[$];
+  int unsigned duplicates;
+
+  function automatic void fail(string reason);
+    $display("FAIL sandbox: [%s] cycle %0d: %s", test_name, cycle, reason);
+    $fatal(1);
+  endfunction
+
+  function automatic void expect_true(bit condition, string what);
+    checks++;
+    if (!condition) fail(what);
+  endfunction
+
+  function automatic bit same_entry(yd_sb_loc_t loc, int bank, int set, int way);
+    return (way >= 0) && (int'(loc.bank) == bank) && (int'(loc.set) == set) && (int'(loc.way) == way);
+  endfunction
+
+  function automatic void check_cycle();
+    yd_pc_engine_report_t expect_confirm;
+    bit expect_report_valid;
+    yd_pc_hash_t expect_report_pc_hash;
+    string error;
+
+    if (!rst_ni) begin
+      sandbox.reset();
+      held.delete();
+      held_since.delete();
+      if (survivor_valid || confirm.valid || filter_report.valid || evt_filter_dup
+          || evt_filter_pinned)
+        fail("an output is valid during reset");
+      return;
+    end
+
+    expect_confirm = sandbox.confirm_report;
+    expect_report_valid = sandbox.filter_valid;
+    expect_report_pc_hash = sandbox.filter_req.pc_hash;
+    sandbox.cycle = cycle;
+    sandbox.filter_cycle();
+    sandbox.confirm_cycle();
+
+    checks++;
+    if (confirm.valid !== expect_confirm.valid) fail("confirmation valid differs from the model");
+    if (confirm.valid && (confirm !== expect_confirm))
+      fail($sformatf("confirmation %p, model %p", confirm, expect_confirm));
+    if (filter_report.valid !== expect_report_valid) fail("filter report valid differs");
+    if (filter_report.valid && (filter_report.pc_hash !== expect_report_pc_hash))
+      fail("filter report PC hash differs");
+    if (survivor_valid !== (sandbox.filter_result == FILTER_PASS))
+      fail($sformatf("survivor valid %0b, model %s", survivor_valid, sandbox.filter_result.name()));
+    if (survivor_valid && (survivor !== sandbox.survivor))
+      fail($sformatf("survivor %p, model %p", survivor, sandbox.survivor));
+    if (evt_filter_dup !== (sandbox.filter_result == FILTER_DUPLICATE))
+      fail("duplicate event differs");
+    if (evt_filter_pinned !== (sandbox.filter_result == FILTER_SET_PINNED))
+      fail("pinned-set event differs");
+
+    // Orderings a queue cannot produce as freely
+    if (unpin_valid && sandbox.demand_valid && same_entry(
+            unpin_loc,
+            sandbox.bank_of(
+                sandbox.demand_line
+            ),
+            sandbox.set_of(
+                sandbox.demand_line
+            ),
+            sandbox.confirm_hit_way
+        ))
+      coverage.hit("unpin_meets_confirm");
+    if (invalidate_valid && sandbox.demand_valid && same_entry(
+            invalidate_loc,
+            sandbox.bank_of(
+                sandbox.demand_line
+            ),
+            sandbox.set_of(
+                sandbox.demand_line
+            ),
+            sandbox.confirm_hit_way
+        ))
+      coverage.hit("invalidate_meets_confirm");
+    if (invalidate_valid && sandbox.filter_result == FILTER_DUPLICATE && same_entry(
+            invalidate_loc, sandbox.hit_bank, sandbox.hit_set, sandbox.hit_way
+        ))
+      coverage.hit("invalidate_meets_duplicate");
+
+    error = sandbox.release_cycle(unpin_valid, unpin_loc, invalidate_valid, invalidate_loc);
+    if (error != "") fail(error);
+
+    if (survivor_valid) begin
+      foreach (held[i]) if (held[i] == survivor.loc) fail("survivor replaced a pinned entry");
+      held.push_back(survivor.loc);
+      held_since.push_back(cycle);
+      survivor_lines.push_back(survivor.line);
+    end
+    if (confirm.valid) confirms.push_back(confirm);
+    if (evt_filter_dup) duplicates++;
+
+    sandbox.advance(demand, filter_valid, filter_req);
+  endfunction
+
+  task automatic step();
+    #1;
+    check_cycle();
+    @(negedge clk_i);
+    demand.valid = 1'b0;
+    filter_valid = 1'b0;
+    unpin_valid = 1'b0;
+    invalidate_valid = 1'b0;
+    demand.line = yd_line_t'({$urandom, $urandom});
+    filter_req.line = yd_line_t'({$urandom, $urandom});
+    unpin_loc = 8'($urandom);
+    invalidate_loc = 8'($urandom);
+  endtask
+
+  function automatic yd_line_t make_line(int bank, int set, longint upper);
+    yd_line_t line;
+    line[0] = 1'(bank);
+    line[5:1] = 5'(set);
+    line[49:6] = 44'(upper);
+    return line;
+  endfunction
+
+  task automatic put_candidate(yd_line_t line, yd_pc_hash_t pc_hash);
+    filter_valid = 1'b1;
+    filter_req.line = line;
+    filter_req.pc_hash = pc_hash;
+    filter_req.engine = yd_engine_e'($urandom_range(3));
+    filter_req.level = 3'($urandom_range(6));
+  endtask
+
+  task automatic put_demand(yd_line_t line, yd_pc_hash_t pc_hash);
+    demand = yd_demand_t'({$urandom, $urandom, $urandom, $urandom});
+    demand.valid = 1'b1;
+    demand.line = line;
+    demand.pc_hash = pc_hash;
+  endtask
+
+  // Release the held entry at a position, unpinning or invalidating it
+  task automatic release_held(int index, bit invalidate);
+    if (invalidate) begin
+      invalidate_valid = 1'b1;
+      invalidate_loc   = held[index];
+    end else begin
+      unpin_valid = 1'b1;
+      unpin_loc   = held[index];
+    end
+    held.delete(index);
+    held_since.delete(index);
+  endtask
+
+  task automatic start_test(string name);
+    test_name = name;
+    $display("[%0d] test %s", cycle, name);
+    rst_ni = 1'b0;
+    step();
+    rst_ni = 1'b1;
+    confirms.delete();
+    survivor_lines.delete();
+    duplicates = 0;
+  endtask
+
+  // Unpin one cycle after the insert, with a demand meeting the unpin
+  task automatic test_early_unpin();
+    yd_line_t line;
+    start_test("unpin right after the insert");
+    line = make_line(1, 5, 64'h55);
+    put_candidate(line, 10'h155);
+    step();
+    // The insert lands now, the demand compares in the next cycle
+    put_demand(line, 10'h155);
+    step();
+    release_held(0, 1'b0);
+    step();
+    step();
+    expect_true(confirms.size() == 0, "demand beside the unpin sees the entry pinned");
+
+    line = make_line(1, 6, 64'h66);
+    put_candidate(line, 10'h166);
+    step();
+    step();
+    release_held(0, 1'b0);
+    put_demand(line, 10'h166);
+    step();
+    step();
+    step();
+    expect_true(confirms.size() == 1, "demand after the unpin counts");
+  endtask
+
+  // A duplicate beside the invalidate of its line, then the line again
+  task automatic test_invalidate_and_duplicate();
+    yd_line_t line;
+    start_test("duplicate beside the invalidate");
+    line = make_line(0, 9, 64'h99);
+    put_candidate(line, 10'h099);
+    step();
+    put_candidate(line, 10'h099);
+    step();
+    release_held(0, 1'b1);
+    step();
+    put_candidate(line, 10'h099);
+    step();
+    step();
+    expect_true(duplicates == 1 && survivor_lines.size() == 2,
+                "duplicate dropped beside the invalidate, later candidate passes");
+  endtask
+
+  yd_line_t pool[$];
+  yd_pc_hash_t pc_pool[4];
+  yd_line_t recent_line[4];
+  yd_pc_hash_t recent_pc[4];
+
+  task automatic test_random(int cycles);
+    int bank, set, release_pct;
+    yd_line_t line;
+    yd_pc_hash_t pc_hash;
+    start_test("random traffic");
+    for (int i = 0; i < cycles; i++) begin
+      if (i % 2000 == 0) begin
+        pool.delete();
+        repeat ($urandom_range(
+            1, 12
+        )) begin
+          bank = $urandom_range(1);
+          set  = $urandom_range(31);
+          repeat ($urandom_range(2, 9)) pool.push_back(make_line(bank, set, {$urandom, $urandom}));
+        end
+        foreach (pc_pool[k]) pc_pool[k] = 10'($urandom);
+        release_pct = $urandom_range(5, 60);
+      end
+      for (int d = 3; d > 0; d--) begin
+        recent_line[d] = recent_line[d-1];
+        recent_pc[d]   = recent_pc[d-1];
+      end
+      recent_line[0] = pool[$urandom_range(pool.size()-1)];
+      recent_pc[0]   = pc_pool[$urandom_range(3)];
+      if ($urandom_range(99) < 70) begin
+        line = ($urandom_range(3) == 0) ? recent_line[$urandom_range(1, 3)] : recent_line[0];
+        put_candidate(line, recent_pc[0]);
+        recent_line[0] = line;
+      end
+      if ($urandom_range(99) < 60) begin
+        pc_hash = recent_pc[$urandom_range(3)];
+        put_demand(recent_line[$urandom_range(3)], pc_hash);
+      end
+      // Release held entries, the young ones more often
+      if (held.size() > 0 && $urandom_range(99) < release_pct)
+        release_held($urandom_range(3) == 0 ? held.size() - 1 : $urandom_range(held.size() - 1),
+                     1'b0);
+      if (held.size() > 0 && $urandom_range(99) < release_pct / 3)
+        release_held($urandom_range(held.size() - 1), 1'b1);
+      if ($urandom_range(4999) == 0) begin
+        coverage.hit("reset_mid_traffic");
+        rst_ni = 1'b0;
+        step();
+        rst_ni = 1'b1;
+      end
+      step();
+    end
+  endtask
+
+  string required[] = '{
+      "duplicate_distance_1",
+      "duplicate_distance_2",
+      "duplicate_distance_3",
+      "duplicate_of_issued",
+      "filter_set_pinned",
+      "insert_evicts",
+      "confirm_target_evicted_same_cycle",
+      "confirm_target_evicted_last_cycle",
+      "confirm_meets_insert",
+      "confirm_insert_distance_1",
+      "confirm_insert_distance_2",
+      "confirm_pinned_hit",
+      "confirm_counted",
+      "confirm_already_used",
+      "unpin_meets_confirm",
+      "invalidate_meets_confirm",
+      "invalidate_meets_duplicate",
+      "reset_mid_traffic"
+  };
+
+  initial begin
+    int seed;
+    int cycles;
+    rst_ni = 1'b0;
+    demand = '0;
+    filter_valid = 1'b0;
+    filter_req = '0;
+    unpin_valid = 1'b0;
+    unpin_loc = '0;
+    invalidate_valid = 1'b0;
+    invalidate_loc = '0;
+    checks = 0;
+    test_name = "setup";
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 100000;
+    @(negedge clk_i);
+
+    test_early_unpin();
+    test_invalidate_and_duplicate();
+    test_random(cycles);
+
+    test_name = "coverage";
+    foreach (coverage.count[name]) $display("  %-36s %0d", name, coverage.count[name]);
+    foreach (required[i]) begin
+      if (coverage.get(required[i]) == 0) fail($sformatf("event %s never reached", required[i]));
+    end
+    $display("%0d cycles, %0d checks", cycle, checks);
+    $display("PASS sandbox");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,346 @@
+// Sandbox and prefetch queue reference model
+
+package yd_sbq_model_pkg;
+  import yd_pkg::*;
+
+  localparam int Banks = 2;
+  localparam int Sets = 32;
+  localparam int Ways = 4;
+  localparam int QueueDepth = 32;
+
+  typedef enum {
+    FILTER_IDLE,
+    FILTER_PASS,
+    FILTER_DUPLICATE,
+    FILTER_SET_PINNED
+  } filter_result_e;
+
+  // One sandbox entry as the contract describes it
+  typedef struct {
+    bit                   valid;
+    bit                   used;
+    bit                   pinned;
+    bit [YD_SB_TAG_W-1:0] tag;
+    yd_pc_hash_t          pc_hash;
+    yd_engine_e           engine;
+    longint               inserted_at;
+  } sb_entry_t;
+
+  // Count named events for the coverage summary
+  class event_log;
+    int unsigned count[string];
+
+    function void hit(string name);
+      if (count.exists(name)) count[name]++;
+      else count[name] = 1;
+    endfunction
+
+    function int unsigned get(string name);
+      return count.exists(name) ? count[name] : 0;
+    endfunction
+  endclass
+
+  // Sandbox: filter at the compare of n+4, confirmation at the compare of
+  // n+2, the insert ordered first, releases applied at the end of the cycle
+  class sandbox_model;
+    sb_entry_t entry[Banks][Sets][Ways];
+    // Pseudo-LRU tree per set: which pair is older, and within each pair
+    // whether the odd way is older
+    bit older_pair_upper[Banks][Sets];
+    bit older_odd[Banks][Sets][2];
+
+    // Requests registered at the end of the previous cycle
+    bit demand_valid;
+    yd_line_t demand_line;
+    yd_pc_hash_t demand_pc_hash;
+    bit filter_valid;
+    yd_filter_req_t filter_req;
+    yd_pc_engine_report_t confirm_report;
+
+    // Results of the current cycle
+    filter_result_e filter_result;
+    yd_queue_entry_t survivor;
+    yd_pc_engine_report_t confirm_next;
+    bit inserted;
+    int hit_bank;
+    int hit_set;
+    int hit_way;
+    int confirm_hit_way;
+    int insert_bank;
+    int insert_set;
+    int insert_way;
+    sb_entry_t evicted;
+    // Entry replaced in the previous cycle, for coverage of stale macro words
+    bit prev_evicted_valid;
+    sb_entry_t prev_evicted;
+    int prev_bank;
+    int prev_set;
+
+    event_log log;
+    longint cycle;
+
+    function new(event_log log);
+      this.log = log;
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (entry[b, s, w]) begin
+        entry[b][s][w].valid  = 0;
+        entry[b][s][w].used   = 0;
+        entry[b][s][w].pinned = 0;
+      end
+      foreach (older_pair_upper[b, s]) begin
+        older_pair_upper[b][s] = 0;
+        older_odd[b][s][0] = 0;
+        older_odd[b][s][1] = 0;
+      end
+      demand_valid = 0;
+      filter_valid = 0;
+      confirm_report = '0;
+      prev_evicted_valid = 0;
+      inserted = 0;
+    endfunction
+
+    static function int bank_of(yd_line_t line);
+      return int'(line[0]);
+    endfunction
+
+    static function int set_of(yd_line_t line);
+      return int'(line[5:1]);
+    endfunction
+
+    // Victim: lowest invalid way, else the tree's older side among unpinned ways
+    function int choose_way(int b, int s);
+      bit pair_open[2];
+      int pair;
+      int first;
+      for (int w = 0; w < Ways; w++) if (!entry[b][s][w].valid) return w;
+      pair_open[0] = !(entry[b][s][0].pinned && entry[b][s][1].pinned);
+      pair_open[1] = !(entry[b][s][2].pinned && entry[b][s][3].pinned);
+      pair = older_pair_upper[b][s] ? 1 : 0;
+      if (!pair_open[pair]) pair = 1 - pair;
+      first = 2 * pair + (older_odd[b][s][pair] ? 1 : 0);
+      if (entry[b][s][first].pinned) first = first ^ 1;
+      return first;
+    endfunction
+
+    // Make the filled way the youngest on both tree levels
+    function void touch(int b, int s, int w);
+      older_pair_upper[b][s] = (w < 2);
+      older_odd[b][s][w/2]   = (w % 2 == 0);
+    endfunction
+
+    // Filter compare of the candidate registered last cycle
+    function void filter_cycle();
+      int b, s;
+      bit [YD_SB_TAG_W-1:0] tag;
+      bit all_pinned;
+      inserted = 0;
+      hit_way = -1;
+      filter_result = FILTER_IDLE;
+      if (!filter_valid) return;
+      b   = bank_of(filter_req.line);
+      s   = set_of(filter_req.line);
+      tag = sb_tag_fold(filter_req.line);
+      for (int w = 0; w < Ways; w++) begin
+        if (entry[b][s][w].valid && entry[b][s][w].tag == tag) hit_way = w;
+      end
+      hit_bank = b;
+      hit_set  = s;
+      if (hit_way >= 0) begin
+        filter_result = FILTER_DUPLICATE;
+        log.hit("filter_duplicate");
+        if (cycle - entry[b][s][hit_way].inserted_at == 1) log.hit("duplicate_distance_1");
+        if (cycle - entry[b][s][hit_way].inserted_at == 2) log.hit("duplicate_distance_2");
+        if (cycle - entry[b][s][hit_way].inserted_at == 3) log.hit("duplicate_distance_3");
+        if (!entry[b][s][hit_way].pinned) log.hit("duplicate_of_issued");
+        return;
+      end
+      all_pinned = 1;
+      for (int w = 0; w < Ways; w++) all_pinned &= entry[b][s][w].pinned;
+      if (all_pinned) begin
+        filter_result = FILTER_SET_PINNED;
+        log.hit("filter_set_pinned");
+        return;
+      end
+      insert_way = choose_way(b, s);
+      insert_bank = b;
+      insert_set = s;
+      evicted = entry[b][s][insert_way];
+      if (evicted.valid) log.hit("insert_evicts");
+      entry[b][s][insert_way].valid = 1;
+      entry[b][s][insert_way].used = 0;
+      entry[b][s][insert_way].pinned = 1;
+      entry[b][s][insert_way].tag = tag;
+      entry[b][s][insert_way].pc_hash = filter_req.pc_hash;
+      entry[b][s][insert_way].engine = filter_req.engine;
+      entry[b][s][insert_way].inserted_at = cycle;
+      touch(b, s, insert_way);
+      inserted = 1;
+      filter_result = FILTER_PASS;
+      survivor.line = filter_req.line;
+      survivor.engine = filter_req.engine;
+      survivor.pc_hash = filter_req.pc_hash;
+      survivor.level = filter_req.level;
+      survivor.loc.bank = 1'(b);
+      survivor.loc.set = 5'(s);
+      survivor.loc.way = 2'(insert_way);
+    endfunction
+
+    // Confirmation compare of the demand registered last cycle, after the insert
+    function void confirm_cycle();
+      int b, s;
+      bit [YD_SB_TAG_W-1:0] tag;
+      confirm_next = '0;
+      confirm_hit_way = -1;
+      if (!demand_valid) return;
+      b   = bank_of(demand_line);
+      s   = set_of(demand_line);
+      tag = sb_tag_fold(demand_line);
+
+      // Coverage of demands that meet an eviction
+      if (inserted && insert_bank == b && insert_set == s && evicted.valid && !evicted.used
+          && evicted.tag == tag && evicted.pc_hash == demand_pc_hash)
+        log.hit("confirm_target_evicted_same_cycle");
+      if (prev_evicted_valid && prev_bank == b && prev_set == s && !prev_evicted.used
+          && prev_evicted.tag == tag && prev_evicted.pc_hash == demand_pc_hash)
+        log.hit("confirm_target_evicted_last_cycle");
+
+      for (int w = 0; w < Ways; w++) begin
+        sb_entry_t e;
+        e = entry[b][s][w];
+        if (e.valid && e.tag == tag && e.pc_hash == demand_pc_hash) begin
+          if (e.used) begin
+            log.hit("confirm_already_used");
+            continue;
+          end
+          entry[b][s][w].used = 1;
+          confirm_hit_way = w;
+          if (e.inserted_at == cycle) log.hit("confirm_meets_insert");
+          if (e.inserted_at == cycle - 1) log.hit("confirm_insert_distance_1");
+          if (e.inserted_at == cycle - 2) log.hit("confirm_insert_distance_2");
+          if (e.pinned) begin
+            log.hit("confirm_pinned_hit");
+          end else begin
+            log.hit("confirm_counted");
+            confirm_next.valid   = 1;
+            confirm_next.pc_hash = demand_pc_hash;
+            confirm_next.engine  = e.engine;
+          end
+        end
+      end
+    endfunction
+
+    // Unpin and invalidate at the end of the cycle. Returns an error text.
+    function string release_cycle(bit unpin_valid, yd_sb_loc_t unpin_loc, bit invalidate_valid,
+                                  yd_sb_loc_t invalidate_loc);
+      string error;
+      error = "";
+      if (unpin_valid) begin
+        if (!entry[unpin_loc.bank][unpin_loc.set][unpin_loc.way].pinned)
+          error = "unpin of an entry that is not pinned";
+        entry[unpin_loc.bank][unpin_loc.set][unpin_loc.way].pinned = 0;
+      end
+      if (invalidate_valid) begin
+        if (!entry[invalidate_loc.bank][invalidate_loc.set][invalidate_loc.way].pinned)
+          error = "invalidate of an entry that is not pinned";
+        entry[invalidate_loc.bank][invalidate_loc.set][invalidate_loc.way].valid  = 0;
+        entry[invalidate_loc.bank][invalidate_loc.set][invalidate_loc.way].pinned = 0;
+      end
+      return error;
+    endfunction
+
+    // Register this cycle's requests and results
+    function void advance(yd_demand_t demand, bit filter_valid_in, yd_filter_req_t filter_in);
+      prev_evicted_valid = inserted && evicted.valid;
+      prev_evicted = evicted;
+      prev_bank = insert_bank;
+      prev_set = insert_set;
+      confirm_report = confirm_next;
+      demand_valid = demand.valid;
+      demand_line = demand.line;
+      demand_pc_hash = demand.pc_hash;
+      filter_valid = filter_valid_in;
+      filter_req = filter_in;
+      cycle++;
+    endfunction
+
+    function int pinned_count();
+      int n = 0;
+      foreach (entry[b, s, w]) if (entry[b][s][w].pinned) n++;
+      return n;
+    endfunction
+  endclass
+
+  // Prefetch queue: age-ordered list plus the output register
+  class queue_model;
+    yd_queue_entry_t slots[$];
+    bit out_valid;
+    yd_queue_entry_t out_entry;
+    yd_fill_e out_fill;
+
+    // Results of the current cycle
+    bit issued;
+    yd_queue_entry_t issued_entry;
+    bit dropped;
+    yd_queue_entry_t dropped_entry;
+
+    event_log log;
+
+    function new(event_log log);
+      this.log = log;
+      reset();
+    endfunction
+
+    function void reset();
+      slots.delete();
+      out_valid = 0;
+      issued = 0;
+      dropped = 0;
+    endfunction
+
+    function void cycle(bit ready, bit [YD_CONGESTION_W-1:0] congestion,
+                        bit [YD_CONGESTION_W-1:0] llc_threshold, bit push_valid,
+                        yd_queue_entry_t push);
+      int pick;
+      issued = out_valid && ready;
+      issued_entry = out_entry;
+      dropped = 0;
+      if (!out_valid || ready) begin
+        if (slots.size() > 0) begin
+          // Oldest entry of the highest level: a later slot wins only when higher
+          pick = 0;
+          for (int i = 1; i < slots.size(); i++) if (slots[i].level > slots[pick].level) pick = i;
+          if (pick != 0) log.hit("queue_overtake");
+          if (push_valid && slots.size() == QueueDepth) log.hit("queue_full_push_on_move");
+          if (issued && push_valid && slots.size() == QueueDepth)
+            log.hit("queue_full_push_on_issue");
+          out_entry = slots[pick];
+          slots.delete(pick);
+          out_fill = (congestion >= llc_threshold) ? YD_FILL_LLC : YD_FILL_L2;
+          if (out_fill == YD_FILL_LLC) log.hit("fill_llc");
+          else log.hit("fill_l2");
+          out_valid = 1;
+        end else begin
+          out_valid = 0;
+        end
+      end
+      if (push_valid) begin
+        if (slots.size() == QueueDepth) begin
+          dropped = 1;
+          dropped_entry = slots.pop_front();
+          log.hit("queue_drop");
+        end
+        slots.push_back(push);
+      end
+      if (issued) log.hit("issued");
+      if (out_valid && !ready && slots.size() == QueueDepth) log.hit("queue_full_backpressure");
+    endfunction
+
+    function int occupancy();
+      return slots.size() + (out_valid ? 1 : 0);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,500 @@
+// Candidate sandbox
+
+`include "yd_assert.svh"
+
+module yd_sandbox
+  import yd_pkg::*;
+(
+    input logic clk_i,
+    // The assertion macros also sample the reset for their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Only the valid bit, line and PC hash of a demand are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input yd_demand_t     demand_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           filter_valid_i,
+    input yd_filter_req_t filter_i,
+    input logic           unpin_valid_i,
+    input yd_sb_loc_t     unpin_loc_i,
+    input logic           invalidate_valid_i,
+    input yd_sb_loc_t     invalidate_loc_i,
+
+    output yd_pc_engine_report_t confirm_o,
+    output yd_pc_report_t        filter_report_o,
+    output logic                 survivor_valid_o,
+    output yd_queue_entry_t      survivor_o,
+    output logic                 evt_filter_dup_o,
+    output logic                 evt_filter_pinned_o
+);
+
+  typedef logic [YD_SB_TAG_W-1:0] tag_t;
+  typedef logic [YD_SB_SET_W-1:0] set_t;
+  typedef logic [YD_SB_WAY_W-1:0] way_t;
+  typedef logic [YD_SB_WAYS-1:0] way_mask_t;
+
+  // Word held by one way of the tag arrays
+  typedef struct packed {
+    tag_t        tag;
+    yd_pc_hash_t pc_hash;
+    yd_engine_e  engine;
+  } word_t;
+
+  // Tree pseudo-LRU of one set, each bit pointing towards the next victim
+  typedef struct packed {
+    logic upper_odd;  // way 3 rather than way 2
+    logic lower_odd;  // way 1 rather than way 0
+    logic upper;      // ways 2 and 3 rather than ways 0 and 1
+  } plru_t;
+
+  // Demand waiting for its confirmation compare
+  typedef struct packed {
+    logic        bank;
+    set_t        set;
+    tag_t        tag;
+    yd_pc_hash_t pc_hash;
+  } probe_t;
+
+  // Insert written into the macros in the previous cycle
+  typedef struct packed {
+    logic  bank;
+    set_t  set;
+    way_t  way;
+    word_t word;
+  } insert_t;
+
+  // Pick the lowest invalid way, else the pseudo-LRU way among the unpinned ones
+  function automatic way_t pick_victim(way_mask_t valid, way_mask_t pinned, plru_t plru);
+    logic lower_open;
+    logic upper_open;
+    way_t victim;
+    lower_open = !(pinned[0] && pinned[1]);
+    upper_open = !(pinned[2] && pinned[3]);
+    if (!valid[0]) begin
+      victim = 2'd0;
+    end else if (!valid[1]) begin
+      victim = 2'd1;
+    end else if (!valid[2]) begin
+      victim = 2'd2;
+    end else if (!valid[3]) begin
+      victim = 2'd3;
+    end else if (upper_open && (plru.upper || !lower_open)) begin
+      victim = (pinned[2] || (plru.upper_odd && !pinned[3])) ? 2'd3 : 2'd2;
+    end else begin
+      victim = (pinned[0] || (plru.lower_odd && !pinned[1])) ? 2'd1 : 2'd0;
+    end
+    return victim;
+  endfunction
+
+  // Point the tree away from the way just filled
+  function automatic plru_t touch_plru(plru_t plru, way_t way);
+    plru_t next;
+    next = plru;
+    next.upper = !way[1];
+    if (way[1]) begin
+      next.upper_odd = !way[0];
+    end else begin
+      next.lower_odd = !way[0];
+    end
+    return next;
+  endfunction
+
+  // Set state
+  way_mask_t [YD_SB_BANKS-1:0][YD_SB_SETS-1:0] valid_q, valid_d;
+  way_mask_t [YD_SB_BANKS-1:0][YD_SB_SETS-1:0] used_q, used_d;
+  way_mask_t [YD_SB_BANKS-1:0][YD_SB_SETS-1:0] pinned_q, pinned_d;
+  plru_t [YD_SB_BANKS-1:0][YD_SB_SETS-1:0] plru_q, plru_d;
+
+  // Pipeline registers
+  logic           confirm_valid_q;
+  probe_t         confirm_q;
+  logic           filter_valid_q;
+  yd_filter_req_t filter_q;
+  logic           insert_valid_q;
+  insert_t        insert_q;
+  yd_pc_engine_report_t confirm_report_q, confirm_report_d;
+
+  // Macro ports
+  logic       [YD_SB_BANKS-1:0]                 confirm_rd_en;
+  logic       [YD_SB_BANKS-1:0]                 filter_rd_en;
+  word_t                                        confirm_rd_data      [YD_SB_BANKS][YD_SB_WAYS];
+  word_t                                        filter_rd_data       [YD_SB_BANKS][YD_SB_WAYS];
+  logic       [YD_SB_BANKS-1:0][YD_SB_WAYS-1:0] write_en;
+  word_t                                        write_word;
+
+  // Filter compare
+  logic                                         filter_bank;
+  set_t                                         filter_set;
+  tag_t                                         filter_tag;
+  logic                                         filter_forward;
+  word_t      [ YD_SB_WAYS-1:0]                 filter_word;
+  way_mask_t                                    filter_set_valid;
+  way_mask_t                                    filter_set_pinned;
+  way_mask_t                                    filter_match;
+  logic                                         filter_hit;
+  logic                                         filter_full;
+  way_t                                         victim;
+  logic                                         insert_valid;
+
+  // Confirmation compare
+  logic                                         confirm_forward;
+  word_t      [ YD_SB_WAYS-1:0]                 confirm_word;
+  way_mask_t                                    confirm_set_valid;
+  way_mask_t                                    confirm_set_used;
+  way_mask_t                                    confirm_set_pinned;
+  logic                                         confirm_meets_insert;
+  logic                                         insert_matches_probe;
+  way_mask_t                                    confirm_match;
+  way_mask_t                                    confirm_pinned;
+  yd_engine_e [ YD_SB_WAYS-1:0]                 confirm_engine;
+  logic                                         confirm_count;
+
+  // Register the demand for its compare in n+2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      confirm_valid_q <= 1'b0;
+    end else begin
+      confirm_valid_q <= demand_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (demand_i.valid) begin
+      confirm_q.bank <= demand_i.line[0];
+      confirm_q.set <= demand_i.line[YD_SB_SET_W:1];
+      confirm_q.tag <= sb_tag_fold(demand_i.line);
+      confirm_q.pc_hash <= demand_i.pc_hash;
+    end
+  end
+
+  // Register the candidate for its compare in n+4
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filter_valid_q <= 1'b0;
+    end else begin
+      filter_valid_q <= filter_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (filter_valid_i) begin
+      filter_q <= filter_i;
+    end
+  end
+
+  // Launch both reads in the bank of their line
+  always_comb begin
+    for (int unsigned bank = 0; bank < YD_SB_BANKS; bank++) begin
+      confirm_rd_en[bank] = demand_i.valid && (demand_i.line[0] == 1'(bank));
+      filter_rd_en[bank]  = filter_valid_i && (filter_i.line[0] == 1'(bank));
+    end
+  end
+
+  // Hold the tag arrays, one copy per read port
+  for (genvar bank = 0; bank < YD_SB_BANKS; bank++) begin : g_bank
+    for (genvar way = 0; way < YD_SB_WAYS; way++) begin : g_way
+      yd_ram_1r1w #(
+          .DEPTH(YD_SB_SETS),
+          .WIDTH(YD_SB_DATA_W)
+      ) u_confirm_ram (
+          .clk_i    (clk_i),
+          .rd_en_i  (confirm_rd_en[bank]),
+          .rd_addr_i(demand_i.line[YD_SB_SET_W:1]),
+          .rd_data_o(confirm_rd_data[bank][way]),
+          .wr_en_i  (write_en[bank][way]),
+          .wr_addr_i(filter_set),
+          .wr_data_i(write_word)
+      );
+
+      yd_ram_1r1w #(
+          .DEPTH(YD_SB_SETS),
+          .WIDTH(YD_SB_DATA_W)
+      ) u_filter_ram (
+          .clk_i    (clk_i),
+          .rd_en_i  (filter_rd_en[bank]),
+          .rd_addr_i(filter_i.line[YD_SB_SET_W:1]),
+          .rd_data_o(filter_rd_data[bank][way]),
+          .wr_en_i  (write_en[bank][way]),
+          .wr_addr_i(filter_set),
+          .wr_data_i(write_word)
+      );
+    end
+  end
+
+  // Locate the candidate
+  assign filter_bank = filter_q.line[0];
+  assign filter_set = filter_q.line[YD_SB_SET_W:1];
+  assign filter_tag = sb_tag_fold(filter_q.line);
+  assign filter_set_valid = valid_q[filter_bank][filter_set];
+  assign filter_set_pinned = pinned_q[filter_bank][filter_set];
+
+  // Substitute the insert of the previous cycle for the word it overwrote. Its
+  // write shared a cycle with this read, so the macro returned the old word.
+  assign filter_forward = insert_valid_q && (insert_q.bank == filter_bank)
+                          && (insert_q.set == filter_set);
+
+  always_comb begin
+    for (int unsigned way = 0; way < YD_SB_WAYS; way++) begin
+      if (filter_forward && (insert_q.way == way_t'(way))) begin
+        filter_word[way] = insert_q.word;
+      end else begin
+        filter_word[way] = filter_rd_data[filter_bank][way];
+      end
+      filter_match[way] = filter_set_valid[way] && (filter_word[way].tag == filter_tag);
+    end
+  end
+
+  // Decide duplicate, full set or insert
+  assign filter_hit = |filter_match;
+  assign filter_full = &filter_set_pinned;
+  assign victim = pick_victim(filter_set_valid, filter_set_pinned, plru_q[filter_bank][filter_set]);
+  assign insert_valid = filter_valid_q && !filter_hit && !filter_full;
+
+  // Write the survivor into both copies of its way
+  assign write_word = '{tag: filter_tag, pc_hash: filter_q.pc_hash, engine: filter_q.engine};
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < YD_SB_BANKS; bank++) begin
+      for (int unsigned way = 0; way < YD_SB_WAYS; way++) begin
+        write_en[bank][way] = insert_valid && (filter_bank == 1'(bank)) && (victim == way_t'(way));
+      end
+    end
+  end
+
+  // Keep the insert for the reads that were launched beside its write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_valid_q <= 1'b0;
+    end else begin
+      insert_valid_q <= insert_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (insert_valid) begin
+      insert_q <= '{bank: filter_bank, set: filter_set, way: victim, word: write_word};
+    end
+  end
+
+  // Locate the demand
+  assign confirm_set_valid = valid_q[confirm_q.bank][confirm_q.set];
+  assign confirm_set_used = used_q[confirm_q.bank][confirm_q.set];
+  assign confirm_set_pinned = pinned_q[confirm_q.bank][confirm_q.set];
+  assign confirm_forward = insert_valid_q && (insert_q.bank == confirm_q.bank)
+                           && (insert_q.set == confirm_q.set);
+
+  // An insert of this cycle lands ahead of the confirmation, so its way is
+  // compared as the new word: valid, unused and pinned.
+  assign confirm_meets_insert = insert_valid && (filter_bank == confirm_q.bank)
+                                && (filter_set == confirm_q.set);
+  assign insert_matches_probe = (filter_tag == confirm_q.tag)
+                                && (filter_q.pc_hash == confirm_q.pc_hash);
+
+  always_comb begin
+    for (int unsigned way = 0; way < YD_SB_WAYS; way++) begin
+      if (confirm_forward && (insert_q.way == way_t'(way))) begin
+        confirm_word[way] = insert_q.word;
+      end else begin
+        confirm_word[way] = confirm_rd_data[confirm_q.bank][way];
+      end
+
+      if (confirm_meets_insert && (victim == way_t'(way))) begin
+        confirm_match[way]  = confirm_valid_q && insert_matches_probe;
+        confirm_pinned[way] = 1'b1;
+        confirm_engine[way] = filter_q.engine;
+      end else begin
+        confirm_match[way] = confirm_valid_q && confirm_set_valid[way] && !confirm_set_used[way]
+                             && (confirm_word[way].tag == confirm_q.tag)
+                             && (confirm_word[way].pc_hash == confirm_q.pc_hash);
+        confirm_pinned[way] = confirm_set_pinned[way];
+        confirm_engine[way] = confirm_word[way].engine;
+      end
+    end
+  end
+
+  // Count only a prefetch that has already left on the issue port
+  assign confirm_count = |(confirm_match & ~confirm_pinned);
+
+  always_comb begin
+    confirm_report_d = '0;
+    confirm_report_d.valid = confirm_count;
+    confirm_report_d.pc_hash = confirm_q.pc_hash;
+    for (int unsigned way = 0; way < YD_SB_WAYS; way++) begin
+      if (confirm_match[way]) begin
+        confirm_report_d.engine = confirm_engine[way];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      confirm_report_q <= '0;
+    end else begin
+      confirm_report_q <= confirm_report_d;
+    end
+  end
+
+  // Update the set state. Compares above saw unpin and invalidate as they stood
+  // at the start of the cycle. Neither can name the victim, which is unpinned.
+  always_comb begin
+    valid_d  = valid_q;
+    used_d   = used_q;
+    pinned_d = pinned_q;
+    plru_d   = plru_q;
+
+    // Release an issued entry
+    if (unpin_valid_i) begin
+      pinned_d[unpin_loc_i.bank][unpin_loc_i.set][unpin_loc_i.way] = 1'b0;
+    end
+
+    // Drop the entry of a discarded queue entry
+    if (invalidate_valid_i) begin
+      valid_d[invalidate_loc_i.bank][invalidate_loc_i.set][invalidate_loc_i.way]  = 1'b0;
+      pinned_d[invalidate_loc_i.bank][invalidate_loc_i.set][invalidate_loc_i.way] = 1'b0;
+    end
+
+    // Insert and pin the survivor
+    if (insert_valid) begin
+      valid_d[filter_bank][filter_set][victim] = 1'b1;
+      used_d[filter_bank][filter_set][victim] = 1'b0;
+      pinned_d[filter_bank][filter_set][victim] = 1'b1;
+      plru_d[filter_bank][filter_set] = touch_plru(plru_q[filter_bank][filter_set], victim);
+    end
+
+    // Mark the confirmed entry used
+    if (confirm_valid_q) begin
+      used_d[confirm_q.bank][confirm_q.set] = used_d[confirm_q.bank][confirm_q.set] | confirm_match;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      used_q   <= '0;
+      pinned_q <= '0;
+      plru_q   <= '0;
+    end else begin
+      valid_q  <= valid_d;
+      used_q   <= used_d;
+      pinned_q <= pinned_d;
+      plru_q   <= plru_d;
+    end
+  end
+
+  // Drive the outputs
+  always_comb begin
+    survivor_o.line = filter_q.line;
+    survivor_o.engine = filter_q.engine;
+    survivor_o.pc_hash = filter_q.pc_hash;
+    survivor_o.level = filter_q.level;
+    survivor_o.loc = '{bank: filter_bank, set: filter_set, way: victim};
+  end
+
+  assign survivor_valid_o = insert_valid;
+  assign evt_filter_dup_o = filter_valid_q && filter_hit;
+  assign evt_filter_pinned_o = filter_valid_q && !filter_hit && filter_full;
+  assign filter_report_o = '{valid: filter_valid_q, pc_hash: filter_q.pc_hash};
+  assign confirm_o = confirm_report_q;
+
+  // Four ways under one three-bit tree
+  if (YD_SB_WAYS != 4) begin : g_bad_ways
+    $error("yd_sandbox: the pseudo-LRU tree is built for four ways");
+  end
+
+  // Each candidate at the filter has exactly one outcome and one report
+  `YD_ASSERT(filter_outcome,
+             filter_valid_q == (survivor_valid_o || evt_filter_dup_o || evt_filter_pinned_o))
+  `YD_ASSERT_ONEHOT0(filter_outcome_onehot, {
+                     survivor_valid_o, evt_filter_dup_o, evt_filter_pinned_o})
+  `YD_ASSERT(filter_report_follows, filter_valid_i |=> filter_report_o.valid)
+  `YD_ASSERT(filter_match_onehot, filter_valid_q |-> $onehot0(filter_match))
+
+  // A confirmation report belongs to one demand and one way
+  `YD_ASSERT(confirm_match_onehot, $onehot0(confirm_match))
+  `YD_ASSERT(confirm_follows_demand, confirm_o.valid |-> $past(confirm_valid_q))
+
+  // The victim is never pinned, and releases name pinned entries
+  `YD_ASSERT(victim_unpinned, insert_valid |-> !filter_set_pinned[victim])
+  `YD_ASSERT(unpin_names_pinned,
+             unpin_valid_i |-> pinned_q[unpin_loc_i.bank][unpin_loc_i.set][unpin_loc_i.way])
+  `YD_ASSERT(
+      invalidate_names_pinned,
+      invalidate_valid_i |-> pinned_q[invalidate_loc_i.bank][invalidate_loc_i.set][invalidate_loc_i.way])
+  `YD_ASSERT_NEVER(release_same_entry,
+                   unpin_valid_i && invalidate_valid_i && (unpin_loc_i == invalidate_loc_i))
+  `YD_ASSERT_NEVER(pinned_not_valid, |(pinned_q & ~valid_q))
+
+  // Outputs are known
+  `YD_ASSERT_KNOWN(survivor_valid_known, survivor_valid_o)
+  `YD_ASSERT_KNOWN(dup_known, evt_filter_dup_o)
+  `YD_ASSERT_KNOWN(pinned_known, evt_filter_pinned_o)
+  `YD_ASSERT_KNOWN(confirm_valid_known, confirm_o.valid)
+  `YD_ASSERT_KNOWN(filter_report_valid_known, filter_report_o.valid)
+  `YD_ASSERT(survivor_known, survivor_valid_o |-> !$isunknown(survivor_o))
+  `YD_ASSERT(confirm_known, confirm_o.valid |-> !$isunknown(confirm_o))
+  `YD_ASSERT(filter_report_known, filter_report_o.valid |-> !$isunknown(filter_report_o))
+
+`ifndef SYNTHESIS
+
+  // Track the architectural contents of the tag arrays
+  word_t shadow_q[YD_SB_BANKS][YD_SB_SETS][YD_SB_WAYS];
+  logic filter_word_current;
+  logic confirm_word_current;
+  logic tags_unique;
+
+  always_ff @(posedge clk_i) begin
+    if (insert_valid) begin
+      shadow_q[filter_bank][filter_set][victim] <= write_word;
+    end
+  end
+
+  // Check the forwarded words of every valid way
+  always_comb begin
+    filter_word_current  = 1'b1;
+    confirm_word_current = 1'b1;
+    for (int unsigned way = 0; way < YD_SB_WAYS; way++) begin
+      if (filter_set_valid[way] && (filter_word[way] != shadow_q[filter_bank][filter_set][way]))
+      begin
+        filter_word_current = 1'b0;
+      end
+      if (confirm_set_valid[way]
+          && (confirm_word[way] != shadow_q[confirm_q.bank][confirm_q.set][way])) begin
+        confirm_word_current = 1'b0;
+      end
+    end
+  end
+
+  // Check that no set holds a valid tag twice
+  always_comb begin
+    tags_unique = 1'b1;
+    for (int unsigned bank = 0; bank < YD_SB_BANKS; bank++) begin
+      for (int unsigned set = 0; set < YD_SB_SETS; set++) begin
+        for (int unsigned first = 0; first < YD_SB_WAYS; first++) begin
+          for (int unsigned second = first + 1; second < YD_SB_WAYS; second++) begin
+            if (valid_q[bank][set][first] && valid_q[bank][set][second]
+                && (shadow_q[bank][set][first].tag == shadow_q[bank][set][second].tag)) begin
+              tags_unique = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  `YD_ASSERT(filter_word_forwarded, filter_valid_q |-> filter_word_current)
+  `YD_ASSERT(confirm_word_forwarded, confirm_valid_q |-> confirm_word_current)
+  `YD_ASSERT(line_held_once, tags_unique)
+
+`endif
+
+  `YD_COVER(cover_pinned_hit_on_insert, |(confirm_match & confirm_pinned) && confirm_meets_insert)
+  `YD_COVER(cover_confirm_forwarded, confirm_valid_q && confirm_forward)
+  `YD_COVER(cover_filter_dup_forwarded,
+            filter_valid_q && filter_forward && filter_match[insert_q.way])
+  `YD_COVER(cover_confirm_count, confirm_count)
+  `YD_COVER(cover_set_full, evt_filter_pinned_o)
+  `YD_COVER(cover_invalidate, invalidate_valid_i)
+
+endmodule
