@@ -1,0 +1,3 @@
+rtl/pkg/yd_pkg.sv
+rtl/core/yd_epoch_eval.sv
+dv/unit/epoch_eval/tb_epoch_eval.sv

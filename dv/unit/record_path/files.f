@@ -1,0 +1,5 @@
+rtl/pkg/yd_pkg.sv
+rtl/core/yd_alloc_table.sv
+rtl/core/yd_sample_table.sv
+rtl/core/yd_epoch_eval.sv
+dv/unit/record_path/tb_record_path.sv

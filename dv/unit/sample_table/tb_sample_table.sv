@@ -1,0 +1,847 @@
+// Sample table unit testbench
+// Plusargs: +SEED=<n> seeds the random phases (default 1).
+
+module tb_sample_table;
+  import yd_pkg::*;
+
+  localparam int unsigned MaxCycles = 400_000;
+  localparam int unsigned Entries = YD_ALLOC_ENTRIES;
+  localparam int unsigned Engines = YD_NUM_ENGINES;
+  localparam int unsigned QueueDepth = YD_EVAL_QUEUE_DEPTH;
+
+  typedef struct {
+    int issued[Engines];
+    int confirmed[Engines];
+    int demand_count;
+    int dead_count;
+    bit flag;
+  } model_entry_t;
+
+  // Stimulus of one cycle
+  typedef struct {
+    bit          demand;
+    yd_pc_hash_t demand_hash;
+    bit          has_ia;
+    bit          confirm;
+    yd_pc_hash_t confirm_hash;
+    int          confirm_engine;
+    bit          filter;
+    yd_pc_hash_t filter_hash;
+    bit          issue;
+    yd_pc_hash_t issue_hash;
+    int          issue_engine;
+    bit          ready;
+  } stimulus_t;
+
+  logic clk_i;
+  logic rst_ni;
+  yd_cfg_t cfg_i;
+  yd_sample_demand_t demand_i;
+  logic alloc_i;
+  yd_pc_engine_report_t confirm_i;
+  yd_pc_report_t filter_report_i;
+  yd_pc_engine_report_t issue_report_i;
+  logic [Entries-1:0] tag_valid_i;
+  logic [Entries-1:0][YD_ALLOC_TAG_W-1:0] tag_i;
+  logic snap_ready_i;
+  logic snap_valid_o;
+  yd_epoch_snap_t snap_o;
+  yd_dead_reset_t dead_reset_o;
+  logic evt_epoch_postponed_o;
+  logic evt_dead_reset_o;
+
+  yd_sample_table u_dut (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg_i),
+      .demand_i             (demand_i),
+      .alloc_i              (alloc_i),
+      .confirm_i            (confirm_i),
+      .filter_report_i      (filter_report_i),
+      .issue_report_i       (issue_report_i),
+      .tag_valid_i          (tag_valid_i),
+      .tag_i                (tag_i),
+      .snap_ready_i         (snap_ready_i),
+      .snap_valid_o         (snap_valid_o),
+      .snap_o               (snap_o),
+      .dead_reset_o         (dead_reset_o),
+      .evt_epoch_postponed_o(evt_epoch_postponed_o),
+      .evt_dead_reset_o     (evt_dead_reset_o)
+  );
+
+  // Reference model state
+  model_entry_t model[Entries];
+  yd_epoch_snap_t model_queue[$];
+
+  // Results of the last checked cycle, for the directed scenarios
+  bit last_dead_reset;
+  bit last_postponed;
+  bit last_pushed;
+  bit last_popped;
+  yd_epoch_snap_t last_pop_snap;
+  yd_epoch_snap_t popped[$];
+
+  // Scoreboard totals
+  longint cycle;
+  longint total_pushes;
+  longint total_pops;
+  longint total_postponed;
+  longint total_dead_resets;
+  longint total_discarded;
+  longint total_halvings;
+  longint total_unheld_reports;
+  longint total_joint_halvings;
+
+  stimulus_t stim;
+
+  // Free-running clock
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  // Cycle watchdog
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk_i);
+      cycle++;
+      if (cycle > MaxCycles) begin
+        fail($sformatf("watchdog expired after %0d cycles", cycle));
+      end
+    end
+  end
+
+  task automatic fail(string reason);
+    $display("FAIL sample_table: %s (cycle %0d)", reason, cycle);
+    $fatal(1, "sample_table failed");
+  endtask
+
+  // Allocation table stand-in: set and tag of a PC hash
+  function automatic int set_of(yd_pc_hash_t hash);
+    return int'(hash[YD_ALLOC_SET_W-1:0]);
+  endfunction
+
+  function automatic logic [YD_ALLOC_TAG_W-1:0] tag_of(yd_pc_hash_t hash);
+    return hash[YD_PC_HASH_W-1:YD_ALLOC_SET_W];
+  endfunction
+
+  // Entry holding a PC hash, or -1
+  function automatic int find(yd_pc_hash_t hash);
+    for (int way = 0; way < YD_ALLOC_WAYS; way++) begin
+      int entry;
+      entry = set_of(hash) * YD_ALLOC_WAYS + way;
+      if (tag_valid_i[entry] && tag_i[entry] == tag_of(hash)) begin
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Pick the way a missing PC hash takes: the lowest invalid way, else a random one
+  function automatic int choose_victim(yd_pc_hash_t hash);
+    for (int way = 0; way < YD_ALLOC_WAYS; way++) begin
+      if (!tag_valid_i[set_of(hash)*YD_ALLOC_WAYS+way]) begin
+        return set_of(hash) * YD_ALLOC_WAYS + way;
+      end
+    end
+    return set_of(hash) * YD_ALLOC_WAYS + int'($urandom_range(YD_ALLOC_WAYS - 1));
+  endfunction
+
+  // Drive one cycle of stimulus onto the ports
+  task automatic drive(stimulus_t s);
+    int entry;
+    demand_i = '0;
+    alloc_i  = 1'b0;
+    if (s.demand) begin
+      entry = find(s.demand_hash);
+      if (entry < 0) begin
+        entry = choose_victim(s.demand_hash);
+        tag_valid_i[entry] = 1'b1;
+        tag_i[entry] = tag_of(s.demand_hash);
+        alloc_i = 1'b1;
+      end
+      demand_i.valid   = 1'b1;
+      demand_i.entry   = yd_alloc_idx_t'(entry);
+      demand_i.pc_hash = s.demand_hash;
+      demand_i.has_ia  = s.has_ia;
+    end
+    confirm_i = '{
+        valid: s.confirm,
+        pc_hash: s.confirm_hash,
+        engine: yd_engine_e'(s.confirm_engine)
+    };
+    filter_report_i = '{valid: s.filter, pc_hash: s.filter_hash};
+    issue_report_i = '{
+        valid: s.issue,
+        pc_hash: s.issue_hash,
+        engine: yd_engine_e'(s.issue_engine)
+    };
+    snap_ready_i = s.ready;
+  endtask
+
+  // Clear the model, as a reset of the table and of the allocation table does
+  task automatic model_reset();
+    foreach (model[entry]) begin
+      model[entry].demand_count = 0;
+      model[entry].dead_count = 0;
+      model[entry].flag = 0;
+      for (int engine = 0; engine < Engines; engine++) begin
+        model[entry].issued[engine] = 0;
+        model[entry].confirmed[engine] = 0;
+      end
+    end
+    model_queue.delete();
+  endtask
+
+  // Apply one increment pair to an entry's engine, halving both first on overflow
+  task automatic model_count(int entry, int engine, bit inc_issued, bit inc_confirmed);
+    if ((inc_issued && model[entry].issued[engine] == 255) ||
+        (inc_confirmed && model[entry].confirmed[engine] == 255)) begin
+      model[entry].issued[engine] = model[entry].issued[engine] / 2;
+      model[entry].confirmed[engine] = model[entry].confirmed[engine] / 2;
+      total_halvings++;
+      if (inc_issued && inc_confirmed) begin
+        total_joint_halvings++;
+      end
+    end
+    model[entry].issued[engine] += int'(inc_issued);
+    model[entry].confirmed[engine] += int'(inc_confirmed);
+  endtask
+
+  function automatic yd_epoch_snap_t model_snapshot(int entry, yd_pc_hash_t hash);
+    yd_epoch_snap_t snap;
+    snap.entry   = yd_alloc_idx_t'(entry);
+    snap.pc_hash = hash;
+    for (int engine = 0; engine < Engines; engine++) begin
+      snap.issued[engine] = yd_count_t'(model[entry].issued[engine]);
+      snap.confirmed[engine] = yd_count_t'(model[entry].confirmed[engine]);
+    end
+    return snap;
+  endfunction
+
+  // Check the cycle's outputs against the model, then advance the model
+  task automatic check_cycle();
+    string message;
+    int demand_entry;
+    int confirm_entry;
+    int filter_entry;
+    int issue_entry;
+    bit flag_seen;
+    int dead_next;
+    int count_next;
+    bit expect_dead;
+    bit close_due;
+    bit expect_push;
+    bit expect_postpone;
+    bit queue_full;
+    yd_epoch_snap_t head;
+
+    last_dead_reset = 0;
+    last_postponed = 0;
+    last_pushed = 0;
+    last_popped = 0;
+
+    if (!rst_ni) begin
+      if (snap_valid_o !== 1'b0 || dead_reset_o.valid !== 1'b0 ||
+          evt_epoch_postponed_o !== 1'b0) begin
+        fail("outputs active during reset");
+      end
+      model_reset();
+      return;
+    end
+
+    // Find every port's entry through the tags as they stand this cycle
+    demand_entry  = demand_i.valid ? int'(demand_i.entry) : -1;
+    confirm_entry = confirm_i.valid ? find(confirm_i.pc_hash) : -1;
+    filter_entry  = filter_report_i.valid ? find(filter_report_i.pc_hash) : -1;
+    issue_entry   = issue_report_i.valid ? find(issue_report_i.pc_hash) : -1;
+    total_unheld_reports += int'(confirm_i.valid && confirm_entry < 0) +
+        int'(filter_report_i.valid && filter_entry < 0) +
+        int'(issue_report_i.valid && issue_entry < 0);
+
+    // Queue output is the oldest snapshot
+    if (snap_valid_o !== (model_queue.size() > 0)) begin
+      fail($sformatf("snap_valid_o %b with %0d snapshots queued", snap_valid_o, model_queue.size()
+           ));
+    end
+    if (model_queue.size() > 0) begin
+      head = model_queue[0];
+      if (snap_o !== head) begin
+        fail($sformatf(
+             "snapshot entry %0d hash %0h I %p C %p, expected entry %0d hash %0h I %p C %p",
+             snap_o.entry,
+             snap_o.pc_hash,
+             snap_o.issued,
+             snap_o.confirmed,
+             head.entry,
+             head.pc_hash,
+             head.issued,
+             head.confirmed
+             ));
+      end
+    end
+    queue_full = model_queue.size() == QueueDepth;
+
+    // Demand: clears, dead counter and epoch close
+    expect_dead = 0;
+    expect_push = 0;
+    expect_postpone = 0;
+    if (demand_entry >= 0) begin
+      if (alloc_i) begin
+        model[demand_entry].demand_count = 0;
+        model[demand_entry].dead_count = 0;
+        model[demand_entry].flag = 0;
+        for (int engine = 0; engine < Engines; engine++) begin
+          model[demand_entry].issued[engine] = 0;
+          model[demand_entry].confirmed[engine] = 0;
+        end
+      end
+      flag_seen = model[demand_entry].flag || filter_entry == demand_entry;
+      dead_next = model[demand_entry].dead_count;
+      if (demand_i.has_ia) begin
+        dead_next   = flag_seen ? 0 : dead_next + 1;
+        expect_dead = dead_next >= int'(cfg_i.dead_threshold);
+      end
+      count_next = model[demand_entry].demand_count + 1;
+      close_due = count_next >= int'(cfg_i.epoch_len);
+      expect_push = close_due && !expect_dead && !queue_full;
+      expect_postpone = close_due && !expect_dead && queue_full;
+    end
+
+    if (dead_reset_o.valid !== expect_dead || evt_dead_reset_o !== expect_dead) begin
+      message = $sformatf("dead reset %b, expected %b", dead_reset_o.valid, expect_dead);
+      fail({message, $sformatf(" (event %b)", evt_dead_reset_o)});
+    end
+    if (expect_dead && (dead_reset_o.entry !== demand_i.entry ||
+                        dead_reset_o.pc_hash !== demand_i.pc_hash)) begin
+      fail("dead reset names the wrong entry");
+    end
+    if (evt_epoch_postponed_o !== expect_postpone) begin
+      fail($sformatf("epoch postponed %b, expected %b", evt_epoch_postponed_o, expect_postpone));
+    end
+
+    // Hand over the head first, so a discard cannot reach it
+    if (snap_ready_i && model_queue.size() > 0) begin
+      last_pop_snap = model_queue.pop_front();
+      popped.push_back(last_pop_snap);
+      last_popped = 1;
+      total_pops++;
+    end
+
+    if (demand_entry >= 0) begin
+      if (expect_dead) begin
+        for (int idx = model_queue.size() - 1; idx >= 0; idx--) begin
+          if (model_queue[idx].entry == demand_i.entry) begin
+            model_queue.delete(idx);
+            total_discarded++;
+          end
+        end
+        model[demand_entry].demand_count = 0;
+        model[demand_entry].dead_count   = 0;
+        for (int engine = 0; engine < Engines; engine++) begin
+          model[demand_entry].issued[engine] = 0;
+          model[demand_entry].confirmed[engine] = 0;
+        end
+        total_dead_resets++;
+      end else begin
+        model[demand_entry].dead_count = dead_next;
+        if (expect_push) begin
+          model_queue.push_back(model_snapshot(demand_entry, demand_i.pc_hash));
+          model[demand_entry].demand_count = 0;
+          for (int engine = 0; engine < Engines; engine++) begin
+            model[demand_entry].issued[engine] = 0;
+            model[demand_entry].confirmed[engine] = 0;
+          end
+          total_pushes++;
+        end else if (expect_postpone) begin
+          model[demand_entry].demand_count = int'(cfg_i.epoch_len);
+          total_postponed++;
+        end else begin
+          model[demand_entry].demand_count = count_next;
+        end
+      end
+      model[demand_entry].flag = 0;
+    end
+    if (filter_entry >= 0 && filter_entry != demand_entry) begin
+      model[filter_entry].flag = 1;
+    end
+
+    // Increments land on the counters as cleared above
+    if (issue_entry >= 0 && confirm_entry == issue_entry &&
+        confirm_i.engine == issue_report_i.engine) begin
+      model_count(issue_entry, int'(issue_report_i.engine), 1, 1);
+    end else begin
+      if (issue_entry >= 0) begin
+        model_count(issue_entry, int'(issue_report_i.engine), 1, 0);
+      end
+      if (confirm_entry >= 0) begin
+        model_count(confirm_entry, int'(confirm_i.engine), 0, 1);
+      end
+    end
+
+    last_dead_reset = expect_dead;
+    last_postponed = expect_postpone;
+    last_pushed = expect_push;
+  endtask
+
+  // Check every cycle in the middle of the clock period, from the first edge on
+  always @(negedge clk_i) begin
+    if (cycle > 0) begin
+      check_cycle();
+    end
+  end
+
+  // Advance one clock with the given stimulus
+  task automatic step(stimulus_t s);
+    drive(s);
+    @(posedge clk_i);
+    #1;
+  endtask
+
+  function automatic stimulus_t idle();
+    stimulus_t s;
+    s = '{default: 0};
+    s.ready = 1'b1;
+    return s;
+  endfunction
+
+  // One demand of a PC hash with nothing else in the cycle
+  task automatic demand(yd_pc_hash_t hash, bit has_ia, bit ready);
+    stimulus_t s;
+    s = idle();
+    s.demand = 1;
+    s.demand_hash = hash;
+    s.has_ia = has_ia;
+    s.ready = ready;
+    step(s);
+  endtask
+
+  task automatic issue(yd_pc_hash_t hash, int engine, bit ready);
+    stimulus_t s;
+    s = idle();
+    s.issue = 1;
+    s.issue_hash = hash;
+    s.issue_engine = engine;
+    s.ready = ready;
+    step(s);
+  endtask
+
+  task automatic confirm(yd_pc_hash_t hash, int engine, bit ready);
+    stimulus_t s;
+    s = idle();
+    s.confirm = 1;
+    s.confirm_hash = hash;
+    s.confirm_engine = engine;
+    s.ready = ready;
+    step(s);
+  endtask
+
+  // Drain the queue with the ready input held high
+  task automatic settle();
+    int cycles;
+    cycles = 0;
+    while (cycles < 4 || model_queue.size() > 0) begin
+      step(idle());
+      cycles++;
+      if (cycles > 4 * QueueDepth) begin
+        fail("the queue did not drain");
+      end
+    end
+    popped.delete();
+  endtask
+
+  task automatic expect_true(bit condition, string what);
+    if (!condition) begin
+      fail(what);
+    end
+  endtask
+
+  // Reset the table and the tag stand-in together
+  task automatic apply_reset(int cycles);
+    rst_ni = 1'b0;
+    tag_valid_i = '0;
+    repeat (cycles) step(idle());
+    @(posedge clk_i);
+    #1;
+    rst_ni = 1'b1;
+  endtask
+
+  // Directed: halving with issued and confirmed increments in one cycle
+  task automatic directed_halving();
+    string message;
+    stimulus_t s;
+    yd_pc_hash_t pc;
+    $display("directed: halving with two increments in one cycle");
+    pc = 10'h021;
+    cfg_i.epoch_len = 8'd20;
+    demand(pc, 0, 1);
+    repeat (255) issue(pc, 1, 1);
+    repeat (10) confirm(pc, 1, 1);
+    s = idle();
+    s.issue = 1;
+    s.issue_hash = pc;
+    s.issue_engine = 1;
+    s.confirm = 1;
+    s.confirm_hash = pc;
+    s.confirm_engine = 1;
+    step(s);
+
+    // Both at 255, both increments at once
+    repeat (255) issue(pc, 2, 1);
+    repeat (255) confirm(pc, 2, 1);
+    s.issue_engine   = 2;
+    s.confirm_engine = 2;
+    step(s);
+
+    // Confirmed overflows alone while issued is below its limit
+    repeat (255) confirm(pc, 3, 1);
+    repeat (7) issue(pc, 3, 1);
+    confirm(pc, 3, 1);
+
+    repeat (18) demand(pc, 0, 1);
+    demand(pc, 0, 0);
+    expect_true(last_pushed, "the epoch did not close at its length");
+    step(idle());
+    expect_true(last_popped && last_pop_snap.entry == yd_alloc_idx_t'(find(pc)),
+                "the halving snapshot did not close");
+    message = $sformatf(
+        "engine 1 after the joint halving: %0d/%0d, expected 128/6",
+        last_pop_snap.issued[1],
+        last_pop_snap.confirmed[1]
+    );
+    expect_true(last_pop_snap.issued[1] == 8'd128 && last_pop_snap.confirmed[1] == 8'd6, message);
+    expect_true(last_pop_snap.issued[2] == 8'd128 && last_pop_snap.confirmed[2] == 8'd128,
+                "engine 2 after both counters overflowed is not 128/128");
+    expect_true(last_pop_snap.issued[3] == 8'd3 && last_pop_snap.confirmed[3] == 8'd128,
+                "engine 3 after a confirmed overflow is not 3/128");
+  endtask
+
+  // Directed: counters saturating in the middle of an epoch
+  task automatic directed_saturation();
+    stimulus_t   s;
+    yd_pc_hash_t pc;
+    $display("directed: counter saturation mid-epoch");
+    pc = 10'h132;
+    cfg_i.epoch_len = 8'd16;
+    for (int idx = 0; idx < 700; idx++) begin
+      s = idle();
+      s.issue = 1;
+      s.issue_hash = pc;
+      s.issue_engine = 0;
+      s.confirm = idx % 3 != 0;
+      s.confirm_hash = pc;
+      s.confirm_engine = 0;
+      s.demand = idx % 40 == 0;
+      s.demand_hash = pc;
+      step(s);
+    end
+    settle();
+  endtask
+
+  // Directed: epoch length lowered below the current count
+  task automatic directed_epoch_reprogram();
+    yd_pc_hash_t pc;
+    $display("directed: epoch length reprogrammed below the current count");
+    pc = 10'h243;
+    cfg_i.epoch_len = 8'd100;
+    repeat (50) begin
+      demand(pc, 0, 1);
+      expect_true(!last_pushed, "an epoch closed before reaching its length");
+    end
+    cfg_i.epoch_len = 8'd20;
+    demand(pc, 0, 1);
+    expect_true(last_pushed, "the lowered epoch length did not close at the next demand");
+    repeat (19) begin
+      demand(pc, 0, 1);
+      expect_true(!last_pushed, "the new epoch closed early");
+    end
+    demand(pc, 0, 1);
+    expect_true(last_pushed, "the new epoch did not close at its length");
+    settle();
+  endtask
+
+  // Directed: closes postponed while the queue is full
+  task automatic directed_postpone();
+    yd_pc_hash_t pc;
+    $display("directed: postponement when the queue is full");
+    cfg_i.epoch_len = 8'd16;
+    for (int idx = 0; idx < QueueDepth + 1; idx++) begin
+      pc = yd_pc_hash_t'(10'h300 + idx);
+      repeat (16) demand(pc, 0, 0);
+      if (idx < QueueDepth) begin
+        expect_true(last_pushed, "a close into a queue with room was not taken");
+      end else begin
+        expect_true(last_postponed, "a close into a full queue was not postponed");
+      end
+    end
+
+    // The postponed PC keeps retrying at each demand while the queue is full
+    repeat (3) begin
+      demand(10'h308, 0, 0);
+      expect_true(last_postponed, "a retried close was not postponed");
+    end
+
+    // Free one slot, then the retry succeeds
+    step(idle());
+    expect_true(last_popped, "the queue did not hand over its head");
+    demand(10'h308, 0, 0);
+    expect_true(last_pushed, "the retried close did not enter the freed slot");
+    settle();
+  endtask
+
+  // Directed: dead reset while the queue is full of snapshots
+  task automatic directed_dead_full_queue();
+    yd_pc_hash_t dead_pc;
+    yd_pc_hash_t other_pc;
+    stimulus_t s;
+    int dead_entry;
+    $display("directed: dead reset with a full evaluation queue");
+    cfg_i.epoch_len = 8'd16;
+    cfg_i.dead_threshold = 8'd150;
+    dead_pc = 10'h055;
+    for (int idx = 0; idx < QueueDepth; idx++) begin
+      other_pc = yd_pc_hash_t'(10'h1a0 + idx);
+      if (idx % 2 == 0) begin
+        repeat (16) demand(dead_pc, 1, 0);
+      end else begin
+        repeat (16) demand(other_pc, 0, 0);
+      end
+    end
+    expect_true(model_queue.size() == QueueDepth, "the queue did not fill");
+    dead_entry = find(dead_pc);
+
+    // Run the dead counter to its threshold while closes keep being postponed
+    cfg_i.dead_threshold = 8'd80;
+    while (!last_dead_reset) begin
+      demand(dead_pc, 1, 0);
+    end
+    expect_true(model_queue.size() == QueueDepth / 2,
+                "the dead entry's snapshots were not all discarded");
+    for (int idx = 0; idx < model_queue.size(); idx++) begin
+      expect_true(model_queue[idx].entry != yd_alloc_idx_t'(dead_entry),
+                  "a snapshot of the dead entry is still queued");
+    end
+
+    // A filter report in the demand cycle holds the dead counter at zero
+    $display("directed: filter report and demand in the same cycle");
+    cfg_i.dead_threshold = 8'd3;
+    cfg_i.epoch_len = 8'd200;
+    repeat (2) demand(dead_pc, 1, 1);
+    s = idle();
+    s.demand = 1;
+    s.demand_hash = dead_pc;
+    s.has_ia = 1;
+    s.filter = 1;
+    s.filter_hash = dead_pc;
+    step(s);
+    expect_true(!last_dead_reset, "a same-cycle filter report did not clear the dead counter");
+    repeat (2) begin
+      demand(dead_pc, 1, 1);
+      expect_true(!last_dead_reset, "the dead counter fired early");
+    end
+    demand(dead_pc, 1, 1);
+    expect_true(last_dead_reset, "the dead counter did not fire at its threshold");
+
+    // A filter report between demands clears it as well
+    repeat (2) demand(dead_pc, 1, 1);
+    s = idle();
+    s.filter = 1;
+    s.filter_hash = dead_pc;
+    step(s);
+    demand(dead_pc, 1, 1);
+    expect_true(!last_dead_reset, "a filter report between demands did not clear the counter");
+
+    // The counter holds while the PC has no IA engine
+    repeat (2) demand(dead_pc, 1, 1);
+    repeat (10) begin
+      demand(dead_pc, 0, 1);
+      expect_true(!last_dead_reset, "the dead counter moved without an IA engine");
+    end
+    demand(dead_pc, 1, 1);
+    expect_true(last_dead_reset, "the held dead counter did not resume");
+
+    // A dead reset in the cycle of an epoch close discards the close
+    cfg_i.epoch_len = 8'd3;
+    demand(dead_pc, 1, 1);
+    demand(dead_pc, 1, 1);
+    demand(dead_pc, 1, 1);
+    expect_true(last_dead_reset && !last_pushed, "a close met a dead reset and was kept");
+    settle();
+  endtask
+
+  // Directed: reports for PC hashes that no entry holds
+  task automatic directed_unheld();
+    stimulus_t   s;
+    yd_pc_hash_t pc;
+    $display("directed: updates for a PC hash that no entry holds");
+    pc = 10'h0e7;
+    cfg_i.epoch_len = 8'd16;
+    cfg_i.dead_threshold = 8'd2;
+    demand(pc, 1, 1);
+    for (int idx = 0; idx < 40; idx++) begin
+      s = idle();
+      // Same set, other tags; and another set with the same tag
+      s.issue = 1;
+      s.issue_hash = pc ^ 10'h040;
+      s.issue_engine = idx % 4;
+      s.confirm = 1;
+      s.confirm_hash = pc ^ 10'h001;
+      s.confirm_engine = idx % 4;
+      s.filter = 1;
+      s.filter_hash = pc ^ 10'h200;
+      step(s);
+    end
+    demand(pc, 1, 1);
+    expect_true(last_dead_reset, "a filter report for another PC hash cleared the dead counter");
+    cfg_i.dead_threshold = 8'd150;
+    repeat (16) demand(pc, 0, 1);
+    step(idle());
+    expect_true(last_popped, "the epoch did not close");
+    for (int engine = 0; engine < Engines; engine++) begin
+      expect_true(last_pop_snap.issued[engine] == 0 && last_pop_snap.confirmed[engine] == 0,
+                  "a report for another PC hash changed the counters");
+    end
+    settle();
+  endtask
+
+  // Random traffic over a pool of PCs that share a few sets
+  // With saturate set, a few PCs take heavy report traffic over long epochs.
+  task automatic random_traffic(int cycles, bit with_reset, bit saturate);
+    yd_pc_hash_t pool[24];
+    bit ia[yd_pc_hash_t];
+    stimulus_t s;
+    int hold_ready;
+    int pool_size;
+    $display("random: %0d cycles%s%s", cycles, with_reset ? " with resets in mid-traffic" : "",
+             saturate ? ", long epochs and heavy reports" : "");
+    foreach (pool[idx]) begin
+      pool[idx] = yd_pc_hash_t'({$urandom_range(63), 4'(idx % 5)});
+    end
+    pool_size  = saturate ? 4 : 24;
+    hold_ready = 0;
+    if (saturate) begin
+      cfg_i.epoch_len = 8'd255;
+      cfg_i.dead_threshold = 8'd255;
+    end
+    for (int idx = 0; idx < cycles; idx++) begin
+      if (!saturate && $urandom_range(499) == 0) begin
+        cfg_i.epoch_len = 8'($urandom_range(1, 40));
+      end
+      if (!saturate && $urandom_range(499) == 0) begin
+        cfg_i.dead_threshold = 8'($urandom_range(4) == 0 ? 255 : $urandom_range(1, 40));
+      end
+      s = idle();
+      s.demand = saturate ? $urandom_range(9) < 2 : $urandom_range(9) < 7;
+      s.demand_hash = pool[$urandom_range(pool_size-1)];
+      if (!ia.exists(s.demand_hash) || $urandom_range(63) == 0) begin
+        ia[s.demand_hash] = $urandom_range(2) != 0;
+      end
+      s.has_ia = ia[s.demand_hash];
+      s.filter = $urandom_range(9) < 2;
+      s.filter_hash = $urandom_range(9) == 0 ? yd_pc_hash_t'($urandom) :
+          pool[$urandom_range(pool_size-1)];
+      s.issue = saturate ? $urandom_range(9) < 9 : $urandom_range(9) < 5;
+      s.issue_hash = $urandom_range(9) == 0 ? yd_pc_hash_t'($urandom) :
+          pool[$urandom_range(pool_size-1)];
+      s.issue_engine = $urandom_range(3);
+      s.confirm = saturate ? $urandom_range(9) < 7 : $urandom_range(9) < 4;
+      s.confirm_hash = $urandom_range(4) == 0 ? s.issue_hash : pool[$urandom_range(pool_size-1)];
+      s.confirm_engine = $urandom_range(1) ? s.issue_engine : $urandom_range(3);
+      if (hold_ready > 0) begin
+        hold_ready--;
+        s.ready = 0;
+      end else begin
+        s.ready = $urandom_range(3) != 0;
+        if ($urandom_range(199) == 0) begin
+          hold_ready = $urandom_range(20, 200);
+        end
+      end
+      step(s);
+      if (with_reset && $urandom_range(2999) == 0) begin
+        apply_reset($urandom_range(1, 3));
+      end
+    end
+    settle();
+  endtask
+
+  // Main sequence
+  initial begin
+    int seed;
+    stimulus_t s;
+    bit all_seen;
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("sample_table: seed %0d", seed);
+
+    total_pushes = 0;
+    total_pops = 0;
+    total_postponed = 0;
+    total_dead_resets = 0;
+    total_discarded = 0;
+    total_halvings = 0;
+    total_joint_halvings = 0;
+    total_unheld_reports = 0;
+    cfg_i = '0;
+    cfg_i.epoch_len = 8'd100;
+    cfg_i.dead_threshold = 8'd150;
+    cfg_i.pb = 9'd192;
+    cfg_i.db = 9'd13;
+    tag_valid_i = '0;
+    tag_i = '0;
+    rst_ni = 1'b0;
+    drive(idle());
+    model_reset();
+    repeat (3) @(posedge clk_i);
+    #1;
+    rst_ni = 1'b1;
+
+    // A demand in the first cycle after reset
+    $display("reset: demand in the first cycle after reset");
+    s = idle();
+    s.demand = 1;
+    s.demand_hash = 10'h3ff;
+    s.has_ia = 1;
+    s.issue = 1;
+    s.issue_hash = 10'h3ff;
+    step(s);
+
+    directed_halving();
+    directed_saturation();
+    directed_epoch_reprogram();
+    directed_postpone();
+    directed_dead_full_queue();
+    directed_unheld();
+
+    // Reset in the middle of a full queue, then demand at once
+    $display("reset: in mid-traffic with a full queue");
+    cfg_i.epoch_len = 8'd16;
+    for (int idx = 0; idx < QueueDepth; idx++) begin
+      repeat (16) demand(yd_pc_hash_t'(10'h010 + idx), 0, 0);
+    end
+    apply_reset(2);
+    s = idle();
+    s.demand = 1;
+    s.demand_hash = 10'h010;
+    step(s);
+    expect_true(!snap_valid_o, "the queue kept a snapshot across reset");
+    settle();
+
+    random_traffic(60_000, 0, 0);
+    random_traffic(40_000, 0, 1);
+    random_traffic(120_000, 1, 0);
+
+    $display("pushes %0d pops %0d postponed %0d dead resets %0d discarded %0d", total_pushes,
+             total_pops, total_postponed, total_dead_resets, total_discarded);
+    $display("halvings %0d (with both increments %0d), reports for unheld hashes %0d",
+             total_halvings, total_joint_halvings, total_unheld_reports);
+    all_seen = total_postponed > 0 && total_discarded > 0 && total_joint_halvings > 0 &&
+        total_unheld_reports > 0;
+    expect_true(all_seen, "a scenario did not occur");
+    $display("PASS sample_table");
+    $finish;
+  end
+
+endmodule
