@@ -31,6 +31,14 @@ elab:
 test:
 	JOBS=$(JOBS) python3 dv/scripts/run_tests.py
 
+# Prove the formal properties (outside the per-landing run)
+formal:
+	bash dv/formal/run_formal.sh
+
+# Run every mutant of dv/mutants/table.tsv against its test
+mutants:
+	JOBS=$(JOBS) python3 dv/mutants/run.py
+
 synth:
 	bash syn/run_synth.sh
 

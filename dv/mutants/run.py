@@ -64,7 +64,8 @@ def run_one(row):
 
 def main():
     with TABLE.open() as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+        rows = list(csv.DictReader((line for line in handle if not line.startswith("#")),
+                                  delimiter="\t"))
     waived = {}
     if WAIVED.exists():
         for line in WAIVED.read_text().splitlines():
