@@ -1,0 +1,854 @@
+Yardarm-PF design specification
+===============================
+
+Yardarm-PF decides, per instruction, which of its four prefetch engines may
+train on a demand and how far ahead each may run. A PC-indexed allocation
+table holds a state for every engine and turns it into a routing identifier
+for each demand. The engines' candidates are merged, filtered through a
+sandbox that also confirms useful prefetches, queued and issued to the L2. A
+sample table counts issued and confirmed prefetches per PC and engine, and at
+the end of each PC's epoch an evaluator moves that PC's engine states. The
+method follows "Integrating Prefetcher Selection with Dynamic Request
+Allocation Improves Prefetching Efficiency", sections 3.1 to 3.5. Sizes,
+engines, interfaces and the rules below are this design's own.
+
+The ports, registers, reset and the outcomes where requests meet are given in
+the interface specification. This document gives the units and their rules,
+at the level you need to write a reference model and unit tests.
+
+Block diagram
+-------------
+
+::
+
+         obs_i
+           |
+           v
+      +----------+           demand (n+1), confirmation read
+      | u_intake |----------------------------------------------+
+      +----------+                                              |
+           | demand (n+1)                                       v
+           v                                             +-------------+
+      +---------------+  eval result  +--------------+   |             |
+      | u_alloc_table |<--------------| u_epoch_eval |   |  u_sandbox  |
+      |               |<--------+     +--------------+   |             |
+      +---------------+   dead  |            ^           |             |
+        |    |                  |            | snapshot  |             |
+        |    | sample     +------------------------+     |             |
+        |    | demand,    |     u_sample_table     |<----|             |
+        |    +----------->|                        |     |             |
+        |      tags       +------------------------+     +-------------+
+        |                      ^             confirm,       ^       |
+        | routed (n+2)         | issue       filter report  |       | survivor
+        v                      | report                     |       v (n+4)
+      +-------------------+    |                     filter |   +------------+
+      | u_stride_engine   |    |     +--------------+ (n+3) |   | u_pf_queue |--> pf_o
+      | stream, spatial,  |--------->| u_cand_merge |-------+   +------------+
+      | temporal (not     |  cand    +--------------+               |
+      | built)            |    |                                    |
+      +-------------------+    +------------------------------------+
+                                    issue report (unpin and invalidate go to u_sandbox)
+
+      congestion_i -> register -> level to u_pf_queue, clamp to u_alloc_table
+      APB -> u_regs -> cfg to every unit
+
+The reset synchronizer at the top feeds the synchronized reset to every
+unit.
+
+Units
+-----
+
+.. list-table:: Units in ``yd_pf``
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Instance
+     - Module
+     - Job
+   * - ``u_intake``
+     - ``yd_intake``
+     - Registers the record, hashes the PC, suppresses repeated lines,
+       tracks the ASID.
+   * - ``u_alloc_table``
+     - ``yd_alloc_table``
+     - 64-entry PC table with four engine states per entry. Lookup,
+       allocation, routing identifier, state updates.
+   * - ``u_sample_table``
+     - ``yd_sample_table``
+     - Issued and confirmed counters per entry and engine, demand and dead
+       counters, evaluation queue.
+   * - ``u_epoch_eval``
+     - ``yd_epoch_eval``
+     - Turns an epoch snapshot into four verdicts.
+   * - ``u_sandbox``
+     - ``yd_sandbox``
+     - 256-entry line table. Filters candidates, confirms demands, pins
+       queued lines.
+   * - ``u_stride_engine``
+     - ``yd_stride_engine``
+     - 128-entry PC stride prefetcher.
+   * - ``u_cand_merge``
+     - ``yd_cand_merge``
+     - Per-engine candidate FIFOs, page check, arbitration into the filter.
+   * - ``u_pf_queue``
+     - ``yd_pf_queue``
+     - 32-entry prefetch queue and the issue port's output register.
+   * - ``u_regs``
+     - ``yd_regs``
+     - APB4 registers, configuration ``yd_cfg_t``.
+   * - not built
+     - ``yd_stream_engine``, ``yd_spatial_engine``, ``yd_temporal_engine``,
+       ``yd_throttle``, ``yd_flush_ctrl``
+     - See Parts not built yet.
+
+The wrappers ``yd_ram_1r1w``, ``yd_ram_1p``, ``yd_clock_gate`` and
+``yd_reset_sync`` hold every RAM, clock gate and synchronizer.
+
+Record pipeline
+---------------
+
+The cycle of each step is given in the interface specification. This table
+gives the unit signal that carries each step and when it is valid. A
+combinational signal is valid in the cycle it is computed, and a registered
+one in the cycle after. A report, an unpin, an invalidate and a state update
+take effect at the end of the cycle in which they are valid.
+
+.. list-table:: Signal timing for a record taken in cycle *n*
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Signal
+     - Valid in
+   * - ``u_intake.demand_o``, ``flush_req_o``, ``flush_asid_o``
+     - *n*\+1, combinational
+   * - ``u_alloc_table.lookup_route_o``
+     - *n*\+1, combinational. It enables the stride table read.
+   * - ``u_stride_engine.table_read_o``
+     - *n*\+1
+   * - ``u_alloc_table.routed_o``, ``sample_demand_o``, ``sample_alloc_o``,
+       ``evt_alloc_miss_o``
+     - *n*\+2, registered
+   * - ``u_sample_table.dead_reset_o``
+     - *n*\+2, combinational, applied at the end of *n*\+2 by the allocation
+       table and the evaluator
+   * - ``u_stride_engine.train_drop_o``
+     - *n*\+2
+   * - ``u_stride_engine.table_write_o``
+     - *n*\+3
+   * - ``u_stride_engine.cand_valid_o``
+     - *n*\+3 for the first candidate, then one per cycle
+   * - ``u_sandbox.confirm_o``
+     - *n*\+3, registered from the confirmation compare in *n*\+2
+   * - ``u_cand_merge.filter_valid_o``
+     - the pick cycle *f*, combinational (*n*\+3 for a candidate picked on
+       arrival)
+   * - ``u_sandbox.survivor_valid_o``, ``evt_filter_dup_o``,
+       ``evt_filter_pinned_o``
+     - the filter compare cycle *f*\+1, combinational
+   * - ``u_sandbox.filter_report_o``
+     - *f*\+1, registered at the filter stage
+   * - ``u_pf_queue.invalidate_valid_o``, ``evt_queue_drop_o``
+     - the cycle of the push that overflows the queue (*f*\+1),
+       combinational
+   * - ``u_pf_queue.pf_valid_o``
+     - the cycle after the output register loads (*n*\+6 at the earliest)
+   * - ``u_pf_queue.unpin_valid_o``, ``issue_report_o``, ``evt_issued_o``
+     - the issue handshake cycle *t*, combinational
+   * - ``u_alloc_table.update_o``
+     - the cycle whose clock edge applies the change
+
+Intake
+------
+
+The intake registers the record at the end of cycle *n* and handles it in
+*n*\+1. The PC hash is ``pc_fold`` of ``yd_pkg``. With *P* the 50-bit zero
+extension of the ``pc`` field, it is
+*P*\[9:0] ^ *P*\[19:10] ^ *P*\[29:20] ^ *P*\[39:30] ^ *P*\[49:40].
+
+The history holds the full 50-bit line of each of the last 16 records that
+entered it, each with a valid bit cleared at reset. A valid record is checked
+in this order, and it ends as exactly one of a flush drop, a suppressed record
+and a demand.
+
+1. Flush. While ``flush_active_i`` is high the record is dropped
+   (``evt_flush_drop_o``) and changes nothing else. It adopts no ASID, is not
+   written into the history and requests no flush. This holds for the first
+   record after reset as well.
+2. ASID. The first record after reset that passes step 1 adopts its ASID as
+   the current ASID. A later record whose ASID differs from the current one
+   makes its ASID current. If ``cfg.flush_en`` is set, ``flush_req_o`` pulses
+   with the record's own ASID on ``flush_asid_o``, and the record is dropped
+   (``evt_flush_drop_o``) without entering the history.
+3. History. A record whose line equals a valid history entry is suppressed
+   (``evt_suppressed_o``) and produces no demand. Any other record is a
+   demand on ``demand_o``. In both cases the record is shifted into the
+   history and the oldest entry falls out.
+
+A record is thus compared with the 16 records taken before it that were not
+dropped. A suppressed record still sets the current ASID in step 2, but it
+neither trains, nor counts as a demand, nor confirms a prefetch.
+
+Allocation table
+----------------
+
+The table has 16 sets of 4 ways. The set is pc_hash[3:0], the tag is
+pc_hash[9:4], and the entry index is set x 4 + way. An entry holds a valid
+bit, the tag and four 5-bit engine states, indexed by engine ID. Each way
+also has a 2-bit age, which reset sets to the way number, so the four ages
+of a set are always 0 to 3.
+
+Each demand looks up its set in *n*\+1. It hits when a valid way holds its
+tag. On a miss, it takes the lowest-numbered invalid way or, if none is
+invalid, the way of age 3, and the entry is written with the new tag and all
+four states UI. A hit or an allocation gives the way age 0 and adds one to
+the age of every way of the set that was younger than it. Lookup and
+allocation are one stage, so a demand of the same PC in the next cycle hits.
+Only demands look up the table, and ``evt_alloc_miss_o`` marks each miss.
+
+Allocation states
+~~~~~~~~~~~~~~~~~
+
+The state of one engine for one PC is a ``yd_state_e``. Bit 4 marks IB with
+its depth *k* in bits 3:0, bits 4:3 equal to 01 mark IA with its level *m* in
+bits 2:0, and zero is UI. Other codes never occur.
+
+.. list-table:: Engine states
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - State
+     - Encoding
+     - Meaning
+   * - UI
+     - 0x00
+     - Unidentified. Trains at the conservative degree.
+   * - IA *m*, *m* = 0 to 5
+     - 0x08 + *m*
+     - Identified and aggressive. Trains at a raised degree.
+   * - IB -*k*, *k* = 0 to 8
+     - 0x10 + *k*
+     - Identified and blocked. Does not train.
+
+Routing identifier
+~~~~~~~~~~~~~~~~~~
+
+The routing identifier ``yd_route_t`` holds, for each engine *e* (index =
+engine ID), a train bit, a degree and a queue level. It is computed in
+*n*\+1 from the states as they stand in that cycle, before any update that
+the same clock edge applies, and registered into ``routed_o``.
+
+With *c* = ``cfg.cons_degree``, clamp(*d*) = max(1, min(*d*, 9, cap\ *e*,
+*C*)), where cap\ *e* is ``degree_cap_i[e]`` (9 in this build) and *C* is
+``cfg.congestion_clamp`` of the congestion level registered at the end of
+cycle *n*.
+
+.. list-table:: Routing rule for engine *e*, first matching row applies
+   :header-rows: 1
+   :widths: 40 12 22 26
+
+   * - Condition
+     - train
+     - degree
+     - level
+   * - ``cfg.engine_en[e]`` clear
+     - 0
+     - 0
+     - 0
+   * - ``cfg.bypass`` set
+     - 1
+     - clamp(*c*)
+     - 0
+   * - state UI
+     - 1
+     - clamp(*c*)
+     - 0
+   * - state IA *m*
+     - 1
+     - clamp(*c* + *m* + 1)
+     - *m* + 1
+   * - state IB (any depth)
+     - 0
+     - 0
+     - 0
+
+``routed_o`` (``yd_routed_t``) carries the demand, its routing identifier and
+its entry index. Its ``demand.valid`` is the valid of the whole struct. The
+table also sends the sample table ``sample_demand_o`` (``yd_sample_demand_t``)
+in *n*\+2. Its ``has_ia`` is set when any of the four states that the lookup
+read was IA, whatever ``cfg.engine_en`` and ``cfg.bypass`` say, and is clear
+on a miss. ``sample_alloc_o`` is high with it when the demand allocated its
+entry.
+
+State updates
+~~~~~~~~~~~~~
+
+Three requests change the states of an entry.
+
+* An allocation, at the end of *n*\+1, sets all four states to UI.
+* A dead reset (``dead_reset_i``) sets all four states to UI.
+* An epoch result (``eval_result_i``) applies the seven steps below.
+
+A dead reset or an epoch result matches when its entry is valid, holds the
+tag pc_hash[9:4] of the request and lies in set pc_hash[3:0]. A request that
+does not match is discarded. A matching request is applied at the end of the
+cycle in which it is valid. An allocation of the same entry in the same cycle
+wins over both, and the dead reset or epoch result is discarded. A matching
+dead reset wins over an epoch result of the same entry, which is then
+discarded, but a dead reset that does not match leaves the epoch result to
+apply.
+
+The states never depend on ``cfg.engine_en`` or ``cfg.bypass``, so the states
+of a disabled engine still move with its verdicts.
+
+An epoch result carries a verdict per engine (see Epoch evaluator). The steps
+run on the entry's current states, and *k* in step 5 is the IB depth:
+
+1. UI: HIGH -> promotion candidate. LOW -> IB -8. MID, NONE -> stays UI.
+2. If temporal is a promotion candidate and any other engine is a promotion
+   candidate or already IA (before this update), temporal is not promoted and
+   counts as a UI engine that did not qualify.
+3. Promotion candidates -> IA 0.
+4. IA *m*: HIGH -> IA min(*m*\+1, 5). MID or LOW -> IA *m*-1, and IA 0 ->
+   UI. NONE holds.
+5. IB -*k*, *k* > 0 -> IB -(*k*-1). IB 0 holds.
+6. If any engine is IA after 1 to 5, every engine still UI that did not
+   qualify -> IB 0 (an engine that fell from IA 0 to UI in step 4 also "did
+   not qualify"). This is every engine that is UI after step 5.
+7. If no engine is IA after 1 to 5, every engine that was IB 0 before the
+   update -> UI.
+
+``update_o`` is declared as ``yd_state_update_t [YD_UPD_DEAD:YD_UPD_ALLOC]``.
+Its lane *x* carries the request of cause *x*, because an allocation, an epoch
+result and a dead reset of three different entries can apply in one cycle.
+Every applied request is reported in the cycle whose edge applies it,
+including one that leaves the states as they were, and a discarded request is
+not reported. A lane carries the entry, the PC hash, and the states before and
+after the change. For an allocation the PC hash is the new PC's, and the old
+states are those the victim way held, or UI if the way was invalid.
+
+Sample table
+------------
+
+The sample table has one entry per allocation entry, with the same index.
+
+.. list-table:: Ports of ``yd_sample_table`` (besides ``clk_i``, ``rst_ni``)
+   :header-rows: 1
+   :widths: 28 8 28 36
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``cfg_i``
+     - in
+     - ``yd_cfg_t``
+     - ``epoch_len``, ``dead_threshold``
+   * - ``demand_i``
+     - in
+     - ``yd_sample_demand_t``
+     - Demand in *n*\+2
+   * - ``alloc_i``
+     - in
+     - 1
+     - The demand allocated its entry
+   * - ``confirm_i``
+     - in
+     - ``yd_pc_engine_report_t``
+     - Counted confirmation, *n*\+3
+   * - ``filter_report_i``
+     - in
+     - ``yd_pc_report_t``
+     - A candidate of the PC reached the filter, *f*\+1
+   * - ``issue_report_i``
+     - in
+     - ``yd_pc_engine_report_t``
+     - Prefetch accepted on the issue port, *t*
+   * - ``tag_valid_i``, ``tag_i``
+     - in
+     - [64], [64] x 6
+     - Allocation table valid bits and tags
+   * - ``snap_ready_i``
+     - in
+     - 1
+     - The evaluator takes the snapshot
+   * - ``snap_valid_o``, ``snap_o``
+     - out
+     - 1, ``yd_epoch_snap_t``
+     - Oldest queued snapshot
+   * - ``dead_reset_o``
+     - out
+     - ``yd_dead_reset_t``
+     - Dead reset, combinational in *n*\+2
+   * - ``evt_epoch_postponed_o``, ``evt_dead_reset_o``
+     - out
+     - 1, 1
+     - Event strobes
+
+An entry holds, per engine, an 8-bit issued and an 8-bit confirmed count, and
+for the PC an 8-bit demand counter, an 8-bit dead counter and a filter flag.
+All are zero at reset.
+
+Reports
+~~~~~~~
+
+``confirm_i``, ``filter_report_i`` and ``issue_report_i`` carry a PC hash. The
+table finds the entry through the allocation tags as they stand at the start
+of the cycle (set = hash[3:0], the way in that set whose tag is valid and
+equals hash[9:4]) and discards the report if no way holds it. A confirmation
+adds one to the confirmed count of its engine, an issue report adds one to the
+issued count of its engine, and a filter report sets the filter flag.
+
+If an increment would take the issued or the confirmed count of an engine past
+255, both counts of that engine are first halved (shifted right by one) and
+then the increments of the cycle apply. An issued and a confirmed increment of
+one engine in one cycle both apply, with one halving at most.
+
+Within one cycle the work on one entry is done in this order:
+
+1. If ``alloc_i`` is high for the entry, all its counts, counters and the
+   flag clear.
+2. The reports of the cycle apply. A filter report therefore counts as
+   arriving before a demand in the same cycle.
+3. The demand applies to the dead counter and then to the demand counter.
+4. A dead reset, if one fires, leaves every count, counter and the flag of
+   the entry at zero at the end of the cycle, so the same-cycle increments
+   are lost.
+
+Epoch
+~~~~~
+
+Each demand adds one to its entry's demand counter (compared without
+wrapping). When the new value is at least ``cfg.epoch_len``, the epoch
+closes. The snapshot of the entry index, PC hash and the issued and confirmed
+counts as they stood at the start of the cycle is pushed into the evaluation
+queue. The counts restart from zero plus the increments of the same cycle, and
+the demand counter restarts at 0. A new, smaller ``epoch_len`` thus takes
+effect at the next demand.
+
+The evaluation queue holds 8 snapshots and hands them to the evaluator in
+arrival order through ``snap_valid_o``, ``snap_o`` and ``snap_ready_i``. It is
+full when it holds 8 snapshots at the start of the cycle, and a snapshot
+leaving or discarded in the same cycle does not make room. A close that finds
+it full is postponed. The demand counter is then set to ``cfg.epoch_len``,
+the counts keep counting, ``evt_epoch_postponed_o`` pulses, and the close is
+tried again at the entry's next demand.
+
+Dead counter
+~~~~~~~~~~~~
+
+The filter flag records that a candidate of the PC reached the filter (passed
+or dropped) since the PC's previous demand. On each demand:
+
+* if ``has_ia`` is set and the flag is set, the dead counter clears to 0;
+* if ``has_ia`` is set and the flag is clear, the dead counter adds one, and
+  when the new value is at least ``cfg.dead_threshold`` the dead reset fires;
+* if ``has_ia`` is clear, the dead counter holds.
+
+Every demand clears the flag. A dead reset drives ``dead_reset_o`` with the
+entry index and PC hash in *n*\+2 and ``evt_dead_reset_o``. It clears the
+entry as given above, discards an epoch close of the same entry in the same
+cycle, and removes every queued snapshot of that entry index at the end of
+the cycle. The allocation table sets the entry's states to UI, and the
+evaluator drops an evaluation of that entry in flight.
+
+Epoch evaluator
+---------------
+
+The evaluator gives each engine a ``yd_verdict_e`` from its issued count *i*
+and confirmed count *k*, with PB = ``cfg.pb`` and DB = ``cfg.db``:
+
+* NONE (0) if *i* = 0;
+* HIGH (1) if 256\ *k* >= PB x *i*;
+* LOW (3) if 256\ *k* < DB x *i*;
+* MID (2) otherwise.
+
+The rows are tried in this order. The products are exact for every counter
+value, and no divider is used.
+
+Each engine passes through two pipeline stages and one engine enters per
+cycle, so a snapshot takes four cycles of issue. ``snap_ready_o`` is low while
+an evaluation is in progress and high in the cycle in which its last engine
+issues, so the evaluator takes at most one snapshot every four cycles. The
+result of a snapshot taken in cycle *s* is one pulse on ``result_o``
+(``yd_eval_result_t``) with all four verdicts, in order of the snapshots, and
+no later than cycle *s*\+6. The allocation table applies it at the end of that
+cycle.
+
+A dead reset on ``kill_i`` with the entry index of a snapshot taken in cycle
+*s*, in any cycle from *s* up to the cycle of its result, cancels that
+evaluation, and no result is given. This includes a dead reset in the very
+cycle the snapshot is taken. An evaluation cancelled while it is issuing frees
+the evaluator at once, so ``snap_ready_o`` can be high in the next cycle.
+
+Sandbox
+-------
+
+The sandbox holds 256 lines in 2 banks of 32 sets of 4 ways. The bank is
+line[0], the set is line[5:1], and the tag is ``sb_tag_fold`` of ``yd_pkg``,
+line[39:6] ^ {24'b0, line[49:40]} (34 bits). Lines with equal bank, set and
+tag are taken as the same line. Such aliasing can cost a dropped candidate or
+a missed or false confirmation, never a duplicate issue.
+
+The data word of a way is {tag, PC hash, engine}, 46 bits. Each bank keeps two
+copies, one read by the confirmation port and one by the filter port, each as
+four ``yd_ram_1r1w`` of 32 x 46 (one per way). An insert writes both copies.
+Each way has valid, used and pinned flops, and each set a 3-bit replacement
+tree. All are zero at reset.
+
+Filter
+~~~~~~
+
+The merge launches the filter read in the pick cycle *f*, and the compare is
+in *f*\+1.
+
+* Hit: a valid way holds the tag (used or not). The candidate is dropped as a
+  duplicate (``evt_filter_dup_o``).
+* Miss: the victim is the lowest-numbered invalid way, or else the way the
+  replacement tree chooses. If all four ways are pinned, the candidate is
+  dropped (``evt_filter_pinned_o``).
+* Insert: the victim way gets the new data word, valid and pinned set, and
+  used clear. The survivor (``yd_queue_entry_t``, carrying the way's bank, set
+  and way as ``loc``) goes to the queue in the same cycle.
+
+Every candidate that reaches the compare, dropped or inserted, gives one
+``filter_report_o`` with its PC hash in the compare cycle.
+
+Each bit of the replacement tree points at the next victim. ``upper`` chooses
+the pair of ways 2 and 3 (1) or ways 0 and 1 (0), ``lower_odd`` chooses way 1
+(1) or way 0 (0), and ``upper_odd`` chooses way 3 (1) or way 2 (0). When every
+way is valid, the victim lies in the pair that ``upper`` points at, unless both
+ways of that pair are pinned, in which case it lies in the other pair. Within
+the pair it is the way that the pair's bit points at, unless that way is
+pinned, in which case it is the other way. An insert into way *w* points
+every bit on its path away from *w* (an insert into way 0 sets ``upper`` and
+``lower_odd`` to 1). Only inserts move the tree, and filter hits and
+confirmations leave it alone.
+
+Pinning
+~~~~~~~
+
+A line's entry stays pinned while the line waits in the queue or the output
+register. The queue unpins it (``unpin_valid_o``, ``unpin_loc_o``) when the
+prefetch is accepted on the issue port, and invalidates it
+(``invalidate_valid_o``, ``invalidate_loc_o``, clearing valid and pinned) when
+the queue drops the line. Both take effect at the end of the cycle, and
+compares in that cycle see the entry as it stood at its start. A demand whose
+confirmation compare falls in the handshake cycle of its line therefore finds
+the entry pinned, marks it used and counts nothing, and a candidate compared
+in the cycle its line is invalidated is dropped as a duplicate. An unpinned
+valid entry keeps filtering its line until it is replaced.
+
+Confirmation
+~~~~~~~~~~~~
+
+Every demand, whatever its access type, launches a confirmation read in
+*n*\+1, and the compare is in *n*\+2. A hit is a valid, unused way with equal
+tag and equal PC hash (at most one way can match, because a valid tag is never
+inserted twice in a set). A hit marks the way used. It counts a confirmation
+only if the way is not pinned, and ``confirm_o`` then carries the demand's PC
+hash and the way's engine in *n*\+3. A pinned hit marks used and counts
+nothing.
+
+Ordering and hazards
+~~~~~~~~~~~~~~~~~~~~
+
+Within one cycle the insert is ordered before the confirmation. A demand that
+meets the insert of its own line with an equal PC hash is a pinned hit. With a
+different PC hash it misses, and the new entry stays unused. An insert that
+replaces the way a confirmation would hit evicts it first, so that
+confirmation misses.
+
+Every read is compared against the inserts still on their way into the
+macros. The sandbox behaves as if a filter compare in cycle *c* sees every
+insert of the cycles before *c*, and a confirmation compare in *c* sees every
+insert up to and including *c*. Two candidates of one line in consecutive
+cycles therefore never both pass.
+
+Stride engine
+-------------
+
+The stride engine has 128 entries in one ``yd_ram_1r1w`` of 128 x 64, with
+the valid bits in flops cleared at reset. The index is pc_hash[6:0].
+
+.. list-table:: Stride entry
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Content
+   * - unused
+     - 63:61
+     - Written as zero
+   * - tag
+     - 60:29
+     - PC[32:1] (``pc`` field bits 31:0)
+   * - last
+     - 28:13
+     - Low 16 bits of the last trained line
+   * - stride
+     - 12:6
+     - Signed stride in lines, -32 to +32
+   * - confidence
+     - 5:4
+     - 0 to 3
+   * - generated
+     - 3:0
+     - Strides already generated ahead of the last line, 0 to 9
+
+Training
+~~~~~~~~
+
+The engine trains in *n*\+2 on every routed demand whose stride train bit is
+set and whose training is not dropped (see Generation buffer and drop rule),
+in the order the demands arrive, each on the entry as the previous training
+left it. With *L* the demand's line:
+
+* Miss (entry invalid or tag differs): the entry is written with the tag,
+  last = *L*\[15:0], stride 0, confidence 0, generated 0, and its valid bit
+  is set. No candidates.
+* Hit: delta = *L*\[15:0] - last, taken as a signed 16-bit value.
+
+  * delta = 0: nothing changes, nothing is written and no candidates are
+    generated.
+  * delta = stride: confidence = min(confidence + 1, 3), generated =
+    max(generated - 1, 0).
+  * delta differs from stride: generated = 0. If confidence >= 2, confidence
+    drops by one and the stride is kept. Otherwise, if \|delta\| <= 32,
+    stride = delta and confidence = 1, and if not, stride = 0 and
+    confidence = 0.
+  * last = *L*\[15:0] on every hit.
+
+The table read is launched in *n*\+1 for every demand whose stride train bit
+is set in ``lookup_route_o``, including one whose training is later dropped.
+The entry is written in *n*\+3 on every miss and every hit with a nonzero
+delta. A read in a later cycle gets the written entry by forwarding, so
+back-to-back demands of one PC train exactly as if they came far apart.
+``table_read_o`` is high in the cycle of each read and ``table_write_o`` in
+the cycle of each write.
+
+A flush (``flush_i``) clears every valid bit at the end of its cycle,
+including one that a miss sets in the same cycle. It does not stop the
+generation of candidates already under way.
+
+Generation
+~~~~~~~~~~
+
+Call the generated count after the update the base. If, after the update,
+confidence >= 2 and the stride is not 0, the engine generates *L* + *j* x
+stride for *j* = base + 1 up to the routed stride degree, nearest first, while
+the line lies in *L*'s page (64 lines, or 32,768 lines when ``huge`` is set).
+It stops at the first *j* outside the page. The generated count is written as
+the last *j* generated. If no line is generated, including when the degree is
+at or below the base, the base is written.
+
+Each candidate (``yd_cand_t``) carries trigger = *L*, offset = *j* x stride,
+the demand's ``huge``, engine STRIDE, the demand's PC hash and the routed
+stride level. Candidates leave one per cycle on ``cand_valid_o`` and
+``cand_o``, and the first candidate of a demand that finds no other work in
+the engine is registered at the end of *n*\+2. A candidate counts as pushed
+when it is on ``cand_valid_o``, whether or not the merge keeps it.
+
+Generation buffer and drop rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lines that one demand generates form a job. The generation buffer holds 8
+jobs, the job being pushed and up to 7 waiting, and a demand that generates
+no line makes no job. Jobs are pushed in arrival order, one candidate a
+cycle, and the candidates of a job nearest first.
+
+A routed training demand is dropped in its *n*\+2 only if all three of these
+hold at the start of that cycle:
+
+* Trained as if it were taken, it would generate at least one line.
+* The job being pushed has two or more candidates left.
+* Seven jobs are waiting.
+
+A dropped training changes nothing. The entry is not written, no valid bit is
+set, no candidate is generated, and ``train_drop_o`` pulses in *n*\+2. The
+table read of *n*\+1 has still been made. A dropped training is never
+retried, and a demand that would generate nothing is never dropped.
+``busy_o`` is high while the engine holds work of a demand from its *n*\+2
+on: the training, the table write, or a job being pushed or waiting.
+
+Candidate merge
+---------------
+
+The merge forms each candidate's line as trigger + offset (offset
+sign-extended). A candidate outside the trigger's page (line[49:6] differs
+from trigger[49:6], or line[49:15] from trigger[49:15] when ``huge`` is set)
+is dropped on the way in (``evt_page_drop_o``) and never takes a FIFO slot.
+Any other candidate enters its engine's 4-deep FIFO if the FIFO holds fewer
+than 4 candidates at the start of the cycle, or holds 4 and its head is
+picked in that cycle. Otherwise the candidate is dropped (``evt_fifo_drop_o``
+for its engine).
+
+Each cycle one candidate is picked from the FIFO heads, and a candidate that
+arrives into an empty FIFO can be picked in the same cycle. The highest level
+goes first. A round-robin pointer holds the engine of the last pick at any
+level, and is 0 after reset. Among the heads of the highest level, the winner
+is the first engine in the order pointer + 1, pointer + 2, and so on modulo 4,
+ending with the pointer itself. The pick goes to the sandbox as ``filter_o``
+(``yd_filter_req_t``). ``busy_o`` is high while any FIFO holds a candidate.
+
+Prefetch queue
+--------------
+
+The queue holds 32 entries in age order, plus the output register that drives
+the issue port. The output register loads when it is empty or is accepted in
+the cycle, with the oldest entry of the highest level among the entries held
+at the start of the cycle. A survivor is written at the end of its cycle, so
+an entry written at the end of *n*\+4 can be selected in *n*\+5. The fill
+level is set at the load (see the interface specification).
+
+A push when the queue, after the cycle's move to the output register, holds
+32 entries drops the oldest remaining entry by age, whatever its level. The
+queue invalidates that entry's sandbox location in the same cycle and counts
+``evt_queue_drop_o`` for its engine. Nothing is dropped from the output
+register. A handshake always makes room, because the output register then
+reloads from the queue, so an issue and a drop never happen in one cycle.
+
+At an issue handshake in cycle *t* the queue unpins the entry's location and
+sends ``issue_report_o`` (PC hash, engine) and ``evt_issued_o``, all in *t*.
+
+Parts not built yet
+-------------------
+
+These parts are specified as far as the architecture fixes them. In this build
+the top ties ``degree_cap_i`` to 9 for every engine and ``flush_active_i`` and
+the stride engine's ``flush_i`` to 0, and the other engines' candidate inputs
+of the merge are idle.
+
+Stream engine
+~~~~~~~~~~~~~
+
+The stream engine has 32 trackers over 4 KB regions, or 2 MB when ``huge`` is
+set, with 16-bit hashed region tags and LRU replacement. A tracker sets its
+direction after three accesses that move the same way. A trained tracker keeps
+its prefetch frontier ``degree`` lines ahead of the latest access in its
+direction and generates only the lines between the old and the new frontier,
+nearest first.
+
+Spatial engine
+~~~~~~~~~~~~~~
+
+The spatial engine works on regions of 2 KB (32 lines). A 32-entry
+accumulation table holds the region, the trigger PC hash, the trigger offset
+and a 32-bit footprint. The first access to a region allocates an entry and
+reads the pattern history at a 9-bit index hashed from PC hash and trigger
+offset. Lines whose 2-bit counter is 2 or more are prefetched, nearest the
+trigger first, up to the degree. An evicted entry rewrites its whole pattern
+row, +1 for each touched line and -1 for each untouched line, saturating. The
+pattern history is 512 x 64 bits in four ``yd_ram_1r1w`` banks of 128 x 64, so
+an update's write never takes a read slot. Each row has a valid flop cleared
+at reset, and an invalid row reads as all counters zero. Two reads that meet
+in one bank are resolved by a small buffer, and an update that overflows it is
+dropped and counted.
+
+Temporal engine
+~~~~~~~~~~~~~~~
+
+The temporal engine trains only on routed demands that missed the L2 or were
+the first use of a prefetched line. A PC-indexed training table keeps each
+PC's previous trigger line and the end of its last successor walk. A trigger
+*A* records the pair (previous line of its PC, *A*) and then follows
+successors up to the degree. When *A* is the successor that the PC's last
+walk predicted, the walk resumes where that walk ended. The walk end advances
+only over successors the engine pushed, in the same way as the stride
+engine's generated count.
+
+Metadata lives in the L2's reserved ways as 64-byte lines of eight 64-bit
+(trigger tag, successor) pairs, whose bit layout is fixed with the engine. A
+64-line metadata cache is built from eight ``yd_ram_1r1w`` of 64 x 64, one
+pair slot each, so an insert is one write and a lookup one read of all
+eight. Tags, valid, dirty and pending bits are flops. A miss reserves its
+victim line and a tracker slot before it issues the read, so a response is
+always accepted and is written straight into its reserved line. At most 8
+accesses are in flight, none two to the same metadata line, and a dirty
+victim is written back before its line is reused. Training goes before walks,
+and a walk step that finds no free read slot ends the walk. The metadata port
+limits training to about 8 / (2 x latency) triggers a cycle, and demands
+beyond that are dropped and counted.
+
+Throttle
+~~~~~~~~
+
+The throttle counts late and unused feedback per engine over a window of
+``cfg.throttle_window`` issued prefetches of that engine. At each window end
+it lowers the engine's degree cap by one (not below 1) when the unused share
+is above ``cfg.throttle_unused`` / 256, and raises it by one (not above 9)
+when the share is below half of that.
+
+Flush controller
+~~~~~~~~~~~~~~~~
+
+On a flush request the controller raises ``flush_active_i`` so the intake
+drops records, waits until every metadata access is answered and every engine
+pipeline is empty, clears every PC-keyed flop table (intake history,
+allocation table, sample table, evaluation queue, and the engines' flop
+tables including the valid bits of their RAM rows), and releases the intake.
+RAM contents, the sandbox, the merge FIFOs and the queue are kept, because
+they hold physical lines.
+
+Clock gating
+~~~~~~~~~~~~
+
+Each engine sits behind one ``yd_clock_gate``. The gate is open while the
+engine has a routed demand or pending work of any kind (buffered training,
+candidates, pattern updates, metadata in flight or being written back),
+during a flush, while ``cfg.clock_force`` is set, and while ``test_en_i`` is
+high. Clearing an engine's enable stops new training only, and work already
+inside the engine drains before its clock stops.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Thirty-two counters of 48 bits live in one ``yd_ram_1r1w`` of 64 x 64 fed
+by per-event pre-counters in flops, which a round-robin sweep adds into the
+macro. A read returns the macro word plus its pre-counter. A counter is read
+low half first, and the low read latches the high half. The events are the
+fields of ``yd_events_t``, driven by the ``evt_*`` strobes named in this
+document. The counter index of each event and the clear bit are assigned with
+the counter block.
+
+Observation points
+------------------
+
+The reference model checks the design at these unit ports, reached by
+hierarchical reference from the top. Each is sampled at the rising clock edge.
+
+.. list-table:: Observation points
+   :header-rows: 1
+   :widths: 36 22 42
+
+   * - Point
+     - Type
+     - What it shows
+   * - ``u_alloc_table.routed_o``
+     - ``yd_routed_t``
+     - One demand with its routing identifier and entry index, in *n*\+2,
+       when ``routed_o.demand.valid`` is high.
+   * - ``u_alloc_table.update_o``
+     - ``yd_state_update_t`` [``YD_UPD_DEAD``:``YD_UPD_ALLOC``]
+     - Every applied allocation, epoch result and dead reset, one lane per
+       cause, as given under State updates.
+   * - ``u_sample_table.snap_valid_o``, ``snap_o``, ``snap_ready_i``
+     - 1, ``yd_epoch_snap_t``, 1
+     - An epoch snapshot is handed to the evaluator in a cycle with
+       ``snap_valid_o`` and ``snap_ready_i`` high.
+   * - ``u_stride_engine.cand_valid_o``, ``cand_o``
+     - 1, ``yd_cand_t``
+     - Each stride candidate pushed, in generation order.
+   * - ``u_stride_engine.train_drop_o``
+     - 1
+     - In *n*\+2, the stride training of the routed demand shown on
+       ``routed_o`` in the same cycle was dropped.
+
+A snapshot taken in cycle *s* gives at most one EPOCH change, no later than
+*s*\+6. It gives none if a dead reset of its entry index fires from *s* up to
+the result cycle, if an allocation of the entry applies in the result cycle,
+or if the result no longer matches the entry when it applies. Because the
+result cycle is bounded rather than fixed, the model takes the timing of every
+state change from ``update_o`` and checks its content against the rules above.
+In this build only the stride engine's candidates can be checked, because it
+is the only engine built.

@@ -1,0 +1,196 @@
+Yardarm-PF design review
+========================
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it and read only the requirements and the plan. They worked concrete
+cases through it and reported the faults they could show. The plan was then
+fixed. A second review of the fixed plan found four more cases (S1 to S4),
+whose fixes are now part of the design specification.
+
+Each row gives the failing case, its severity, the fix or the reason for
+none, and the test or run that covers it. Unit tests carry the unit's name,
+and top-level tests start with ``top_``. This table records no test results.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 5 37 9 31 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - O1
+     - A unit-stride PC at degree 9 with a demand every 4 cycles sends again,
+       on every demand, the 8 lines it already sent. Its one new line comes
+       last, where a full merge FIFO drops it, so the first useful prefetch
+       of a trigger issues near *n*\+14 and promoted PCs lose coverage.
+     - High
+     - The stride entry counts the strides already generated and emits only
+       new lines, nearest first. The temporal engine resumes a walk where the
+       last one ended.
+     - ``stride_engine``, ``top_o1_stride_steady``, ``top_latency``
+   * - O2
+     - A column walk at a 16-line stride on 4 KB pages passes the filter only
+       on the first demand of each page. A counter that moves up one per
+       empty demand and down one otherwise reaches 150 after about 300
+       demands and resets an accurate stride PC to UI every few epochs.
+       Spatial PCs fail the same way.
+     - High
+     - Candidates of the PC that reach the filter pull the dead counter down.
+       The second review replaced the decrement with a clear (S2).
+     - ``sample_table``, ``top_o2_column_walk``
+   * - O3
+     - A PC with no IA engine and one engine at IB -8 produces nothing, so the
+       dead counter reaches 150 near demand 250 and unblocks the engine after
+       about 1.5 epochs, over and over.
+     - Medium
+     - The dead counter moves only while the PC has an IA engine, which is
+       the purpose the method gives it.
+     - ``sample_table``, ``top_o3_blocked_nine``
+   * - O4
+     - An index-gather load gets no prefetch from any engine. Every engine
+       issues nothing, gets NONE and stays UI, so all four keep training on
+       the PC as in bypass.
+     - Medium
+     - None. No transition was added, because the method defines none for an
+       engine with no issued prefetch and the design implements its
+       transitions as written. The loss is limited to PCs that no engine
+       serves. The table-activity target is measured per kernel and over the
+       mixed set, and a miss comes back for a decision.
+     - Not built yet (the measurement needs all four engines)
+   * - O5
+     - Under backpressure the queue drops line L. L is already counted as
+       issued and its sandbox entry stays valid, so a later demand confirms a
+       prefetch that never left and L stays hidden from the engines.
+     - Medium
+     - A prefetch counts as issued at the issue handshake. A queue drop
+       invalidates the sandbox entry through the location its queue entry
+       carries.
+     - ``sandbox_queue``, ``top_o5_queue_overflow``
+   * - L1
+     - The temporal engine is disabled with 8 reads in flight. Its clock
+       stops, the responses are lost, its slots leak, and the next ASID flush
+       waits for ever.
+     - High
+     - The clock gate stays open for pending work and during a flush.
+       Disabling an engine stops new training only.
+     - Not built yet
+   * - L2
+     - The block resets with 8 metadata tags outstanding, reuses tag 0, and
+       takes the stale tag-0 response for the new request.
+     - High
+     - The interface requires the L2 and its metadata responder to share the
+       block's reset, so no response to a request made before a reset
+       arrives after it. A response whose tag is not outstanding is accepted,
+       dropped and sets ``STATUS.MD_TAG_ERROR``.
+     - ``top_reset_midtraffic``, ``top_md_unexpected_tag``
+   * - L3
+     - Line X waits in the output register under long backpressure. Four
+       inserts into its set evict its sandbox entry, an engine generates X
+       again, and X issues twice.
+     - Medium-high
+     - A sandbox entry is pinned while its line waits in the queue or the
+       output register, and a candidate whose set is fully pinned is
+       dropped.
+     - ``sandbox_queue``, ``top_l3_pinning_backpressure``
+   * - L4
+     - With an epoch length of 1 and four PCs in turn, the 8-deep evaluation
+       queue stays full and one PC's close always finds it full, so that PC
+       is never evaluated.
+     - Medium
+     - The epoch length is at least 16, which keeps epoch closes slower than
+       the evaluator's one snapshot per four cycles. The nine-epoch bound for
+       a blocked engine is stated for a PC with no IA engine.
+     - ``regs``, ``sample_table``, ``top_l4_min_epoch``
+   * - L5
+     - Right after reset the spatial engine reads a pattern row never
+       written and makes candidates from unknown counters.
+     - Medium-high
+     - One valid flop per pattern row, cleared at reset. An invalid row reads
+       as all counters zero.
+     - Not built yet
+   * - B1
+     - About 22,800 flop bits at two cells each, plus read multiplexers, come
+       to 75,000 to 85,000 cells, well over the 60,000-cell budget for placing
+       the block whole.
+     - High
+     - Hashed 16-bit region tags, candidates as trigger line plus offset,
+       event counters in a macro with pre-counters, and the sample counters
+       next into macros if synthesis is still over. The intake history went
+       back to full lines (S4), which adds 544 flop bits.
+     - ``make synth``
+   * - B2
+     - Two aggressive stride PCs P and Q demand back to back at degree 4. Q's
+       first candidate waits behind four of P's, and at degree 9 it is
+       dropped.
+     - High
+     - As O1, so a trigger in steady state yields one new line and that line
+       is first. The latency target is measured for a trigger that finds no
+       older candidate of equal or higher level waiting.
+     - ``top_latency`` (isolated, steady state, and back to back)
+   * - B3
+     - Each temporal trigger needs a read-modify-write insert and one read
+       per successor on a single metadata cache port, so training runs at
+       1/5 to 1/11 of the record rate.
+     - Medium-high
+     - Eight 1R1W macros with one pair slot each, training before walks, the
+       port-limited training rate stated, and training drops counted.
+     - Not built yet
+   * - B4
+     - A column walk with a 2 KB pitch opens and evicts a spatial region on
+       every record and needs three pattern accesses a cycle on two ports.
+     - Medium
+     - Four 1R1W pattern banks of 128 x 64.
+     - Not built yet
+   * - B5
+     - A dead reset that waits behind seven snapshots in the evaluation queue
+       lands about 32 demands late, past the dead threshold.
+     - Medium
+     - The dead reset is applied directly in the sample-update stage and
+       discards the queued snapshots and any evaluation in flight of its
+       entry.
+     - ``sample_table``, ``top_b5_dead_full_queue``
+   * - S1
+     - Near the end of a page, a stride PC's generated count took in lines
+       beyond the page edge, which the merge drops. Once the trigger enters
+       the next page, the count says those lines were sent, so the first
+       lines of every new page are never prefetched.
+     - High
+     - The engine stops at the first line outside the trigger's page and
+       advances its generated count only over lines it pushed. The merge
+       keeps its page check. The temporal engine advances its walk end only
+       over successors it pushed.
+     - ``stride_engine``, ``top_page_edge``
+   * - S2
+     - A PC whose candidates come in bursts, with more demands between bursts
+       than lines in a burst (a spatial PC with one burst on a region's first
+       access and about 31 demands without). Under the decrement rule of O2
+       each burst takes off less than the demands between bursts add, so the
+       counter climbs to 150 within a few regions and resets a productive PC.
+     - High
+     - A demand after any filter report of the PC clears the dead counter to
+       0, and a demand after none adds one. Both apply only while the PC has
+       an IA engine.
+     - ``sample_table``, ``top_dead_bursty``
+   * - S3
+     - A demand for line L arrives while L's prefetch still waits in the
+       queue or the output register. The demand fetches L itself, yet a
+       confirmation is counted, so accuracy is overstated and a PC can be
+       promoted on prefetches that never helped.
+     - Medium-high
+     - A hit on a pinned sandbox entry marks it used and counts nothing, and
+       a demand that meets the insert of its own line is such a hit. Only a
+       hit on an issued entry counts.
+     - ``sandbox_queue``, ``top_late_confirm``
+   * - S4
+     - The intake history held 16-bit line hashes, so two lines with equal
+       hashes within 16 records counted as a repeat. In a copy loop whose
+       destination line hashes like the source line read just before it (for
+       a hash of the low line bits, buffers a multiple of 2\ :sup:`16` lines,
+       4 MB, apart), every store record is suppressed and the store PC never
+       trains.
+     - Medium
+     - The history holds the full 50-bit line of each of the last 16
+       records.
+     - ``intake``, ``top_copy_loop``

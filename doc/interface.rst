@@ -1,0 +1,742 @@
+Yardarm-PF interface specification
+==================================
+
+Yardarm-PF (top ``yd_pf``) is the L2 data prefetcher of one core. The L2
+pipeline hands it one observation record per cycle, and it sends prefetch
+requests back into the L2, one per cycle at most. The block runs in one clock
+domain at 320 MHz and has one active-low asynchronous reset. This document
+specifies what you see at the ports and registers. The units behind them, and
+the rules that decide each prefetch, are given in the design specification.
+
+Every type and width named here is defined in the package ``yd_pkg``. A packed
+struct lists its fields from the most significant bit down.
+
+Ports
+-----
+
+.. list-table:: Ports of ``yd_pf``
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Type or width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock. Every input is sampled and every output changes on the rising
+       edge.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously. Release is synchronized
+       inside the block (see Reset).
+   * - ``test_en_i``
+     - in
+     - 1
+     - Scan test mode. It forces the engine clock gates open. Drive it low in
+       functional operation.
+   * - ``obs_i``
+     - in
+     - ``yd_obs_t`` (119)
+     - Observation record from the L2 pipeline. No ready.
+   * - ``pf_valid_o``
+     - out
+     - 1
+     - Prefetch request valid.
+   * - ``pf_ready_i``
+     - in
+     - 1
+     - The L2 accepts the prefetch request.
+   * - ``pf_o``
+     - out
+     - ``yd_pf_req_t`` (53)
+     - Prefetch request payload.
+   * - ``fb_unused_i``
+     - in
+     - ``yd_feedback_t`` (53)
+     - A prefetched line was evicted from the L2 without being used. No
+       ready.
+   * - ``fb_late_i``
+     - in
+     - ``yd_feedback_t`` (53)
+     - A demand hit a prefetch that was still in flight. No ready.
+   * - ``md_req_valid_o``
+     - out
+     - 1
+     - Metadata request valid.
+   * - ``md_req_ready_i``
+     - in
+     - 1
+     - The L2 accepts the metadata request.
+   * - ``md_req_o``
+     - out
+     - ``yd_md_req_t`` (529)
+     - Metadata request payload.
+   * - ``md_rsp_valid_i``
+     - in
+     - 1
+     - Metadata response valid.
+   * - ``md_rsp_ready_o``
+     - out
+     - 1
+     - The block accepts the metadata response.
+   * - ``md_rsp_i``
+     - in
+     - ``yd_md_rsp_t`` (516)
+     - Metadata response payload.
+   * - ``congestion_i``
+     - in
+     - 2
+     - Congestion level from the mesh, 0 (idle) to 3.
+   * - ``psel_i``
+     - in
+     - 1
+     - APB4 PSEL.
+   * - ``penable_i``
+     - in
+     - 1
+     - APB4 PENABLE.
+   * - ``pwrite_i``
+     - in
+     - 1
+     - APB4 PWRITE.
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 PADDR, byte address.
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 PWDATA.
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 PSTRB.
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 PPROT. Accepted and ignored.
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 PREADY.
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 PRDATA.
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 PSLVERR.
+
+The payload structs have these fields.
+
+.. list-table:: Struct fields at the ports
+   :header-rows: 1
+   :widths: 18 16 10 56
+
+   * - Struct
+     - Field
+     - Bits
+     - Meaning
+   * - ``yd_obs_t``
+     - ``valid``
+     - 118
+     - A record is present.
+   * -
+     - ``pc``
+     - 117:71
+     - PC[47:1] of the instruction (field bit 0 is PC bit 1).
+   * -
+     - ``line``
+     - 70:21
+     - Physical line address PA[55:6] (field bit 0 is PA bit 6).
+   * -
+     - ``huge``
+     - 20
+     - The access lies in a 2 MB page. Clear for a 4 KB page.
+   * -
+     - ``access``
+     - 19:18
+     - ``yd_access_e``: load 0, store 1, atomic 2, software prefetch 3.
+   * -
+     - ``l2_hit``
+     - 17
+     - The access hit in the L2.
+   * -
+     - ``first_use``
+     - 16
+     - The access is the first use of a prefetched line.
+   * -
+     - ``asid``
+     - 15:0
+     - Address space identifier.
+   * - ``yd_pf_req_t``
+     - ``line``
+     - 52:3
+     - Line address PA[55:6] to prefetch.
+   * -
+     - ``fill``
+     - 2
+     - ``yd_fill_e``: fill into the L2 (0) or into the LLC only (1).
+   * -
+     - ``engine``
+     - 1:0
+     - ``yd_engine_e`` of the engine that generated the line: stream 0,
+       stride 1, spatial 2, temporal 3.
+   * - ``yd_feedback_t``
+     - ``valid``
+     - 52
+     - An event is present.
+   * -
+     - ``engine``
+     - 51:50
+     - Engine that generated the prefetched line (``pf_o.engine`` of its
+       request).
+   * -
+     - ``line``
+     - 49:0
+     - Line address PA[55:6].
+   * - ``yd_md_req_t``
+     - ``tag``
+     - 528:525
+     - Tag of the access, returned in its response.
+   * -
+     - ``write``
+     - 524
+     - Write access. Clear for a read.
+   * -
+     - ``index``
+     - 523:512
+     - Metadata line index, 0 to 4,095.
+   * -
+     - ``wdata``
+     - 511:0
+     - Data of a write. Ignored for a read.
+   * - ``yd_md_rsp_t``
+     - ``tag``
+     - 515:512
+     - Tag of the access being answered.
+   * -
+     - ``rdata``
+     - 511:0
+     - Data of a read. Ignored for a write acknowledgement.
+
+Timing
+------
+
+Observation port
+~~~~~~~~~~~~~~~~
+
+A record is taken at the rising edge that ends cycle *n* when
+``obs_i.valid`` is high. You can present a record in every cycle, and the
+block never stalls the port. The other fields are ignored while ``valid`` is
+low. Cycle *n* is the reference for every latency in this document.
+
+The block does not turn every record into work. A record whose line equals
+the line of one of the 16 most recent records that were not dropped is
+suppressed, and a record whose ASID differs from the current ASID is dropped
+while ``CTRL.FLUSH_EN`` is set. Every other record is a demand for its PC.
+The exact rules are those of the intake in the design specification.
+
+Record pipeline
+~~~~~~~~~~~~~~~
+
+A record passes through a fixed pipeline. The table gives the cycle in which
+each step compares or updates its state, which is the cycle that decides the
+outcome when two requests meet (see Ordering). No stage stalls.
+
+.. list-table:: Record pipeline
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - *n*
+     - The record is on ``obs_i`` and is registered at the end of the cycle.
+   * - *n*\+1
+     - Intake: PC hash, comparison with the history, ASID check. Allocation
+       table: lookup, LRU update, miss allocation, routing identifier. The
+       stride table read and the sandbox confirmation read are launched.
+   * - *n*\+2
+     - The routing identifier reaches the engines. The sample table counts
+       the demand (epoch and dead counters). The sandbox compares the
+       confirmation. The stride engine trains and registers its first
+       candidate.
+   * - *n*\+3
+     - A counted confirmation reaches the sample table. The stride engine
+       writes its entry. The merge forms the candidate's line, checks its
+       page and picks one candidate for the filter.
+   * - *n*\+4
+     - The sandbox compares the candidate, inserts and pins a survivor, and
+       the survivor is written into the queue. The filter report reaches the
+       sample table.
+   * - *n*\+5
+     - The queue loads its output register.
+   * - *n*\+6
+     - ``pf_valid_o`` is high with the prefetch.
+
+The first prefetch that a record's stride training produces is valid on the
+issue port in cycle *n*\+6 when all of these hold:
+
+* the stride engine trains on the record and its entry gives a new line (a
+  trained stride in steady state, or the access that confirms a new stride),
+  and the engine is not still generating for an earlier record;
+* no older candidate of equal or higher level waits in the merge or the
+  queue;
+* the output register is empty in cycle *n*\+5 or is accepted in it.
+
+The latency target of the block is stated for a PC that is already IA on the
+stride engine. Further candidates of the same record follow one per cycle.
+Older candidates of equal or higher level go first by rule, so under load a
+prefetch can issue later than *n*\+6.
+
+Prefetch issue port
+~~~~~~~~~~~~~~~~~~~
+
+The request is transferred in a cycle in which ``pf_valid_o`` and
+``pf_ready_i`` are both high. While ``pf_valid_o`` is high and
+``pf_ready_i`` is low, ``pf_o`` holds its value and ``pf_valid_o`` stays
+high. Reset is the only exception, and it withdraws the request. After a
+transfer, the next request, if any, is valid in the following cycle, so you
+can take one request every cycle. The block never issues a line twice while
+that line's sandbox entry lives, and you can drive ``pf_ready_i`` low for as
+long as you like.
+
+``pf_o.fill`` is chosen when the request is loaded into the output register,
+one cycle before it is first valid. It is LLC when the registered congestion
+level at that load is at or above ``CONGESTION.LLC_THRESHOLD``, and L2
+otherwise. It does not change while the request waits.
+
+Feedback port
+~~~~~~~~~~~~~
+
+Each of ``fb_unused_i`` and ``fb_late_i`` carries at most one event per cycle,
+taken at the rising edge when its ``valid`` is high. The two ports are
+independent, and both can carry an event in the same cycle. There is no
+ready. Send ``fb_unused_i`` when a line filled by a prefetch is evicted
+without a demand use, and ``fb_late_i`` when a demand hits a prefetch that is
+still in flight. In this build both ports are ignored.
+
+Metadata port
+~~~~~~~~~~~~~
+
+The metadata port reads and writes 64-byte lines in the two L2 ways reserved
+for temporal metadata. The 12-bit index addresses 4,096 lines, and the
+mapping of the index onto L2 sets and ways belongs to the L2.
+
+* A request is transferred in a cycle with ``md_req_valid_o`` and
+  ``md_req_ready_i`` high. While it waits, the payload holds.
+* The block has at most eight accesses outstanding. An access is outstanding
+  from the transfer of its request to the transfer of its response. The
+  outstanding accesses carry distinct tags and distinct indexes.
+* The L2 answers every request, a read with its data and a write with a
+  response that carries its tag. Responses can come in any order with any
+  latency of one cycle or more.
+* A response is transferred in a cycle with ``md_rsp_valid_i`` and
+  ``md_rsp_ready_o`` high. ``md_rsp_ready_o`` is the block's synchronized
+  reset, high from the first cycle after reset, because every outstanding read
+  has a line reserved for its data.
+* A response whose tag is not outstanding is accepted, dropped, and sets
+  ``STATUS.MD_TAG_ERROR``.
+* The L2 and its metadata responder share the block's reset. You must
+  guarantee that no response to a request made before a reset arrives after
+  that reset.
+
+In this build ``md_req_valid_o`` is held low, so no tag is ever outstanding
+and every response sets ``STATUS.MD_TAG_ERROR``.
+
+Congestion input
+~~~~~~~~~~~~~~~~
+
+``congestion_i`` is registered on entry. The level you drive in cycle *n* is
+the level used for the routing of a record taken in cycle *n* (the degree
+clamp ``CONGESTION.CLAMPx``), and the level you drive in cycle *t* is the one
+used for a fill decision made at a load in cycle *t*\+1. The register reads 0
+during reset.
+
+APB4 slave
+~~~~~~~~~~
+
+The register port is an APB4 slave with no wait states. ``pready_o`` is the
+block's synchronized reset, high from the first cycle after reset, so each
+transfer completes in its access phase. A write takes effect at the rising
+edge that ends its access phase, and a read returns the value before that
+edge. ``pslverr_o`` can be high only in an access phase with ``pready_o``
+high. ``prdata_o`` is zero unless ``psel_i`` is high, ``pwrite_i`` is low and
+the access has no error. ``PADDR[1:0]`` and ``pprot_i`` are ignored.
+
+Registers
+---------
+
+The registers are 32 bits wide. An unmapped address, or a write to a
+read-only register, returns PSLVERR. Such a read returns zero, and such a
+write changes nothing. PSTRB selects the bytes written, and a write to a
+writable register with PSTRB = 0 completes without error and changes nothing.
+Where a field clamps its value, the clamp is applied to the value formed after
+the PSTRB merge. A value that no clamp in the table covers is stored as
+written, 0 included (PB, DB and THROTTLE.WINDOW, for example). Unused bits
+read zero and ignore writes.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 14 18 12 16 40
+
+   * - Offset
+     - Name
+     - Access
+     - Reset value
+     - Notes
+   * - 0x000
+     - ID
+     - RO
+     - 0x5944_0100
+     -
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x0000_002F
+     -
+   * - 0x008
+     - THRESH
+     - RW
+     - 0x000D_00C0
+     -
+   * - 0x00C
+     - DEGREE
+     - RW
+     - 0x0000_0003
+     -
+   * - 0x010
+     - EPOCH
+     - RW
+     - 0x0000_0064
+     -
+   * - 0x014
+     - DEAD
+     - RW
+     - 0x0000_0096
+     -
+   * - 0x018
+     - CONGESTION
+     - RW
+     - 0x0002_3699
+     -
+   * - 0x01C
+     - THROTTLE
+     - RW
+     - 0x0000_4040
+     - Stored, not used in this build.
+   * - 0x020
+     - STATUS
+     - W1C
+     - 0x0000_0000
+     -
+   * - 0x100 to 0x1FC
+     - COUNTER_LO/HI[0..31]
+     - reserved
+     -
+     - Event counters, not built yet. An access returns PSLVERR like an
+       unmapped address.
+
+.. list-table:: Register fields
+   :header-rows: 1
+   :widths: 14 10 20 8 48
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning and write rule
+   * - ID
+     - 31:16
+     - ID
+     - 0x5944
+     - Block identifier.
+   * -
+     - 15:0
+     - VERSION
+     - 0x0100
+     - Version 1.0.
+   * - CTRL
+     - 3:0
+     - ENGINE_EN
+     - 0xF
+     - One enable per engine, bit index = engine ID. A disabled engine does
+       not train.
+   * -
+     - 4
+     - BYPASS
+     - 0
+     - Allocation bypass. Every enabled engine trains on every demand at the
+       conservative degree and level 0. Tables and evaluator keep running.
+   * -
+     - 5
+     - FLUSH_EN
+     - 1
+     - A change of ASID drops the record and requests a flush.
+   * -
+     - 6
+     - CLOCK_FORCE
+     - 0
+     - Holds the engine clock gates open.
+   * - THRESH
+     - 8:0
+     - PB
+     - 192
+     - Proficiency boundary in 1/256 units. A value above 256 stores 256.
+   * -
+     - 24:16
+     - DB
+     - 13
+     - Deficiency boundary in 1/256 units. A value above 256 stores 256.
+   * - DEGREE
+     - 3:0
+     - CONS_DEGREE
+     - 3
+     - Conservative degree *c*. A value of 0 stores 1, above 9 stores 9.
+   * - EPOCH
+     - 7:0
+     - EPOCH_LEN
+     - 100
+     - Demands per epoch. A value below 16 stores 16.
+   * - DEAD
+     - 7:0
+     - DEAD_THRESHOLD
+     - 150
+     - Dead counter threshold. A value of 0 stores 1.
+   * - CONGESTION
+     - 3:0
+     - CLAMP0
+     - 9
+     - Degree clamp at congestion level 0.
+   * -
+     - 7:4
+     - CLAMP1
+     - 9
+     - Degree clamp at level 1.
+   * -
+     - 11:8
+     - CLAMP2
+     - 6
+     - Degree clamp at level 2.
+   * -
+     - 15:12
+     - CLAMP3
+     - 3
+     - Degree clamp at level 3. For every clamp, 0 stores 1 and a value
+       above 9 stores 9.
+   * -
+     - 17:16
+     - LLC_THRESHOLD
+     - 2
+     - Congestion level from which prefetches fill the LLC only.
+   * - THROTTLE
+     - 7:0
+     - WINDOW
+     - 64
+     - Throttle window in issued prefetches of one engine.
+   * -
+     - 15:8
+     - UNUSED_THRESHOLD
+     - 64
+     - Unused share that lowers an engine's cap, in 1/256 of the window.
+   * - STATUS
+     - 0
+     - MD_TAG_ERROR
+     - 0
+     - Sticky. Set by a metadata response whose tag is not outstanding. A
+       write with PSTRB[0] and PWDATA[0] set clears it.
+
+A register write in the access phase of cycle *w* is used by every decision
+made in cycle *w*\+1 or later. The decisions that read each field are made in
+these cycles.
+
+.. list-table:: Cycle in which each field is read
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Field
+     - Read in
+   * - ENGINE_EN, BYPASS, CONS_DEGREE, CLAMP0 to CLAMP3
+     - *n*\+1 of a record (routing)
+   * - FLUSH_EN
+     - *n*\+1 of a record (intake)
+   * - EPOCH_LEN, DEAD_THRESHOLD
+     - *n*\+2 of a record (sample table)
+   * - LLC_THRESHOLD
+     - the cycle in which the queue loads its output register
+   * - PB, DB
+     - during an evaluation. A snapshot evaluated while THRESH is written can
+       get verdicts from either value, so change THRESH while no evaluation
+       is in flight if you need an exact result.
+
+Reset
+-----
+
+While the block is in reset, no port accepts a transfer.
+
+* ``pready_o``, ``pf_valid_o``, ``md_req_valid_o`` and ``md_rsp_ready_o`` are
+  low. ``prdata_o`` and ``pslverr_o`` are zero.
+* ``obs_i``, ``fb_unused_i``, ``fb_late_i``, ``pf_ready_i``,
+  ``md_req_ready_i``, ``md_rsp_valid_i`` and ``congestion_i`` are ignored.
+* Every table, FIFO and queue is empty, every allocation state is UI, every
+  counter is zero, the congestion register is 0, no ASID is held, and every
+  register has its reset value.
+
+Driving ``rst_ni`` low puts the block into reset at once, whether or not the
+clock runs. Release goes through a two-stage reset synchronizer. Call E1 and
+E2 the first two rising edges of ``clk_i`` after ``rst_ni`` rises. The block
+is still in reset at E1 and at E2, and leaves it just after E2. The cycle that
+begins at E2 is the first cycle after reset. If ``rst_ni`` rises within the
+setup window of a clock edge, that edge may not count and the release can
+come one cycle later, so a testbench releases ``rst_ni`` away from a rising
+edge.
+
+.. list-table:: First cycles after reset (cycle R begins at E2)
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - What you see
+   * - before R
+     - Every output as in reset. Inputs are ignored, including a record
+       valid at E1 or E2.
+   * - R
+     - ``pready_o`` and ``md_rsp_ready_o`` are high. An APB access phase in
+       R, including one held through reset, completes in R, and its write
+       takes effect at the end of R. A record valid in R is taken
+       (it is cycle *n* for that record) and its ASID becomes the current
+       ASID. A metadata response valid in R is accepted and, because no tag is
+       outstanding, sets ``STATUS.MD_TAG_ERROR`` at the end of R.
+       ``pf_valid_o`` and ``md_req_valid_o`` are low.
+   * - R+1 and later
+     - Normal operation. ``pf_valid_o`` can first be high in R+8, because a
+       stride PC needs three demands before it generates a line.
+
+A reset in mid-traffic discards all work in flight. Records already taken are
+lost. A prefetch presented on ``pf_o`` and not yet accepted is withdrawn when
+``pf_valid_o`` falls, is never issued, and is not counted as issued. Because
+the L2 and its metadata responder are reset with the block, no response to a
+request made before the reset may arrive after it. A response that breaks
+this rule is handled as an unexpected tag.
+
+Ordering
+--------
+
+The table gives the outcome wherever two requests meet on one address or
+resource, or states that the order is free. "Same cycle" means the cycle in
+which both compare or update, as given in the record pipeline. Allocation
+states, the sandbox and the queue are described in the design specification.
+
+.. list-table:: Outcomes where requests meet
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Requests that meet
+     - Outcome
+   * - A demand's confirmation and the insert of the same line, same cycle
+     - The insert is ordered first. With an equal PC hash the demand finds
+       the new entry pinned, marks it used and counts no confirmation. With a
+       different PC hash it misses, and the new entry stays unused.
+   * - A confirmation and an insert that picks the way the confirmation hits
+     - The insert evicts the old entry first. The confirmation misses, counts
+       nothing, and the new entry stays as inserted (unused).
+   * - A confirmation of a line whose prefetch waits in the queue or output
+       register
+     - The entry is pinned. The demand marks it used and counts no
+       confirmation, and the later issue still counts as issued.
+   * - Issue (unpin) or queue drop (invalidate) in the same cycle as a
+       compare on that entry
+     - The compare sees the entry as it stood at the start of the cycle. An
+       unpin or invalidate takes effect for compares from the next cycle.
+   * - An allocation and a state update (epoch result or dead reset) of one
+       entry, same cycle
+     - The allocation wins and the update is discarded.
+   * - A dead reset and an epoch result of one entry, same cycle
+     - The dead reset wins and the epoch result is discarded. A dead reset
+       while the entry's snapshot is being evaluated drops that result too.
+   * - A routing lookup and a state update of its entry, same cycle
+     - The routing uses the states from before the update.
+   * - An epoch close, or issued and confirmed increments, and a dead reset
+       of one entry, same cycle
+     - The close and the increments are discarded. The entry's counters are
+       all zero at the end of the cycle.
+   * - An allocation of a sample entry and reports or the demand for its new
+       PC, same cycle
+     - The entry's counters clear first, then the reports and the demand
+       apply. Reports for the evicted PC find no entry from this cycle on and
+       are discarded.
+   * - An epoch close and issued or confirmed increments of that entry, same
+       cycle
+     - The snapshot holds the counts from the start of the cycle. The
+       increments count in the new epoch.
+   * - An issued and a confirmed increment of one PC and engine, same cycle,
+       with a counter at 255
+     - Both counters halve once, then both increments apply.
+   * - A filter report and a demand of one PC, same cycle
+     - The report counts as arriving before the demand, so that demand
+       clears the dead counter if the PC has an IA engine.
+   * - Two candidates of one line in consecutive cycles
+     - The second sees the first's insert and is dropped as a duplicate. If
+       the first was dropped because its set was fully pinned, the second is
+       judged on its own. Two candidates never reach the filter in one
+       cycle.
+   * - Issue of the output register and a queue overflow, same cycle
+     - They never meet. A handshake reloads the output register from the
+       queue, so a survivor pushed in that cycle finds room.
+   * - A survivor and a queue selection, same cycle
+     - The survivor is written at the end of the cycle and can be selected
+       from the next cycle.
+   * - Two demands of one PC in consecutive cycles
+     - The second sees the first's allocation and LRU update, and the stride
+       engine trains on them in order.
+   * - Configuration write and a decision that reads the field, same cycle
+     - The decision uses the old value.
+   * - Set and clear of ``STATUS.MD_TAG_ERROR``, same cycle
+     - The bit ends set.
+   * - A record with a new ASID
+     - The current ASID takes the new value. With ``CTRL.FLUSH_EN`` set the
+       record is dropped, is not put into the history, and a flush is
+       requested. With it clear the record goes on as a normal record.
+   * - Reset while a prefetch is presented and not accepted
+     - The request is withdrawn and never counted as issued.
+   * - First cycle after reset
+     - As given in the table of the Reset section.
+   * - Candidates of several engines in the merge, and entries in the queue
+     - The merge picks by level and then round robin, and the queue by level
+       and then age. The design specification gives both rules, and no order
+       is left free.
+
+Parts not built yet
+-------------------
+
+The specification of these parts is given in the design specification. In
+this build they behave as follows.
+
+.. list-table:: Parts not built yet
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Behaviour in this build
+   * - Stream, spatial and temporal engines
+     - They never train and never produce a candidate. Their routing bits
+       and allocation states are still computed, and their issued counts
+       stay zero.
+   * - Temporal metadata traffic
+     - ``md_req_valid_o`` is held low. Responses are accepted as given under
+       Metadata port.
+   * - Feedback and throttle
+     - ``fb_unused_i`` and ``fb_late_i`` are ignored. Every engine's degree
+       cap is 9. THROTTLE is stored and has no effect.
+   * - Flush controller
+     - A change of ASID with ``CTRL.FLUSH_EN`` set drops its record and
+       raises the flush request, which nothing acts on. No table is cleared.
+   * - Event counters
+     - The counter range returns PSLVERR.
+   * - Clock gating
+     - Engine clocks run at all times. ``CTRL.CLOCK_FORCE`` and
+       ``test_en_i`` have no effect.
