@@ -17,6 +17,11 @@ if {[llength $sync_cells] == 0} {
 set_false_path -from $sync_cells
 
 report_checks -path_delay max -group_path_count 1 -digits 1 -fields {fanout}
+
+# Report the worst path between registers on its own
+puts "report: worst register to register path"
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 1 -digits 1
 report_checks -path_delay max -group_path_count 12 -endpoint_path_count 1 -format end -digits 1
 report_wns -digits 1
 report_tns -digits 1

@@ -81,7 +81,9 @@ def main():
         jobs.append((f"unit_{unit}", filelist.relative_to(ROOT), f"tb_{unit}",
                      [[unit, ["+SEED=1"]]]))
     top_list = ROOT / "dv" / "top" / "tests.txt"
-    if top_list.exists():
+    if os.environ.get("UNIT_ONLY"):
+        log("running the unit testbenches only (UNIT_ONLY is set)")
+    elif top_list.exists():
         runs = []
         for line in top_list.read_text().splitlines():
             fields = line.split()
