@@ -16,6 +16,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 WORK = ROOT / "build" / "mutants"
 JOBS = int(os.environ.get("JOBS", os.cpu_count() or 2))
 
@@ -72,17 +73,29 @@ def main():
             if line.strip() and not line.startswith("#"):
                 key, _, reason = line.partition(" ")
                 waived[key] = reason.strip()
+    equivalent = {}
+    if EQUIVALENT.exists():
+        for line in EQUIVALENT.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                key, module, _ = line.split(" ", 2)
+                equivalent[key] = module
     only = set(sys.argv[1:])
     rows = [r for r in rows if not only or r["test"] in only]
     WORK.mkdir(parents=True, exist_ok=True)
     log(f"mutants: running {len(rows)} rows")
     with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
         outcomes = dict(pool.map(run_one, rows))
+    for key, outcome in outcomes.items():
+        if outcome == "survived" and key in equivalent:
+            proof = subprocess.run(["bash", str(ROOT / "dv" / "mutants" / "prove_equiv.sh"), key,
+                                    equivalent[key]], capture_output=True, text=True)
+            outcomes[key] = ("survived, proved equivalent" if proof.returncode == 0
+                             else "survived, equivalence proof failed")
     bad = 0
     for row in rows:
         outcome = outcomes[row["id"]]
         note = ""
-        if outcome != "killed":
+        if outcome not in ("killed", "survived, proved equivalent"):
             if row["id"] in waived and outcome == "survived":
                 note = f" (waived: {waived[row['id']]})"
             else:

@@ -1,0 +1,352 @@
+Formal verification
+===================
+
+Seven properties of Yardarm-PF are proved with SymbiYosys on the units as
+written, at their full size. Each proof instantiates one or more units in a
+formal wrapper, drives every input freely in every cycle except where the
+conditions below restrict it, and states the property as one-expression
+assertions. Where a proof needs a value fixed for the whole run, such as the
+PC or the line it follows, the wrapper takes it from a register that keeps its
+arbitrary start value.
+
+Run ``make formal`` to run every proof and cover task. It calls
+``dv/formal/run_formal.sh``, which prints ``PASS`` or ``FAIL`` for each run and
+a count at the end. The script exits 0 only when every run it was given
+prints ``PASS``, which needs the ``PASS`` status from SymbiYosys and a zero
+exit. A proof that fails, times out or ends undecided, a cover that is not
+reached, a missing tool or ``.sby`` file, or a run that prints no verdict
+makes it exit 1. The time-out of each run is set in its ``.sby`` file.
+
+You can name runs on the command line as ``<folder>:<task>``, for example
+``dv/formal/run_formal.sh queue_token:prove``. A run named twice is refused.
+``FORMAL_JOBS`` sets how many runs go in parallel (3 by default), and
+``FORMAL_BUILD`` the work folder (``build/formal`` by default). Each run
+works in ``<work folder>/<folder>_<task>/``, which is cleared first, and its
+log is ``<work folder>/<folder>_<task>.log``. The ``.sby`` files name their
+sources from the repository root, so run ``sby`` by hand from there, for
+example ``sby -f -d build/formal/x dv/formal/dead_reset/dead_reset.sby
+prove``. Formal runs outside CI.
+
+Reading the design
+------------------
+
+The proofs read the sources with ``read_slang --no-synthesis-define``, so the
+RAMs are the behavioural model of ``yd_ram_1r1w``. The units' own assertions
+use implication, which the formal front end does not read, so
+``dv/formal/yd_formal_defs.svh`` is read first and defines the assertion macros
+empty. Those assertions are therefore checked in simulation only.
+
+Reset is held in the first cycle and released for the rest of the run. Flops
+without a reset start from any value, so the states that follow a reset in
+mid-traffic are among those the proofs start from.
+
+Proofs
+------
+
+Every proof is run with ``mode prove``, which is k-induction in
+``yosys-smtbmc``. The depth is the induction length and also the length of
+the base case from reset. Each ``.sby`` file also has a ``cover`` task that
+shows the property's trigger can be reached, with the depth given below.
+
+.. list-table:: Proofs run by ``make formal``
+   :header-rows: 1
+   :widths: 20 34 22 10 14
+
+   * - Proof
+     - Property
+     - Units
+     - Depth
+     - Solver, time-out
+   * - ``alloc_route:prove``
+     - A demand outside bypass whose entry holds engine *e* in IB gets train
+       bit *e* clear, both on ``lookup_route_o`` and on ``routed_o``.
+     - ``yd_alloc_table``
+     - 4
+     - yices, 600 s
+   * - ``eval_verdict:verdict``
+     - Each result carries, per engine, the verdict of the exact comparison
+       of its snapshot's counts, for every 8-bit issued and confirmed count
+       and every 9-bit PB and DB.
+     - ``yd_epoch_eval``
+     - 3
+     - bitwuzla, 900 s
+   * - ``eval_verdict:ready``
+     - ``snap_ready_o`` is low in the three cycles after a snapshot is taken
+       and high otherwise, except that a dead reset of the snapshot's entry
+       in the take cycle or in one of those cycles cancels the evaluation,
+       after which ``snap_ready_o`` is high from the next cycle.
+     - ``yd_epoch_eval``
+     - 6
+     - bitwuzla, 900 s
+   * - ``dead_reset:prove``
+     - A PC with no filter report returns to all UI on the demand that takes
+       its count of demands with an IA engine to the dead threshold.
+     - ``yd_alloc_table``, ``yd_sample_table``
+     - 3
+     - bitwuzla, 1800 s
+   * - ``ib_release:prove``
+     - An engine in IB on a PC with no IA engine is UI once nine of the PC's
+       snapshots have been evaluated.
+     - ``yd_alloc_table``, ``yd_sample_table``, ``yd_epoch_eval``
+     - 3
+     - bitwuzla, 1800 s
+   * - ``issue_once:prove``
+     - A line is not issued twice, and not inserted again, while its sandbox
+       entry lives.
+     - ``yd_sandbox``, ``yd_pf_queue``
+     - 3
+     - bitwuzla, 2400 s
+   * - ``queue_token:prove``
+     - The queue loses and duplicates no entry except by a drop that
+       invalidates its location and counts its engine.
+     - ``yd_pf_queue``
+     - 3
+     - yices, 1200 s
+
+.. list-table:: Cover depths
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover task
+     - Depth and what is reached
+   * - ``alloc_route:cover``
+     - 8. A demand of a PC with an engine in IB.
+   * - ``eval_verdict:cover``
+     - 12. Each of the four verdicts, a kill while a snapshot is issued, and
+       a snapshot taken in the cycle after a cancel, once for a cancel in the
+       take cycle and once for a cancel while the evaluation issues.
+   * - ``dead_reset:cover``
+     - 16. A dead reset at a threshold of 4.
+   * - ``ib_release:cover``
+     - 30. An engine blocked since IB -8 at IB -5 after three evaluations. A
+       full release needs nine evaluations after IB -8, which take at least
+       36 cycles of issue in the evaluator on top of the cycles to reach
+       IB -8, so it lies deeper than this cover is run.
+   * - ``issue_once:cover``
+     - 40. An issue, a duplicate filtered after the issue, a new entry after
+       the old one is replaced, and a queue drop of the tracked line.
+   * - ``queue_token:cover``
+     - 40. An issue and a queue drop of the tracked entry.
+
+Conditions of each proof
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``alloc_route`` drives the configuration, the demand, the caps, the epoch
+results and the dead resets freely. The wrapper finds the hit way from
+``tag_valid_o`` and ``tag_o`` and reads the states of that way.
+
+``eval_verdict`` holds PB and DB at one arbitrary 9-bit value for the run,
+because a snapshot evaluated while THRESH changes can get either value. The
+snapshots, ``snap_valid_i`` and the kills are free. The verdict property is
+proved as four assertions whose conjunction gives it. The compare of each
+engine equals the integer comparison of the counts and thresholds the
+evaluator took for that engine (``compare_is_exact``). Those counts are the
+snapshot's own counts of that engine (``compare_operands``). The result
+carries the entry and PC hash of the oldest live snapshot and the verdicts of
+its four compares (``result_carries_compares``), no later than six cycles
+after the snapshot was taken (``result_in_time``). A snapshot whose entry is
+killed in any cycle from the one it is taken to the one before its result
+gives no result, and a result with no live snapshot fails the check. A direct
+check of the result against the integer comparison is not used, because it
+makes the solver prove two multipliers equal across the pipeline, which did
+not finish in ten minutes.
+
+The ready property is read from the ports alone. The wrapper counts the
+cycles since the last snapshot was taken and keeps its entry index. An
+evaluation is in progress in the three cycles after the take. A dead reset
+that carries its entry index in the take cycle or in one of those cycles
+ends it, so no evaluation is in progress from the next cycle on. ``ready_low_while_busy`` checks that
+``snap_ready_o`` is low while an evaluation is in progress, and
+``ready_high_when_free`` that it is high otherwise. The second one reads the
+specification's free evaluator as one that must raise ``snap_ready_o``, so a
+design that held it low for longer would fail it. The ready task was checked
+against four faults planted in a copy of ``yd_epoch_eval``, and each gave a
+counterexample from reset within six cycles.
+
+.. list-table:: Faults planted against ``eval_verdict:ready``
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Fault
+     - Assertion that fails
+     - Why
+   * - A dead reset in the take cycle does not cancel (``busy_q`` set to 1
+       on every take).
+     - ``ready_high_when_free``
+     - Ready stays low after a cancelled take.
+   * - A dead reset while issuing does not free the evaluator (``issue``
+       left out of the ``busy_q`` update).
+     - ``ready_high_when_free``
+     - Ready stays low until the fourth engine.
+   * - ``snap_ready_o`` rises with the third engine instead of the last.
+     - ``ready_low_while_busy``
+     - Ready is high one cycle early.
+   * - A dead reset of any entry cancels the held evaluation (entry compare
+       left out of ``kill_held``).
+     - ``ready_low_while_busy``
+     - Ready rises after a dead reset of another entry.
+
+``dead_reset`` follows one PC hash of any value, and assumes that no filter
+report carries it. The dead threshold is any value from 1 to 255, held for the
+run. The epoch results are free, because the evaluator is not part of this
+proof, so they stand for every sequence of verdicts. The proof counts the
+demands that see an IA engine at lookup from the PC's allocation or last dead
+reset, and checks the entry's states in the cycle after the sample table sees
+the demand that reaches the threshold.
+
+``ib_release`` follows one PC hash and one engine of any value. The
+configuration is free in every cycle, so the proof holds for every epoch
+length and threshold. An engine is counted as blocked while the PC holds it
+in IB, no engine of the PC is IA, and no dead reset of the entry fires. A
+snapshot of the PC handed to the evaluator while the engine is blocked counts
+as evaluated seven cycles later, when its result has applied. The property
+fails if the engine is still blocked after nine evaluated snapshots, so the
+bound includes the evaluator latency but not the time a snapshot waits in the
+evaluation queue.
+
+``issue_once`` drives the candidates from 128 lines: both banks, sets 0 to 7
+and eight tags (line bits 0 to 3 and 6 to 8), so that sets overflow their
+four ways. The confirmation port is idle, because it changes only the used
+bits, which neither the filter nor the victim choice reads. The proof follows
+one of the 128 lines from its insert to the replacement or invalidation of
+its entry.
+
+``queue_token`` tags one push by a line and a location that no other push
+carries, and checks that pushes of the token equal its copies held plus its
+issues plus its drops. It also keeps a count of every entry pushed and not
+issued or dropped, and checks it against the occupancy.
+
+Helper assertions
+~~~~~~~~~~~~~~~~~
+
+Each wrapper also asserts invariants that make the induction close. They are
+proved like the property. The wrappers read signals inside the units, mostly
+for these helpers, so a change inside a unit can break a helper while the
+property still holds. Update the helper in that case.
+
+.. list-table:: Unit signals read by the wrappers
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Signals
+   * - ``yd_alloc_table``
+     - ``state_q``
+   * - ``yd_sample_table``
+     - ``dead_count_q``, ``filter_flag_q``
+   * - ``yd_epoch_eval``
+     - ``busy_q``, ``engine_q``, ``snap_q``, ``issue``, ``issued``,
+       ``confirmed``, ``product_valid_q``, ``product_q``, ``verdict``,
+       ``verdict_q``
+   * - ``yd_sandbox``
+     - ``valid_q``, ``pinned_q``, the ``mem_q`` of each filter RAM, and
+       ``filter_valid_q``, ``filter_q`` and ``filter_hit`` for a cover
+   * - ``yd_pf_queue``
+     - ``occupied_q``, ``entry_q``
+
+Results
+-------
+
+Every proof and cover task passed in the last full run of
+``run_formal.sh`` with ``FORMAL_JOBS=3``, which took 15 min 30 s of wall
+time and exited 0. The times below are the wall time of each run as the
+script printed it, with three runs in parallel.
+
+.. list-table:: Last full run
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Run
+     - Result
+     - Time (s)
+   * - ``alloc_route:prove``
+     - PASS
+     - 16
+   * - ``eval_verdict:verdict``
+     - PASS
+     - 3
+   * - ``eval_verdict:ready``
+     - PASS
+     - 2
+   * - ``dead_reset:prove``
+     - PASS
+     - 36
+   * - ``ib_release:prove``
+     - PASS
+     - 75
+   * - ``issue_once:prove``
+     - PASS
+     - 386
+   * - ``queue_token:prove``
+     - PASS
+     - 128
+   * - ``alloc_route:cover``
+     - PASS
+     - 7
+   * - ``eval_verdict:cover``
+     - PASS
+     - 3
+   * - ``dead_reset:cover``
+     - PASS
+     - 20
+   * - ``ib_release:cover``
+     - PASS
+     - 366
+   * - ``issue_once:cover``
+     - PASS
+     - 763
+   * - ``queue_token:cover``
+     - PASS
+     - 29
+
+What is not proved
+------------------
+
+The proofs are limited to the properties and conditions above. In
+particular, note the following gaps.
+
+* ``ib_release`` counts an evaluation from the cycle the snapshot is handed
+  to the evaluator. The time a snapshot waits in the evaluation queue is not
+  bounded, and neither is the delay of a close postponed while the queue is
+  full. The proof therefore does not show that nine epoch closes of the PC
+  release the engine, nor that the release comes within a bounded number of
+  cycles.
+* ``ib_release:cover`` reaches only three evaluations (IB -8 to IB -5). No
+  trace reaches the ninth evaluation or the step from IB 0 to UI, so that
+  step rests on the induction proof alone.
+* ``eval_verdict`` holds PB and DB for the run, so a snapshot evaluated while
+  THRESH changes is not checked by any proof.
+* A dead reset in the cycle of a result does not stop the pulse on
+  ``result_o``. The allocation table discards that result, and this discard is
+  checked only inside ``dead_reset:prove``, whose epoch results are free.
+* No proof reads the issue report of ``yd_pf_queue``. ``issue_once`` reads
+  ``unpin_valid_o`` and ``unpin_loc_o`` in the handshake cycle, and
+  ``ib_release`` drives the issue report of the sample table freely.
+* Reset is applied in the first cycle only. A reset in mid-run is not driven,
+  and stands only through the flops without a reset starting from any value.
+* A cover shows that one trace reaches its trigger within its depth. It says
+  nothing about the other ways to reach it.
+
+Simulation
+----------
+
+``dv/formal/yd_pf_props.sv`` states the properties other than the
+``snap_ready_o`` rule as concurrent assertions for Verilator, on real traffic
+through ``yd_pf``. It holds the
+module ``yd_pf_props`` and a ``bind`` of it into ``yd_pf``, whose ports reach
+the unit registers it needs by hierarchical reference. To check them in the
+top-level tests, add the file to ``dv/top/files.f`` after the design list:
+
+::
+
+   -f rtl/yd_pf.f
+   ...
+   dv/formal/yd_pf_props.sv
+
+Its checks run outside reset and report through the ``YD_ASSERT`` macros. The
+verdict check skips a snapshot evaluated while THRESH changes, and the dead
+reset check counts filter reports the way the sample table does.
+
+The file is not in ``dv/top/files.f``, so ``make test`` does not run these
+checks. It passes a Verilator ``-Wall`` lint with ``rtl/yd_pf.f`` and
+``rtl/lint.vlt``, but it has not been run on the top-level tests.

@@ -1,0 +1,29 @@
+# Release of a blocked engine on a PC with no IA engine (yd_alloc_table, yd_sample_table, yd_epoch_eval)
+
+[tasks]
+prove
+cover
+
+[options]
+timeout 1800
+vcd_sim on
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --no-synthesis-define --single-unit -I . yd_formal_defs.svh yd_pkg.sv yd_alloc_table.sv yd_sample_table.sv yd_epoch_eval.sv fv_ib_release.sv --top fv_ib_release
+prep -top fv_ib_release
+
+[files]
+dv/formal/yd_formal_defs.svh
+rtl/pkg/yd_pkg.sv
+rtl/pkg/yd_assert.svh
+rtl/core/yd_alloc_table.sv
+rtl/core/yd_sample_table.sv
+rtl/core/yd_epoch_eval.sv
+dv/formal/ib_release/fv_ib_release.sv

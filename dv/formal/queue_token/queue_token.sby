@@ -1,0 +1,27 @@
+# Queue conservation by shadow count and tagged token (yd_pf_queue, 32 entries)
+
+[tasks]
+prove
+cover
+
+[options]
+timeout 1200
+vcd_sim on
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --no-synthesis-define --single-unit -I . yd_formal_defs.svh yd_pkg.sv yd_pf_queue.sv fv_queue_token.sv --top fv_queue_token
+prep -top fv_queue_token
+
+[files]
+dv/formal/yd_formal_defs.svh
+rtl/pkg/yd_pkg.sv
+rtl/pkg/yd_assert.svh
+rtl/core/yd_pf_queue.sv
+dv/formal/queue_token/fv_queue_token.sv

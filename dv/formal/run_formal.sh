@@ -1,0 +1,108 @@
+#!/usr/bin/env bash
+# Run the formal proofs of Yardarm-PF
+
+# Usage: dv/formal/run_formal.sh [<folder>:<task> ...]; FORMAL_JOBS sets the parallel runs (default 3)
+# and FORMAL_BUILD the work folder (default build/formal)
+
+set -u -o pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${FORMAL_BUILD:-$root/build/formal}
+jobs=${FORMAL_JOBS:-3}
+
+# Proofs first, then the covers that show each trigger can be reached
+runs=(
+  alloc_route:prove
+  eval_verdict:verdict
+  eval_verdict:ready
+  dead_reset:prove
+  ib_release:prove
+  issue_once:prove
+  queue_token:prove
+  alloc_route:cover
+  eval_verdict:cover
+  dead_reset:cover
+  ib_release:cover
+  issue_once:cover
+  queue_token:cover
+)
+if [ $# -gt 0 ]; then
+  runs=("$@")
+fi
+
+# Refuse a run named twice, because both copies would share one work folder
+dups=$(printf '%s\n' "${runs[@]}" | sort | uniq -d)
+if [ -n "$dups" ]; then
+  echo "FAIL formal: run named twice: $dups"
+  exit 1
+fi
+
+# Check the tools before spending time on any run
+for tool in sby yosys yosys-smtbmc bitwuzla yices-smt2 timeout; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "FAIL formal: $tool not found"
+    exit 1
+  fi
+done
+
+mkdir -p "$build" || exit 1
+build=$(cd "$build" && pwd) || exit 1
+cd "$root" || exit 1
+
+# Run one proof or cover and print its verdict. Each .sby file sets its own
+# time-out, and the outer one only catches a run that hangs past it.
+run_one() {
+  local dir=${1%%:*}
+  local task=${1##*:}
+  local work="$build/${dir}_${task}"
+  local start=$SECONDS
+  if [ ! -f "dv/formal/$dir/$dir.sby" ]; then
+    echo "FAIL ${dir}:${task}: no dv/formal/$dir/$dir.sby"
+    return
+  fi
+  echo "start ${dir}:${task}"
+  # Clear the last run so that no old status file is read
+  if ! rm -rf "$work" "$work.log"; then
+    echo "FAIL ${dir}:${task}: cannot clear $work"
+    return
+  fi
+  timeout --kill-after=60 7200 sby -f -d "$work" "dv/formal/$dir/$dir.sby" "$task" > "$work.log" 2>&1
+  local rc=$?
+  local took=$((SECONDS - start))
+  local status=none
+  for name in PASS FAIL UNKNOWN TIMEOUT ERROR; do
+    if [ -f "$work/$name" ]; then
+      status=$name
+    fi
+  done
+  if [ "$status" = PASS ] && [ $rc -eq 0 ]; then
+    echo "PASS ${dir}:${task} (${took} s)"
+  elif [ "$status" = FAIL ]; then
+    echo "FAIL ${dir}:${task}: failed after ${took} s, traces in $work/engine_0"
+  else
+    echo "FAIL ${dir}:${task}: status $status, exit $rc after ${took} s, see $work.log"
+  fi
+}
+export -f run_one
+export build
+
+# Run in parallel and count the verdicts
+summary="$build/run_formal.summary"
+rm -f "$summary"
+printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} | tee "$summary"
+
+# Pass only when every run named has its own PASS line and none failed
+passed=0
+for run in "${runs[@]}"; do
+  if awk -v run="$run" '$1 == "PASS" && $2 == run { found = 1 } END { exit !found }' "$summary"; then
+    passed=$((passed + 1))
+  fi
+done
+failed=$(grep -c '^FAIL ' "$summary" 2> /dev/null)
+missing=$((${#runs[@]} - passed))
+echo "formal: $passed of ${#runs[@]} passed, ${failed:-?} failed"
+if [ "$passed" = "${#runs[@]}" ] && [ "$failed" = 0 ]; then
+  exit 0
+fi
+echo "FAIL formal: $missing run(s) without a pass"
+exit 1

@@ -1,0 +1,35 @@
+#!/usr/bin/env bash
+# Prove a surviving mutant equivalent to the original unit with Yosys equiv
+# checking, registers matched by name
+set -euo pipefail
+
+id=${1:?usage: prove_equiv.sh <mutant id> <module>}
+module=${2:?usage: prove_equiv.sh <mutant id> <module>}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+copy=$root/build/mutants/$id
+[[ -d $copy/rtl ]] || { echo "equiv: run the mutant $id first, $copy is missing" >&2; exit 1; }
+
+read_unit() {
+  local tree=$1
+  echo "read_verilog -lib $root/syn/macro_stubs.v"
+  echo "read_slang -DSYNTHESIS -I$tree/rtl/pkg $tree/rtl/pkg/yd_pkg.sv $tree/rtl/lib/yd_ram_1r1w.sv $tree/rtl/core/$module.sv --top $module"
+  echo "hierarchy -top $module; proc; flatten; async2sync; opt_clean"
+}
+
+echo "equiv: proving $id equivalent to the original $module"
+yosys -q -l "$copy/equiv.log" -p "
+  $(read_unit "$root")
+  rename $module gold
+  design -stash gold
+  $(read_unit "$copy")
+  rename $module gate
+  design -stash gate
+  design -copy-from gold -as gold gold
+  design -copy-from gate -as gate gate
+  equiv_make gold gate equiv
+  hierarchy -top equiv
+  equiv_simple -seq 2
+  equiv_induct
+  equiv_status -assert
+"
+echo "equiv: $id is equivalent"
