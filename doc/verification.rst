@@ -50,17 +50,15 @@ Running the checks
        standard-cell count beside the 60,000-cell budget, and times the
        netlist at the WC corner with OpenSTA.
 
-``make`` alone runs lint, elab and test, and continuous integration runs the
-same three. Formal proofs, mutation runs and synthesis run outside it.
+``make`` alone runs lint, elab and test. Continuous integration runs lint,
+elab, test and mutants. Formal proofs and synthesis run outside it.
+``make synth`` fails when a report or figure is missing, but it does not
+compare the cell count or the slack with their targets. You read both from its
+output.
 
-.. note::
-
-   The Makefile declares ``formal`` and ``mutants`` but does not give them a
-   recipe, so ``make formal`` and ``make mutants`` do nothing and exit 0. Until
-   the recipes are added, run ``dv/formal/run_formal.sh`` and
-   ``dv/mutants/run.py`` directly. ``make synth`` fails when a report or
-   figure is missing, but it does not compare the cell count or the slack
-   with their targets. You read both from its output.
+A surviving mutant listed in ``dv/mutants/equivalent.txt`` is passed only when
+``dv/mutants/prove_equiv.sh`` proves the mutated unit equivalent to the
+original with Yosys equivalence checking, registers matched by name.
 
 ``run_tests.py`` counts a run as failed when it prints ``FAIL``, when it
 prints no result line, when it exits non-zero after passing lines, or when it
