@@ -1,0 +1,13 @@
+-f rtl/yd_pf.f
+dv/formal/yd_pf_props.sv
+dv/top/model/yd_model_pkg.sv
+dv/top/yd_scoreboard.sv
++incdir+dv/top/tests
+dv/top/bfm/yd_tb_pkg.sv
+dv/top/bfm/yd_obs_driver.sv
+dv/top/bfm/yd_l2_model.sv
+dv/top/bfm/yd_issue_sink.sv
+dv/top/bfm/yd_md_responder.sv
+dv/top/bfm/yd_congestion_driver.sv
+dv/top/bfm/yd_apb_master.sv
+dv/top/tb_top.sv

@@ -1,0 +1,1020 @@
+// Yardarm-PF top-level scoreboard
+
+// Interface for the tests, reached as tb_top.u_scoreboard:
+//   enable(on)               0 stops tracking and checking until the next reset, 1 resumes
+//                            from the next reset (enabled at time 0)
+//   set_no_backpressure(on)  1 promises pf_ready_i high whenever pf_valid_o is high, which
+//                            is then checked; the issue stream is checked in both modes
+//   reset_model()            clears the model; every reset does this as well
+//   set_cfg(cfg)             replaces the mirrored configuration from the next cycle
+//                            (optional, APB writes on the top's ports are mirrored)
+//   inject(kind)             self-test: corrupts the next expectation of one check kind
+//   report()                 prints checks and errors per kind, and the events seen
+//   finish()                 ends the run: counts candidates still expected, evaluations
+//                            without a result and an uncaught self-test, then prints report()
+//   error_count()            calls finish() and returns the errors
+//   errors, checks           totals
+// Plusargs: +SB_INJECT=<kind> calls inject(kind) at time 0, +SB_VERBOSE prints every check,
+// +SB_TRACE=<hash> prints the model's events of one PC hash
+
+module yd_scoreboard
+  import yd_pkg::*;
+  import yd_model_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni
+);
+
+  localparam longint EvalDeadline = 6;
+  localparam int unsigned PrintLimit = 20;
+
+  // Interface state takes its defaults at declaration, because a test can
+  // call the interface from its own initial block before this one runs.
+  /* verilator lint_off PROCASSINIT */
+
+  // Check totals per kind
+  int errors = 0;
+  int checks = 0;
+  int checks_by_kind[string];
+  int errors_by_kind[string];
+  int skipped_by_kind[string];
+  string kinds[$] = '{
+      "DEMAND",
+      "ROUTE",
+      "ALLOC",
+      "DEAD",
+      "EPOCH",
+      "SNAP",
+      "SNAP_COUNTS",
+      "SNAP_READY",
+      "CAND",
+      "TRAIN_DROP",
+      "ISSUE",
+      "FILL",
+      "DUP",
+      "MODE"
+  };
+
+  // Self-test injection
+  string inject_kind = "";
+  bit inject_armed = 1'b0;
+  bit inject_used = 1'b0;
+  bit inject_caught = 1'b0;
+  bit verbose;
+  bit trace_on;
+  yd_pc_hash_t trace_hash;
+  bit finished = 1'b0;
+
+  // Modes
+  bit enabled = 1'b1;
+  bit resume_at_reset = 1'b0;
+  bit no_backpressure = 1'b0;
+
+  /* verilator lint_on PROCASSINIT */
+
+  // Model
+  yd_pf_model model;
+
+  // Snapshot in the evaluator
+  typedef struct {
+    longint cycle;
+    yd_epoch_snap_t snap;
+    yd_cfg_t cfg;
+    bit killed;
+  } eval_t;
+
+  longint cycle;
+  int unsigned release_edges;
+  bit active;
+  bit counts_exact;
+  bit snap_sync;
+
+  eval_t evals[$];
+  int unsigned events[string];
+  longint last_pop_cycle;
+  int unsigned last_pop_entry;
+  bit issued_alive[bit [39:0]];
+
+  initial begin
+    string plusarg_kind;
+    verbose = 1'b0;
+    trace_on = 1'b0;
+    trace_hash = '0;
+    cycle = 0;
+    release_edges = 0;
+    active = 1'b0;
+    counts_exact = 1'b1;
+    snap_sync = 1'b1;
+    reset_model();
+    if ($value$plusargs("SB_INJECT=%s", plusarg_kind)) inject(plusarg_kind);
+    verbose  = $test$plusargs("SB_VERBOSE");
+    trace_on = $value$plusargs("SB_TRACE=%h", trace_hash);
+  end
+
+  // ---------------------------------------------------------------------
+  // Interface
+  // ---------------------------------------------------------------------
+
+  function automatic void enable(bit on);
+    if (!on) begin
+      enabled = 1'b0;
+      resume_at_reset = 1'b0;
+    end else if (!enabled) begin
+      resume_at_reset = 1'b1;
+    end
+  endfunction
+
+  function automatic void set_no_backpressure(bit on);
+    no_backpressure = on;
+  endfunction
+
+  function automatic void set_cfg(yd_cfg_t value);
+    model.cfg = value;
+  endfunction
+
+  function automatic void inject(string kind);
+    inject_kind   = kind;
+    inject_armed  = 1'b1;
+    inject_used   = 1'b0;
+    inject_caught = 1'b0;
+    $display("scoreboard: self-test armed for %s", kind);
+  endfunction
+
+  // End of run: leftovers, the self-test outcome and the report, once
+  function automatic void finish();
+    if (finished) return;
+    finished = 1'b1;
+    final_checks();
+    report();
+  endfunction
+
+  function automatic int error_count();
+    finish();
+    return errors;
+  endfunction
+
+  function automatic void reset_model();
+    if (model == null) model = new();
+    model.reset();
+    evals.delete();
+    last_pop_cycle = -100;
+    last_pop_entry = 0;
+    issued_alive.delete();
+    counts_exact = 1'b1;
+    snap_sync = 1'b1;
+  endfunction
+
+  function automatic int kind_count(int counts[string], string kind);
+    return counts.exists(kind) ? counts[kind] : 0;
+  endfunction
+
+  function automatic void report();
+    $display("scoreboard report: %0d checks, %0d errors", checks, errors);
+    foreach (kinds[i]) begin
+      $display("  %-12s checks %8d  errors %4d  not predicted %6d", kinds[i], kind_count(
+               checks_by_kind, kinds[i]), kind_count(errors_by_kind, kinds[i]), kind_count(
+               skipped_by_kind, kinds[i]));
+    end
+    foreach (events[name]) $display("  events: %-34s %8d", name, events[name]);
+    if (model.stride.outstanding() != 0) begin
+      $display("  %0d expected stride candidates never seen", model.stride.outstanding());
+    end
+    if (inject_kind != "") begin
+      if (inject_caught) $display("  self-test %s: injected fault caught", inject_kind);
+      else $display("  self-test %s: injected fault NOT caught", inject_kind);
+    end
+  endfunction
+
+  // Count leftovers and an uncaught injection as errors at the end of the run
+  function automatic void final_checks();
+    if (active && enabled && model.stride.outstanding() != 0) begin
+      error("CAND", $sformatf(
+            "%0d candidates outstanding at the end, next trigger %h offset %0d",
+            model.stride.outstanding(),
+            model.stride.out_valid ? model.stride.out_cand.trigger : model.stride.pending[0].trigger,
+            model.stride.out_valid ? int'(model.stride.out_cand.offset) :
+                int'(model.stride.pending[0].offset)
+            ));
+    end
+    foreach (evals[i]) begin
+      if (active && enabled && !evals[i].killed && cycle > evals[i].cycle + EvalDeadline &&
+          model.alloc.holds(
+              32'(evals[i].snap.entry), evals[i].snap.pc_hash
+          )) begin
+        error("EPOCH", $sformatf(
+              "no result for the snapshot of entry %0d taken in cycle %0d",
+              32'(evals[i].snap.entry),
+              evals[i].cycle
+              ));
+      end
+    end
+    if (inject_kind != "" && !inject_caught) begin
+      error(inject_kind,
+            inject_used ? "self-test fault was not caught" : "self-test kind was never checked");
+    end
+  endfunction
+
+  final finish();
+
+  // ---------------------------------------------------------------------
+  // Check bookkeeping
+  // ---------------------------------------------------------------------
+
+  function automatic void error(string kind, string text);
+    errors++;
+    errors_by_kind[kind]++;
+    if (errors_by_kind[kind] <= PrintLimit) $display("SB %s cycle %0d: %s", kind, cycle, text);
+  endfunction
+
+  // Returns 1 once when the self-test targets this kind
+  function automatic bit take_injection(string kind);
+    if (inject_armed && !inject_used && kind == inject_kind) begin
+      inject_used = 1'b1;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit check(string kind, bit ok, bit injected, string text);
+    checks++;
+    checks_by_kind[kind]++;
+    if (injected) begin
+      if (!ok) begin
+        inject_caught = 1'b1;
+        $display("SB self-test %s cycle %0d caught: %s", kind, cycle, text);
+      end
+      return ok;
+    end
+    if (!ok) error(kind, text);
+    else if (verbose) $display("SB ok %s cycle %0d", kind, cycle);
+    return ok;
+  endfunction
+
+  function automatic void trace(yd_pc_hash_t pc_hash, string text);
+    if (trace_on && pc_hash == trace_hash)
+      $display("SB trace cycle %0d hash %h: %s", cycle, pc_hash, text);
+  endfunction
+
+  function automatic bit last_pop_killed();
+    foreach (evals[i]) begin
+      if (evals[i].cycle == last_pop_cycle) return evals[i].killed;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void skip(string kind);
+    skipped_by_kind[kind]++;
+  endfunction
+
+  // Skip the evaluation queue checks until the design's queue and the model's are both empty
+  function automatic void lose_snap_sync();
+    snap_sync = 1'b0;
+    lose_count_sync();
+  endfunction
+
+  function automatic void lose_count_sync();
+    if (counts_exact) $display("SB cycle %0d: counts no longer predicted until reset", cycle);
+    counts_exact = 1'b0;
+    model.sample.mark_all_inexact();
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Text helpers
+  // ---------------------------------------------------------------------
+
+  // Messages print only some fields of the structs they are given
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic string route_text(yd_route_t routing);
+    string text;
+    text = "";
+    for (int e = 0; e < NumEng; e++) begin
+      text = {
+        text,
+        $sformatf("%0d/%0d/%0d", routing.eng[e].train, routing.eng[e].degree, routing.eng[e].level),
+        e < NumEng - 1 ? " " : ""
+      };
+    end
+    return text;
+  endfunction
+
+  function automatic string demand_text(yd_demand_t demand);
+    return $sformatf("pc %h hash %h line %h", demand.pc, demand.pc_hash, demand.line);
+  endfunction
+
+  function automatic string cand_text(yd_cand_t cand);
+    return $sformatf(
+        "trigger %h offset %0d huge %0d hash %h level %0d",
+        cand.trigger,
+        int'(cand.offset),
+        cand.huge,
+        cand.pc_hash,
+        cand.level
+    );
+  endfunction
+
+  function automatic yd_states_t update_states(yd_state_e [NumEng-1:0] states);
+    return unpack_states(states);
+  endfunction
+
+  function automatic string counts_text(int unsigned issued[NumEng],
+                                        int unsigned confirmed[NumEng]);
+    return $sformatf(
+        "i %0d/%0d/%0d/%0d k %0d/%0d/%0d/%0d",
+        issued[0],
+        issued[1],
+        issued[2],
+        issued[3],
+        confirmed[0],
+        confirmed[1],
+        confirmed[2],
+        confirmed[3]
+    );
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------
+  // Per-cycle work, in the order the specification orders a cycle
+  // ---------------------------------------------------------------------
+
+  // Sandbox compares, queue and issue port of cycle t
+  function automatic void sandbox_cycle(bit issue_valid, bit issue_ready, yd_pf_req_t request);
+    bit accepted;
+    bit injected;
+
+    // Filter compare of the previous pick, then the confirmation
+    model.sandbox_compare();
+    if (model.now.filtered) begin
+      trace(model.now.filter_req.pc_hash, $sformatf(
+            "filter line %h -> %s loc %0d/%0d/%0d",
+            model.now.filter_req.line,
+            model.now.filter_kind.name(),
+            model.now.loc.bank,
+            model.now.loc.set,
+            model.now.loc.way
+            ));
+    end
+    if (model.now.evicted_valid) issued_alive.delete(model.now.evicted_key);
+    if (model.now.filtered) events[{"filter ", model.now.filter_kind.name()}]++;
+    if (model.now.confirm_valid && model.now.confirm_kind != CONFIRM_MISS) begin
+      events[{"confirmation ", model.now.confirm_kind.name()}]++;
+    end
+    if (model.now.confirm_valid) begin
+      trace(model.lookup_q.demand.pc_hash, $sformatf(
+            "confirm line %h -> %s", model.lookup_q.demand.line, model.now.confirm_kind.name()));
+    end
+
+    // Issue port against the output register
+    if (no_backpressure && issue_valid) begin
+      injected = take_injection("MODE");
+      void'(check(
+          "MODE",
+          issue_ready ^ injected,
+          injected,
+          "pf_ready_i low under the no-backpressure promise"
+      ));
+    end
+    if (check(
+            "ISSUE",
+            issue_valid == model.queue.out_valid,
+            1'b0,
+            $sformatf(
+                "valid expected %0d seen %0d (expected line %h)",
+                model.queue.out_valid,
+                issue_valid,
+                model.queue.out_entry.line)
+        ) && issue_valid) begin
+      yd_line_t expected_line;
+      yd_fill_e expected_fill;
+      injected = take_injection("ISSUE");
+      expected_line = model.queue.out_entry.line ^ 50'(injected);
+      if (!check(
+              "ISSUE",
+              request.line == expected_line && request.engine == model.queue.out_entry.engine,
+              injected,
+              $sformatf(
+                  "expected line %h engine %0d, seen line %h engine %0d",
+                  expected_line,
+                  model.queue.out_entry.engine,
+                  request.line,
+                  request.engine)
+          ) && !injected) begin
+        lose_count_sync();
+      end
+      injected = take_injection("FILL");
+      expected_fill = yd_fill_e'(model.queue.out_fill ^ injected);
+      void'(check(
+          "FILL",
+          request.fill == expected_fill,
+          injected,
+          $sformatf(
+              "line %h expected fill %0d seen %0d", request.line, expected_fill, request.fill)
+      ));
+    end else if (issue_valid != model.queue.out_valid) begin
+      lose_count_sync();
+    end
+
+    // Accepted prefetch: a line is never issued twice while its sandbox entry lives
+    accepted = issue_valid && issue_ready;
+    if (accepted) begin
+      bit [39:0] key;
+      key = sandbox_key(request.line);
+      injected = take_injection("DUP");
+      void'(check(
+          "DUP",
+          !issued_alive.exists(
+              key
+          ) ^ injected,
+          injected,
+          $sformatf(
+              "line %h issued again while its sandbox entry lives", request.line)
+      ));
+      issued_alive[key] = 1'b1;
+    end
+
+    // Unpin and issue report, then the queue's load, write and drop
+    model.issue(issue_valid, issue_ready);
+    if (model.now.accepted) begin
+      trace(model.now.issued.pc_hash, $sformatf(
+            "issue line %h loc %0d/%0d/%0d",
+            model.now.issued.line,
+            model.now.issued.loc.bank,
+            model.now.issued.loc.set,
+            model.now.issued.loc.way
+            ));
+    end
+    if (model.now.dropped_valid) begin
+      trace(model.now.dropped.pc_hash, $sformatf(
+            "queue drop line %h engine %0d level %0d",
+            model.now.dropped.line,
+            model.now.dropped.engine,
+            model.now.dropped.level
+            ));
+      issued_alive.delete(sandbox_key(model.now.dropped.line));
+      events["queue drop"]++;
+    end
+    if (model.now.accepted) events["prefetch issued"]++;
+  endfunction
+
+  // Sample table of cycle t; runs after the sandbox and before the cycle's allocation
+  function automatic yd_sample_out_t sample_cycle(bit snap_valid, bit snap_ready,
+                                                  yd_epoch_snap_t snap);
+    yd_sample_out_t out;
+    bit expected_ready;
+    bit pop;
+    bit injected;
+
+    // Evaluator handshake pattern
+    injected = take_injection("SNAP_READY");
+    expected_ready = model.snap_ready() ^ injected;
+    void'(check(
+        "SNAP_READY",
+        snap_ready == expected_ready,
+        injected,
+        $sformatf(
+            "expected ready %0d seen %0d, last snapshot taken in cycle %0d (entry %0d%s)",
+            expected_ready,
+            snap_ready,
+            last_pop_cycle,
+            last_pop_entry,
+            last_pop_killed() ? ", killed" : "")
+    ));
+    if (!snap_sync && !snap_valid && model.sample.queue.size() == 0) snap_sync = 1'b1;
+    if (snap_sync) begin
+      injected = take_injection("SNAP");
+      if (!check(
+              "SNAP",
+              snap_valid == ((model.sample.queue.size() != 0) ^ injected),
+              injected,
+              $sformatf(
+                  "expected snapshot valid %0d seen %0d",
+                  (model.sample.queue.size() != 0) ^ injected,
+                  snap_valid)
+          ) && !injected) begin
+        lose_snap_sync();
+      end
+    end else begin
+      skip("SNAP");
+    end
+    pop = snap_valid && snap_ready && model.sample.queue.size() != 0;
+
+    out = model.sample_step(pop);
+    if (model.lookup_q.valid) begin
+      trace(model.lookup_q.demand.pc_hash, $sformatf(
+            "demand entry %0d has_ia %0d alloc %0d -> count %0d dead %0d%s%s%s",
+            model.lookup_q.entry,
+            model.lookup_q.has_ia,
+            model.lookup_q.allocated,
+            model.sample.demand_count[model.lookup_q.entry],
+            model.sample.dead_count[model.lookup_q.entry],
+            out.closed ? " close" : "",
+            out.postponed ? " postponed" : "",
+            out.dead ? " DEAD" : ""
+            ));
+    end
+
+    // Snapshot handed to the evaluator
+    if (snap_valid && snap_ready) begin
+      eval_t eval;
+      last_pop_cycle = cycle;
+      last_pop_entry = 32'(snap.entry);
+      model.eval_take(32'(snap.entry));
+      if (out.popped && snap_sync) begin
+        injected = take_injection("SNAP");
+        if (!check(
+                "SNAP",
+                32'(snap.entry) == (out.snap.entry ^ 32'(injected)) &&
+                    snap.pc_hash == out.snap.pc_hash,
+                injected,
+                $sformatf(
+                    "expected entry %0d hash %h, seen entry %0d hash %h",
+                    out.snap.entry,
+                    out.snap.pc_hash,
+                    32'(snap.entry),
+                    snap.pc_hash)
+            ) && !injected) begin
+          lose_snap_sync();
+        end
+        if (out.snap.exact && counts_exact && snap_sync) begin
+          bit same;
+          injected = take_injection("SNAP_COUNTS");
+          same = 1'b1;
+          for (int e = 0; e < NumEng; e++) begin
+            same &= snap.issued[e] == 8'(out.snap.issued[e] + ((e == 1 && injected) ? 1 : 0)) &&
+                snap.confirmed[e] == 8'(out.snap.confirmed[e]);
+          end
+          if (!check(
+                  "SNAP_COUNTS",
+                  same,
+                  injected,
+                  $sformatf(
+                      "entry %0d hash %h expected %s seen i %0d/%0d/%0d/%0d k %0d/%0d/%0d/%0d",
+                      32'(snap.entry),
+                      snap.pc_hash,
+                      counts_text(
+                          out.snap.issued, out.snap.confirmed
+                      ),
+                      snap.issued[0],
+                      snap.issued[1],
+                      snap.issued[2],
+                      snap.issued[3],
+                      snap.confirmed[0],
+                      snap.confirmed[1],
+                      snap.confirmed[2],
+                      snap.confirmed[3])
+              ) && !injected) begin
+            lose_count_sync();
+          end
+        end else begin
+          skip("SNAP_COUNTS");
+        end
+      end
+      eval.cycle = cycle;
+      eval.snap = snap;
+      eval.cfg = model.cfg;
+      eval.killed = 1'b0;
+      evals.push_back(eval);
+    end
+
+    return out;
+  endfunction
+
+  // State updates of cycle t
+  function automatic void update_cycle(yd_lookup_t lookup, yd_sample_out_t sample_out,
+                                       yd_state_update_t updates[3]);
+    bit injected;
+    yd_states_t expected;
+    int dead_entry;
+
+    // Allocation of this cycle's lookup
+    if (check(
+            "ALLOC",
+            updates[0].valid == (lookup.valid && lookup.allocated),
+            1'b0,
+            $sformatf(
+                "%s: allocation expected %0d seen %0d",
+                demand_text(
+                    lookup.demand
+                ),
+                lookup.valid && lookup.allocated,
+                updates[0].valid)
+        ) && updates[0].valid) begin
+      injected = take_injection("ALLOC");
+      expected = lookup.victim_states;
+      if (injected) expected[0] = YD_ST_IA5;
+      if (!check(
+              "ALLOC",
+              updates[0].cause == YD_UPD_ALLOC && 32'(updates[0].entry) == lookup.entry &&
+                 updates[0].pc_hash == lookup.demand.pc_hash &&
+                 same_states(
+                  update_states(updates[0].old_state), expected
+              ) && updates[0].new_state == '0,
+              injected,
+              $sformatf(
+                  "%s: expected entry %0d old %s, seen cause %0d entry %0d hash %h old %s new %s",
+                  demand_text(
+                      lookup.demand
+                  ),
+                  lookup.entry,
+                  states_text(
+                      expected
+                  ),
+                  updates[0].cause,
+                  32'(updates[0].entry),
+                  updates[0].pc_hash,
+                  states_text(
+                      update_states(updates[0].old_state)
+                  ),
+                  states_text(
+                      update_states(updates[0].new_state)
+                  ))
+          ) && !injected) begin
+        lose_count_sync();
+      end
+    end else if (updates[0].valid != (lookup.valid && lookup.allocated)) begin
+      lose_count_sync();
+    end
+
+    // Dead reset of the demand counted this cycle, unless its entry was just allocated
+    dead_entry = -1;
+    if (sample_out.dead && !(lookup.valid && lookup.allocated && lookup.entry == model.lookup_q.entry))
+    begin
+      dead_entry = model.lookup_q.entry;
+    end
+    if (check(
+            "DEAD",
+            updates[2].valid == (dead_entry >= 0),
+            1'b0,
+            $sformatf(
+                "dead reset expected %0d seen %0d (last demand %s entry %0d)",
+                dead_entry >= 0,
+                updates[2].valid,
+                demand_text(
+                    model.lookup_q.demand
+                ),
+                model.lookup_q.entry)
+        )) begin
+      if (updates[2].valid) begin
+        injected = take_injection("DEAD");
+        expected = model.alloc.states(dead_entry);
+        if (injected) expected[1] = YD_ST_IB8;
+        void'(check(
+            "DEAD",
+            updates[2].cause == YD_UPD_DEAD && 32'(updates[2].entry) == dead_entry &&
+                    updates[2].pc_hash == model.lookup_q.demand.pc_hash &&
+                    same_states(
+                update_states(updates[2].old_state), expected
+            ) && updates[2].new_state == '0,
+            injected,
+            $sformatf(
+                "expected entry %0d hash %h old %s, seen entry %0d hash %h old %s new %s",
+                dead_entry,
+                model.lookup_q.demand.pc_hash,
+                states_text(
+                    expected
+                ),
+                32'(updates[2].entry),
+                updates[2].pc_hash,
+                states_text(
+                    update_states(updates[2].old_state)
+                ),
+                states_text(
+                    update_states(updates[2].new_state)
+                ))
+        ));
+      end
+    end else begin
+      // Follow the design's dead reset so one divergence gives one error
+      lose_count_sync();
+      if (updates[2].valid) begin
+        model.sample.clear_entry(32'(updates[2].entry));
+        model.sample.drop_queued(32'(updates[2].entry));
+      end else begin
+        model.sample.undo_dead();
+      end
+    end
+
+    // A dead reset drops the evaluations of its entry index, also when an
+    // allocation of that entry hides it from update_o
+    if (updates[2].valid) kill_evals(32'(updates[2].entry));
+    else if (sample_out.dead && dead_entry < 0) kill_evals(model.lookup_q.entry);
+
+    // Epoch result, matched to the evaluations in order
+    epoch_check(lookup, dead_entry, updates[1]);
+
+    // Apply the design's dead reset and epoch result after the lookup
+    if (updates[2].valid && model.alloc.holds(32'(updates[2].entry), updates[2].pc_hash)) begin
+      model.alloc.set_states(32'(updates[2].entry), all_ui());
+    end
+    if (updates[1].valid && model.alloc.holds(32'(updates[1].entry), updates[1].pc_hash)) begin
+      model.alloc.set_states(32'(updates[1].entry), update_states(updates[1].new_state));
+    end
+  endfunction
+
+  function automatic void kill_evals(int unsigned entry);
+    if (model.eval_kill(entry)) events["evaluator freed by a dead reset"]++;
+    foreach (evals[i]) begin
+      if (32'(evals[i].snap.entry) == entry) evals[i].killed = 1'b1;
+    end
+  endfunction
+
+  function automatic void epoch_check(yd_lookup_t lookup, int dead_entry, yd_state_update_t update);
+    bit matched;
+    bit injected;
+    bit allowed;
+    yd_states_t old_states;
+    yd_states_t expected;
+    yd_states_t expected_other;
+    yd_model_snap_t snap;
+
+    // Drop evaluations past their deadline
+    while (evals.size() != 0 && cycle > evals[0].cycle + EvalDeadline) begin
+      void'(check(
+          "EPOCH",
+          evals[0].killed || !model.alloc.holds(
+              32'(evals[0].snap.entry), evals[0].snap.pc_hash
+          ),
+          1'b0,
+          $sformatf(
+              "no result for the snapshot of entry %0d hash %h taken in cycle %0d",
+              32'(evals[0].snap.entry),
+              evals[0].snap.pc_hash,
+              evals[0].cycle)
+      ));
+      void'(evals.pop_front());
+    end
+    if (!update.valid) return;
+
+    // Results come in snapshot order; skip those that were dropped
+    matched = 1'b0;
+    while (evals.size() != 0 && !matched) begin
+      if (!evals[0].killed && 32'(evals[0].snap.entry) == 32'(update.entry) &&
+          evals[0].snap.pc_hash == update.pc_hash) begin
+        matched = 1'b1;
+      end else begin
+        void'(check(
+            "EPOCH",
+            evals[0].killed || !model.alloc.holds(
+                32'(evals[0].snap.entry), evals[0].snap.pc_hash
+            ),
+            1'b0,
+            $sformatf(
+                "result for entry %0d skips the snapshot of entry %0d hash %h",
+                32'(update.entry),
+                32'(evals[0].snap.entry),
+                evals[0].snap.pc_hash)
+        ));
+        void'(evals.pop_front());
+      end
+    end
+    allowed = matched && model.alloc.holds(32'(update.entry), update.pc_hash) &&
+        !(lookup.valid && lookup.allocated && lookup.entry == 32'(update.entry)) &&
+        dead_entry != int'(32'(update.entry));
+    if (!check(
+            "EPOCH",
+            allowed && update.cause == YD_UPD_EPOCH,
+            1'b0,
+            $sformatf(
+                "unexpected result for entry %0d hash %h (snapshot found %0d)",
+                32'(update.entry),
+                update.pc_hash,
+                matched)
+        )) begin
+      if (matched) void'(evals.pop_front());
+      return;
+    end
+
+    // Transition from the counts the design evaluated
+    snap.entry   = 32'(evals[0].snap.entry);
+    snap.pc_hash = evals[0].snap.pc_hash;
+    for (int e = 0; e < NumEng; e++) begin
+      snap.issued[e] = 32'(evals[0].snap.issued[e]);
+      snap.confirmed[e] = 32'(evals[0].snap.confirmed[e]);
+    end
+    old_states = model.alloc.states(32'(update.entry));
+    expected = next_states(old_states, evaluate(snap, evals[0].cfg));
+    expected_other = next_states(old_states, evaluate(snap, model.cfg));
+    injected = take_injection("EPOCH");
+    if (injected) begin
+      expected[2] = YD_ST_IB7;
+      expected_other[2] = YD_ST_IB7;
+    end
+    void'(check(
+        "EPOCH",
+        same_states(
+            update_states(update.old_state), old_states
+        ) && (same_states(
+            update_states(update.new_state), expected
+        ) || same_states(
+            update_states(update.new_state), expected_other
+        )),
+        injected,
+        $sformatf(
+            "entry %0d hash %h %s: expected %s -> %s, seen %s -> %s",
+            32'(update.entry),
+            update.pc_hash,
+            counts_text(
+                snap.issued, snap.confirmed
+            ),
+            states_text(
+                old_states
+            ),
+            states_text(
+                expected
+            ),
+            states_text(
+                update_states(update.old_state)
+            ),
+            states_text(
+                update_states(update.new_state)
+            ))
+    ));
+    void'(evals.pop_front());
+  endfunction
+
+  // Routed demand of cycle t and the stride training it starts
+  function automatic void routed_cycle(yd_routed_t routed, bit train_drop);
+    bit injected;
+    bit training;
+    yd_route_t expected;
+    yd_cand_t cands[$];
+
+    if (!check(
+            "DEMAND",
+            routed.demand.valid == model.lookup_q.valid,
+            1'b0,
+            $sformatf(
+                "routed demand expected %0d seen %0d (%s)",
+                model.lookup_q.valid,
+                routed.demand.valid,
+                model.lookup_q.valid ? demand_text(
+                    model.lookup_q.demand
+                ) : demand_text(
+                    routed.demand
+                ))
+        )) begin
+      lose_count_sync();
+    end
+    if (routed.demand.valid && model.lookup_q.valid) begin
+      injected = take_injection("DEMAND");
+      void'(check(
+          "DEMAND",
+          routed.demand == model.lookup_q.demand &&
+              32'(routed.entry) == (model.lookup_q.entry ^ 32'(injected)),
+          injected,
+          $sformatf(
+              "expected %s entry %0d, seen %s entry %0d",
+              demand_text(
+                  model.lookup_q.demand
+              ),
+              model.lookup_q.entry,
+              demand_text(
+                  routed.demand
+              ),
+              routed.entry)
+      ));
+      injected = take_injection("ROUTE");
+      expected = model.lookup_q.route;
+      if (injected) expected.eng[YD_ENG_STRIDE].degree ^= 4'd1;
+      void'(check(
+          "ROUTE",
+          routed.route == expected,
+          injected,
+          $sformatf(
+              "%s: expected %s seen %s",
+              demand_text(
+                  model.lookup_q.demand
+              ),
+              route_text(
+                  expected
+              ),
+              route_text(
+                  routed.route
+              ))
+      ));
+    end
+
+    // Training drop predicted from the generation buffer
+    training = routed.demand.valid && routed.route.eng[YD_ENG_STRIDE].train;
+    if (training) begin
+      bit predicted;
+      int unsigned pushes;
+      pushes = model.stride.trial(
+          routed.demand,
+          32'(routed.route.eng[YD_ENG_STRIDE].degree),
+          routed.route.eng[YD_ENG_STRIDE].level
+      );
+      predicted = model.stride.drop_rule(pushes);
+      if (predicted) events["training drop predicted"]++;
+      if (train_drop) events["training drop seen"]++;
+      injected = take_injection("TRAIN_DROP");
+      void'(check(
+          "TRAIN_DROP",
+          train_drop == (predicted ^ injected),
+          injected,
+          $sformatf(
+              "%s: drop expected %0d seen %0d (%0d candidates, %0d jobs, %0d left in the first)",
+              demand_text(
+                  routed.demand
+              ),
+              predicted ^ injected,
+              train_drop,
+              pushes,
+              model.stride.jobs.size(),
+              model.stride.jobs.size() != 0 ? model.stride.jobs[0] : 0)
+      ));
+    end else if (train_drop) begin
+      void'(check("TRAIN_DROP", 1'b0, 1'b0, "train_drop_o high without a routed training demand"));
+    end
+
+    // Train the model on what the engine was given
+    model.stride_train(routed, train_drop, cands);
+    foreach (cands[i]) trace(cands[i].pc_hash, {"expect candidate ", cand_text(cands[i])});
+  endfunction
+
+  // Stride candidate of cycle t into the merge
+  function automatic void cand_cycle(bit cand_valid, yd_cand_t cand);
+    yd_merge_kind_e kind;
+    bit injected;
+    yd_cand_t expected;
+    if (cand_valid || model.stride.out_valid) begin
+      if (check(
+              "CAND",
+              cand_valid == model.stride.out_valid,
+              1'b0,
+              cand_valid ? $sformatf(
+                  "unexpected candidate %s", cand_text(cand)
+              ) : $sformatf(
+                  "missing candidate %s", cand_text(model.stride.out_cand))
+          ) && cand_valid) begin
+        injected = take_injection("CAND");
+        expected = model.stride.out_cand;
+        if (injected) expected.offset += 10'sd1;
+        void'(check(
+            "CAND",
+            cand == expected,
+            injected,
+            $sformatf(
+                "expected %s seen %s", cand_text(expected), cand_text(cand))
+        ));
+      end
+    end
+    kind = model.merge_step(cand_valid, cand);
+    if (kind == MERGE_FIFO_DROP || kind == MERGE_PAGE_DROP) events[{"merge ", kind.name()}]++;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Sampling
+  // ---------------------------------------------------------------------
+
+  // The model is stepped in program order inside this one process, so its
+  // state is written with blocking assignments.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_edges = 0;
+      active = 1'b0;
+      reset_model();
+      if (resume_at_reset) begin
+        enabled = 1'b1;
+        resume_at_reset = 1'b0;
+      end
+    end else begin
+      cycle++;
+      if (release_edges < 2) begin
+        // still in reset at the first two edges after release
+        release_edges++;
+      end else if (enabled) begin
+        yd_sample_out_t sample_out;
+        yd_lookup_t lookup;
+        yd_state_update_t updates[3];
+        active = 1'b1;
+        for (int x = 0; x < 3; x++) updates[x] = tb_top.u_dut.u_alloc_table.update_o[x];
+
+        // Sandbox and issue port first, because their reports reach the sample table
+        // in the same cycle
+        sandbox_cycle(tb_top.u_dut.pf_valid_o, tb_top.u_dut.pf_ready_i, tb_top.u_dut.pf_o);
+        sample_out = sample_cycle(
+          tb_top.u_dut.u_sample_table.snap_valid_o,
+          tb_top.u_dut.u_sample_table.snap_ready_i,
+          tb_top.u_dut.u_sample_table.snap_o
+        );
+        lookup = model.lookup();
+        update_cycle(lookup, sample_out, updates);
+        routed_cycle(tb_top.u_dut.u_alloc_table.routed_o,
+                     tb_top.u_dut.u_stride_engine.train_drop_o);
+        cand_cycle(tb_top.u_dut.u_stride_engine.cand_valid_o, tb_top.u_dut.u_stride_engine.cand_o);
+
+        // Registers for the next cycle
+        model.end_cycle(tb_top.u_dut.obs_i, tb_top.u_dut.congestion_i);
+        if (tb_top.u_dut.psel_i && tb_top.u_dut.penable_i && tb_top.u_dut.pwrite_i &&
+            tb_top.u_dut.pready_o) begin
+          model.cfg = cfg_write(model.cfg, tb_top.u_dut.paddr_i, tb_top.u_dut.pwdata_i,
+                                tb_top.u_dut.pstrb_i);
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+endmodule
