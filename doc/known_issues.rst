@@ -2,25 +2,14 @@ Known issues
 ============
 
 This list holds every failing test, missed target, unbuilt feature and known
-weakness of the design as it stands. Each line gives the reason. A test named
-here is also listed in ``dv/known_failures.txt``, so it is reported as
-``KNOWN`` and does not fail ``make test``.
+weakness of the design as it stands. Each line gives the reason. A failing
+test named here is also listed in ``dv/known_failures.txt``, so it is reported
+as ``KNOWN`` and does not fail ``make test``.
 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Test
-     - Reason
-   * - ``top_close_same_cycle``
-     - Checks that an issue handshake in the cycle of an epoch close counts in
-       the new epoch. The snapshot of the design holds the increment (issued 1
-       where 0 is expected). The scoreboard's snapshot count check agrees with
-       the design in random traffic, so the test's cycle alignment and the
-       design's report timing have not yet been reconciled. Open.
+No test fails today. ``dv/known_failures.txt`` is empty.
 
 Missed targets
 --------------
@@ -112,8 +101,13 @@ Known weaknesses
   by the proof, and the formal cover reaches only three evaluations.
 - Mutant m24 survives and is proved equivalent to the original
   (``dv/mutants/equivalent.txt``).
-- The property module ``dv/formal/yd_pf_props.sv`` is not yet part of the
-  top-level simulation build.
+- Two PCs alternating every cycle in a copy loop fall behind: their stride
+  candidates trail the triggers, every prefetch meets its demand while still
+  pinned, nothing is confirmed and both PCs end blocked after one epoch. With
+  three idle cycles per iteration they reach IA 4.
+- Lines that differ only above line bit 39 can share a sandbox tag (the fold
+  of bits 49 to 40 into 39 to 6), so a copy between such buffers loses about
+  half of its destination candidates as false duplicates.
 - ``test_en_i`` also passes ``rst_ni`` straight through the reset
   synchronizer, for scan. The interface specification mentions only the
   clock gates.

@@ -221,7 +221,7 @@ module yd_regs
   // Drive the APB response
   assign pready_o  = rst_ni;
   assign pslverr_o = access && pready_o && reg_error;
-  assign prdata_o  = (psel_i && !pwrite_i && !reg_error) ? reg_image : '0;
+  assign prdata_o  = (pready_o && psel_i && !pwrite_i && !reg_error) ? reg_image : '0;
   assign cfg_o     = cfg_q;
 
   // PPROT and the byte offset inside the word carry no meaning here
