@@ -410,9 +410,10 @@ Within one cycle the work on one entry is done in this order:
 2. The reports of the cycle apply. A filter report therefore counts as
    arriving before a demand in the same cycle.
 3. The demand applies to the dead counter and then to the demand counter.
-4. A dead reset, if one fires, leaves every count, counter and the flag of
-   the entry at zero at the end of the cycle, so the same-cycle increments
-   are lost.
+4. A dead reset, if one fires, clears every count, counter and the flag of
+   the entry. As at an epoch close, the issued and confirmed counts then
+   restart from the same cycle's increments, so an issue or confirmation
+   report in the cycle of the dead reset counts toward the cleared entry.
 
 Epoch
 ~~~~~

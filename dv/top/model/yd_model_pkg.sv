@@ -760,6 +760,12 @@ package yd_model_pkg;
         undo_exact = exact[in.entry];
         clear_entry(in.entry);
         drop_queued(in.entry);
+
+        // Same-cycle increments restart the cleared counts, as at a close
+        for (int e = 0; e < NumEng; e++) begin
+          issued[in.entry][e] = 32'(inc_issued[e]);
+          confirmed[in.entry][e] = 32'(inc_confirmed[e]);
+        end
       end
       return out;
     endfunction

@@ -429,8 +429,8 @@ module tb_ref_model;
     out = sample_cycle(sample, cfg, 1, entry, hash, 1, 0, 1, 0);
     check(out.dead && sample.queue.size() == 0 && sample.demand_count[entry] == 0,
           "dead reset at the threshold drops the queued snapshot");
-    check(sample.issued[entry][1] == 0 && sample.confirmed[entry][1] == 0,
-          "dead reset loses the same-cycle increment");
+    check(sample.issued[entry][1] == 1 && sample.confirmed[entry][1] == 0,
+          "dead reset restarts from the same-cycle increment");
 
     // Dead reset wins over an epoch close of the same demand
     sample.reset();
