@@ -712,105 +712,19 @@ reloads from the queue, so an issue and a drop never happen in one cycle.
 At an issue handshake in cycle *t* the queue unpins the entry's location and
 sends ``issue_report_o`` (PC hash, engine) and ``evt_issued_o``, all in *t*.
 
-Parts not built yet
--------------------
+.. include:: units/stream_engine.rst
 
-These parts are specified as far as the architecture fixes them. In this build
-the top ties ``degree_cap_i`` to 9 for every engine and ``flush_active_i`` and
-the stride engine's ``flush_i`` to 0, and the other engines' candidate inputs
-of the merge are idle.
+.. include:: units/spatial_engine.rst
 
-Stream engine
-~~~~~~~~~~~~~
+.. include:: units/temporal_engine.rst
 
-The stream engine has 32 trackers over 4 KB regions, or 2 MB when ``huge`` is
-set, with 16-bit hashed region tags and LRU replacement. A tracker sets its
-direction after three accesses that move the same way. A trained tracker keeps
-its prefetch frontier ``degree`` lines ahead of the latest access in its
-direction and generates only the lines between the old and the new frontier,
-nearest first.
+.. include:: units/throttle.rst
 
-Spatial engine
-~~~~~~~~~~~~~~
+.. include:: units/flush_ctrl.rst
 
-The spatial engine works on regions of 2 KB (32 lines). A 32-entry
-accumulation table holds the region, the trigger PC hash, the trigger offset
-and a 32-bit footprint. The first access to a region allocates an entry and
-reads the pattern history at a 9-bit index hashed from PC hash and trigger
-offset. Lines whose 2-bit counter is 2 or more are prefetched, nearest the
-trigger first, up to the degree. An evicted entry rewrites its whole pattern
-row, +1 for each touched line and -1 for each untouched line, saturating. The
-pattern history is 512 x 64 bits in four ``yd_ram_1r1w`` banks of 128 x 64, so
-an update's write never takes a read slot. Each row has a valid flop cleared
-at reset, and an invalid row reads as all counters zero. Two reads that meet
-in one bank are resolved by a small buffer, and an update that overflows it is
-dropped and counted.
+.. include:: units/clock_gating.rst
 
-Temporal engine
-~~~~~~~~~~~~~~~
-
-The temporal engine trains only on routed demands that missed the L2 or were
-the first use of a prefetched line. A PC-indexed training table keeps each
-PC's previous trigger line and the end of its last successor walk. A trigger
-*A* records the pair (previous line of its PC, *A*) and then follows
-successors up to the degree. When *A* is the successor that the PC's last
-walk predicted, the walk resumes where that walk ended. The walk end advances
-only over successors the engine pushed, in the same way as the stride
-engine's generated count.
-
-Metadata lives in the L2's reserved ways as 64-byte lines of eight 64-bit
-(trigger tag, successor) pairs, whose bit layout is fixed with the engine. A
-64-line metadata cache is built from eight ``yd_ram_1r1w`` of 64 x 64, one
-pair slot each, so an insert is one write and a lookup one read of all
-eight. Tags, valid, dirty and pending bits are flops. A miss reserves its
-victim line and a tracker slot before it issues the read, so a response is
-always accepted and is written straight into its reserved line. At most 8
-accesses are in flight, none two to the same metadata line, and a dirty
-victim is written back before its line is reused. Training goes before walks,
-and a walk step that finds no free read slot ends the walk. The metadata port
-limits training to about 8 / (2 x latency) triggers a cycle, and demands
-beyond that are dropped and counted.
-
-Throttle
-~~~~~~~~
-
-The throttle counts late and unused feedback per engine over a window of
-``cfg.throttle_window`` issued prefetches of that engine. At each window end
-it lowers the engine's degree cap by one (not below 1) when the unused share
-is above ``cfg.throttle_unused`` / 256, and raises it by one (not above 9)
-when the share is below half of that.
-
-Flush controller
-~~~~~~~~~~~~~~~~
-
-On a flush request the controller raises ``flush_active_i`` so the intake
-drops records, waits until every metadata access is answered and every engine
-pipeline is empty, clears every PC-keyed flop table (intake history,
-allocation table, sample table, evaluation queue, and the engines' flop
-tables including the valid bits of their RAM rows), and releases the intake.
-RAM contents, the sandbox, the merge FIFOs and the queue are kept, because
-they hold physical lines.
-
-Clock gating
-~~~~~~~~~~~~
-
-Each engine sits behind one ``yd_clock_gate``. The gate is open while the
-engine has a routed demand or pending work of any kind (buffered training,
-candidates, pattern updates, metadata in flight or being written back),
-during a flush, while ``cfg.clock_force`` is set, and while ``test_en_i`` is
-high. Clearing an engine's enable stops new training only, and work already
-inside the engine drains before its clock stops.
-
-Event counters
-~~~~~~~~~~~~~~
-
-Thirty-two counters of 48 bits live in one ``yd_ram_1r1w`` of 64 x 64 fed
-by per-event pre-counters in flops, which a round-robin sweep adds into the
-macro. A read returns the macro word plus its pre-counter. A counter is read
-low half first, and the low read latches the high half. The events are the
-fields of ``yd_events_t``, driven by the ``evt_*`` strobes named in this
-document. The counter index of each event and the clear bit are assigned with
-the counter block.
+.. include:: units/event_counters.rst
 
 Observation points
 ------------------

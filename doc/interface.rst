@@ -345,8 +345,7 @@ mapping of the index onto L2 sets and ways belongs to the L2.
   guarantee that no response to a request made before a reset arrives after
   that reset.
 
-In this build ``md_req_valid_o`` is held low, so no tag is ever outstanding
-and every response sets ``STATUS.MD_TAG_ERROR``.
+.. include:: units/metadata_format.rst
 
 Congestion input
 ~~~~~~~~~~~~~~~~

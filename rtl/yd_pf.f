@@ -10,8 +10,13 @@ rtl/core/yd_intake.sv
 rtl/core/yd_alloc_table.sv
 rtl/core/yd_sample_table.sv
 rtl/core/yd_epoch_eval.sv
+rtl/core/yd_stream_engine.sv
 rtl/core/yd_stride_engine.sv
+rtl/core/yd_spatial_engine.sv
+rtl/core/yd_temporal_engine.sv
 rtl/core/yd_cand_merge.sv
 rtl/core/yd_sandbox.sv
 rtl/core/yd_pf_queue.sv
+rtl/core/yd_throttle.sv
+rtl/core/yd_flush_ctrl.sv
 rtl/core/yd_pf.sv

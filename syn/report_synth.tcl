@@ -4,17 +4,19 @@ foreach lib $::env(YD_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(YD_NETLIST)
-link_design yd_pf
+link_design $::env(YD_TOP)
 read_sdc $::env(YD_SDC)
 
 # Time data pins only. The reset tree is not buffered before placement, so
 # paths that start at the reset synchronizer are left out.
-set sync_cells [get_cells -quiet u_reset_sync*]
-if {[llength $sync_cells] == 0} {
-  puts "report: no reset synchronizer cells found"
-  exit 1
+if {$::env(YD_TOP) eq "yd_pf"} {
+  set sync_cells [get_cells -quiet u_reset_sync*]
+  if {[llength $sync_cells] == 0} {
+    puts "report: no reset synchronizer cells found"
+    exit 1
+  }
+  set_false_path -from $sync_cells
 }
-set_false_path -from $sync_cells
 
 report_checks -path_delay max -group_path_count 1 -digits 1 -fields {fanout}
 

@@ -3,16 +3,20 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-work=$root/build/syn
+# YD_TOP synthesizes one unit alone, YD_SYN_WORK moves the work folder
+top=${YD_TOP:-yd_pf}
+work=${YD_SYN_WORK:-$root/build/syn}
 flow=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}
 config=$root/syn/config.mk
 mkdir -p "$work"
+export TMPDIR=/tmp
 
-echo "synth: running the flow's synthesis step"
-make -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$work" synth
+echo "synth: running the flow's synthesis step on $top"
+make -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$work" DESIGN_NAME="$top" \
+  DESIGN_NICKNAME="$top" synth
 
-results=$work/results/asap7/yd_pf/base
-reports=$work/reports/asap7/yd_pf/base
+results=$work/results/asap7/$top/base
+reports=$work/reports/asap7/$top/base
 netlist=$results/1_2_yosys.v
 stat=$reports/synth_stat.txt
 for file in "$netlist" "$stat"; do
@@ -26,8 +30,9 @@ cells=$(awk '/^ +[0-9]+ +[0-9.E+-]+ +cells$/ {print $1; exit} /Number of cells:/
 echo "synth: $cells cells in total, of which $macros are register file macros"
 
 echo "synth: timing the netlist at the WC corner"
-libs=$(make -s -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$work" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
-YD_LIBS="$libs" YD_NETLIST="$netlist" YD_SDC="$root/syn/constraint.sdc" \
+libs=$(make -s -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$work" DESIGN_NAME="$top" \
+  DESIGN_NICKNAME="$top" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
+YD_TOP="$top" YD_LIBS="$libs" YD_NETLIST="$netlist" YD_SDC="$root/syn/constraint.sdc" \
   sta -no_init -exit "$root/syn/report_synth.tcl" | tee "$work/timing.rpt"
 grep -q '^wns' "$work/timing.rpt" || { echo "synth: no wns line in the timing report" >&2; exit 1; }
 echo "synth: standard cells $((cells - macros)), budget 60000"

@@ -80,12 +80,13 @@ def main():
         unit = filelist.parent.name
         jobs.append((f"unit_{unit}", filelist.relative_to(ROOT), f"tb_{unit}",
                      [[unit, ["+SEED=1"]]]))
-    top_list = ROOT / "dv" / "top" / "tests.txt"
+    top_lists = sorted((ROOT / "dv" / "top").glob("tests*.txt"))
     if os.environ.get("UNIT_ONLY"):
         log("running the unit testbenches only (UNIT_ONLY is set)")
-    elif top_list.exists():
+    elif top_lists:
         runs = []
-        for line in top_list.read_text().splitlines():
+        lines = [line for top_list in top_lists for line in top_list.read_text().splitlines()]
+        for line in lines:
             fields = line.split()
             if fields and not fields[0].startswith("#"):
                 runs.append([fields[0] + "".join("_" + a.split("=")[-1] for a in fields[1:]

@@ -1,7 +1,9 @@
 -f rtl/yd_pf.f
 dv/formal/yd_pf_props.sv
++incdir+dv/top/model
 dv/top/model/yd_model_pkg.sv
 dv/top/yd_scoreboard.sv
+dv/top/yd_temporal_checker.sv
 +incdir+dv/top/tests
 dv/top/bfm/yd_tb_pkg.sv
 dv/top/bfm/yd_obs_driver.sv

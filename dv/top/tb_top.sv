@@ -96,6 +96,11 @@ module tb_top;
       .rst_ni(rst_n)
   );
 
+  yd_temporal_checker u_temporal_checker (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // Bus-functional models
   yd_obs_driver u_obs (
       .clk_i(clk),
@@ -383,7 +388,7 @@ module tb_top;
       if (u_dut.u_stride_engine.cand_valid_o === 1'b1) begin
         cand_log.push_back('{cycle: cycle, cand: u_dut.u_stride_engine.cand_o});
       end
-      if (u_dut.u_cand_merge.evt_page_drop_o === 1'b1) page_drops++;
+      page_drops += $countones(u_dut.u_cand_merge.evt_page_drop_o);
       if (u_dut.u_sandbox.filter_report_o.valid === 1'b1) begin
         filter_report_log.push_back('{cycle: cycle,
                                     pc_hash: u_dut.u_sandbox.filter_report_o.pc_hash});
@@ -719,37 +724,32 @@ module tb_top;
     $finish;
   endtask
 
+  // Register a test. A test file registers its own tests at its end, and a
+  // name that no test claims fails the run.
+  bit setup_done;
+  bit test_matched = 1'b0;
+
+  `define YD_TOP_TEST(NAME, TASK) \
+  initial begin \
+    wait (setup_done); \
+    if (test_name == NAME) begin \
+      test_matched = 1'b1; \
+      TASK(); \
+      finish_test(); \
+    end \
+  end
+
   `include "yd_tests_ports.sv"
   `include "yd_tests_policy.sv"
+  `include "yd_tests_sample.sv"
+  `include "yd_tests_queue.sv"
+  `include "yd_tests_engines.sv"
+  `include "yd_tests_temporal.sv"
+  `include "yd_tests_system.sv"
+  `include "yd_tests_traces.sv"
 
   // Read the plusargs, seed the generator and apply power-on reset; each test then runs in
   // its own process, which keeps the generated code of one test apart from the others
-  bit setup_done;
-  string test_names[$] = '{
-      "top_smoke",
-      "top_random",
-      "top_reset_midtraffic",
-      "top_first_cycle",
-      "top_regs",
-      "top_md_unexpected_tag",
-      "top_throughput",
-      "top_latency",
-      "top_o1_stride_steady",
-      "top_o2_column_walk",
-      "top_o3_blocked_nine",
-      "top_o5_queue_overflow",
-      "top_l3_pinning_backpressure",
-      "top_l4_min_epoch",
-      "top_b5_dead_full_queue",
-      "top_confirm_on_insert",
-      "top_sample_evicted",
-      "top_counter_saturation",
-      "top_page_edge",
-      "top_dead_bursty",
-      "top_late_confirm",
-      "top_copy_loop",
-      "top_close_same_cycle"
-  };
 
   initial begin
     int unsigned seed;
@@ -765,17 +765,13 @@ module tb_top;
     rst_n = 1'b1;
     #1ns;
     rst_n = 1'b0;
-    if (test_name inside {test_names}) setup_done = 1'b1;
-    else fail($sformatf("unknown test %s", test_name));
+    setup_done = 1'b1;
   end
 
-  `define YD_TOP_TEST(NAME, TASK) \
-  initial begin \
-    wait (setup_done); \
-    if (test_name == NAME) begin \
-      TASK(); \
-      finish_test(); \
-    end \
+  initial begin
+    wait (setup_done);
+    #1ns;
+    if (!test_matched) fail($sformatf("unknown test %s", test_name));
   end
 
   `YD_TOP_TEST("top_smoke", test_smoke)

@@ -20,8 +20,10 @@ module yd_alloc_table
     input yd_degree_t                           congestion_clamp_i,
     input yd_eval_result_t                      eval_result_i,
     input yd_dead_reset_t                       dead_reset_i,
+    input logic                                 flush_i,
 
     output yd_route_t                                                        lookup_route_o,
+    output yd_alloc_idx_t                                                    lookup_entry_o,
     output yd_routed_t                                                       routed_o,
     output yd_sample_demand_t                                                sample_demand_o,
     output logic                                                             sample_alloc_o,
@@ -208,6 +210,7 @@ module yd_alloc_table
 
   assign allocate = demand_i.valid && !hit;
   assign lookup_entry = {lookup_set, lookup_way};
+  assign lookup_entry_o = lookup_entry;
 
   // Take the states of the hit way. A miss reads as all UI, which is what the
   // allocation writes.
@@ -335,6 +338,8 @@ module yd_alloc_table
           age_q[s][w] <= AgeW'(w);
         end
       end
+    end else if (flush_i) begin
+      valid_q <= '0;
     end else if (demand_i.valid) begin
       age_q[lookup_set] <= set_ages_next;
       if (!hit) begin

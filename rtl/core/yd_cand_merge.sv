@@ -17,7 +17,7 @@ module yd_cand_merge
     output logic                                filter_valid_o,
     output yd_filter_req_t                      filter_o,
     output logic           [YD_NUM_ENGINES-1:0] evt_fifo_drop_o,
-    output logic                                evt_page_drop_o,
+    output logic           [YD_NUM_ENGINES-1:0] evt_page_drop_o,
     output logic                                busy_o
 );
 
@@ -180,7 +180,7 @@ module yd_cand_merge
 
   assign filter_valid_o = pick;
   assign evt_fifo_drop_o = fifo_drop;
-  assign evt_page_drop_o = |page_drop;
+  assign evt_page_drop_o = page_drop;
   assign busy_o = (|stored) || (|cand_valid_i);
 
 `ifndef SYNTHESIS

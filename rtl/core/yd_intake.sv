@@ -17,6 +17,7 @@ module yd_intake
     input yd_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic    flush_active_i,
+    input logic    flush_clear_i,
 
     output yd_demand_t                 demand_o,
     output logic                       flush_req_o,
@@ -110,6 +111,9 @@ module yd_intake
   // Write every accepted line into the history ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      history_valid_q <= '0;
+      history_ptr_q   <= '0;
+    end else if (flush_clear_i) begin
       history_valid_q <= '0;
       history_ptr_q   <= '0;
     end else if (accepted) begin

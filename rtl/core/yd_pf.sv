@@ -57,12 +57,16 @@ module yd_pf
   logic                 [ YD_CONGESTION_W-1:0]                     congestion_q;
   yd_degree_t                                                      congestion_clamp;
   yd_degree_t           [  YD_NUM_ENGINES-1:0]                     degree_cap;
+  yd_throttle_status_t                                             throttle_status;
 
   // Record path
   yd_demand_t                                                      demand;
   logic                                                            flush_req;
   logic                 [       YD_ASID_W-1:0]                     flush_asid;
+  logic                                                            flush_active;
+  logic                                                            flush_clear;
   yd_route_t                                                       lookup_route;
+  yd_alloc_idx_t                                                   lookup_entry;
   yd_routed_t                                                      routed;
   yd_sample_demand_t                                               sample_demand;
   logic                                                            sample_alloc;
@@ -74,6 +78,17 @@ module yd_pf
   yd_epoch_snap_t                                                  snap;
   yd_eval_result_t                                                 eval_result;
   yd_dead_reset_t                                                  dead_reset;
+
+  // Engines
+  logic                 [  YD_NUM_ENGINES-1:0]                     engine_clk;
+  logic                 [  YD_NUM_ENGINES-1:0]                     engine_clk_en;
+  logic                 [  YD_NUM_ENGINES-1:0]                     engine_busy;
+  logic                 [  YD_NUM_ENGINES-1:0]                     engine_train_drop;
+  yd_activity_t         [  YD_NUM_ENGINES-1:0]                     engine_activity;
+  logic                                                            spatial_update_drop;
+  logic                                                            stride_read;
+  logic                                                            stride_write;
+  logic                                                            eval_busy;
 
   // Candidate path
   logic                 [  YD_NUM_ENGINES-1:0]                     cand_valid;
@@ -89,9 +104,6 @@ module yd_pf
   yd_sb_loc_t                                                      unpin_loc;
   logic                                                            invalidate_valid;
   yd_sb_loc_t                                                      invalidate_loc;
-  logic                                                            stride_read;
-  logic                                                            stride_write;
-  logic                                                            stride_busy;
   logic                                                            merge_busy;
   logic                                                            md_tag_error;
 
@@ -100,10 +112,10 @@ module yd_pf
   logic                                                            evt_flush_drop;
   logic                                                            evt_alloc_miss;
   logic                                                            evt_dead_reset;
+  logic                                                            evt_epoch_close;
   logic                                                            evt_epoch_postponed;
-  logic                                                            evt_stride_train_drop;
   logic                 [  YD_NUM_ENGINES-1:0]                     evt_fifo_drop;
-  logic                                                            evt_page_drop;
+  logic                 [  YD_NUM_ENGINES-1:0]                     evt_page_drop;
   logic                                                            evt_filter_dup;
   logic                                                            evt_filter_pinned;
   logic                 [  YD_NUM_ENGINES-1:0]                     evt_queue_drop;
@@ -133,6 +145,9 @@ module yd_pf
       .prdata_o      (prdata_o),
       .pslverr_o     (pslverr_o),
       .md_tag_error_i(md_tag_error),
+      .flush_active_i(flush_active),
+      .events_i      (events),
+      .throttle_i    (throttle_status),
       .cfg_o         (cfg)
   );
 
@@ -148,8 +163,30 @@ module yd_pf
   // Select the congestion clamp
   assign congestion_clamp = cfg.congestion_clamp[congestion_q];
 
-  // Hold the throttle caps open until the throttle is built
-  assign degree_cap = {YD_NUM_ENGINES{YD_DEGREE_W'(YD_MAX_DEGREE)}};
+  // Feedback throttle
+  yd_throttle u_throttle (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cfg_i       (cfg),
+      .fb_unused_i (fb_unused_i),
+      .fb_late_i   (fb_late_i),
+      .issued_i    (evt_issued),
+      .degree_cap_o(degree_cap),
+      .status_o    (throttle_status)
+  );
+
+  // ASID flush controller
+  assign eval_busy = snap_valid || !snap_ready;
+
+  yd_flush_ctrl u_flush_ctrl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .flush_req_i   (flush_req),
+      .engine_busy_i (engine_busy),
+      .eval_busy_i   (eval_busy),
+      .flush_active_o(flush_active),
+      .flush_clear_o (flush_clear)
+  );
 
   // Intake
   yd_intake u_intake (
@@ -157,7 +194,8 @@ module yd_pf
       .rst_ni          (rst_n),
       .obs_i           (obs_i),
       .cfg_i           (cfg),
-      .flush_active_i  (1'b0),
+      .flush_active_i  (flush_active),
+      .flush_clear_i   (flush_clear),
       .demand_o        (demand),
       .flush_req_o     (flush_req),
       .flush_asid_o    (flush_asid),
@@ -175,7 +213,9 @@ module yd_pf
       .congestion_clamp_i(congestion_clamp),
       .eval_result_i     (eval_result),
       .dead_reset_i      (dead_reset),
+      .flush_i           (flush_clear),
       .lookup_route_o    (lookup_route),
+      .lookup_entry_o    (lookup_entry),
       .routed_o          (routed),
       .sample_demand_o   (sample_demand),
       .sample_alloc_o    (sample_alloc),
@@ -195,12 +235,14 @@ module yd_pf
       .confirm_i            (confirm_report),
       .filter_report_i      (filter_report),
       .issue_report_i       (issue_report),
+      .flush_i              (flush_clear),
       .tag_valid_i          (alloc_tag_valid),
       .tag_i                (alloc_tag),
       .snap_ready_i         (snap_ready),
       .snap_valid_o         (snap_valid),
       .snap_o               (snap),
       .dead_reset_o         (dead_reset),
+      .evt_epoch_close_o    (evt_epoch_close),
       .evt_epoch_postponed_o(evt_epoch_postponed),
       .evt_dead_reset_o     (evt_dead_reset)
   );
@@ -217,29 +259,101 @@ module yd_pf
       .result_o    (eval_result)
   );
 
+  // Open each engine clock for a routed demand, for pending work, during a
+  // flush and when forced. The temporal gate also opens for a metadata
+  // response, so an unexpected tag is taken while the engine is idle. The
+  // gates also stay open in reset, so the engines see clock edges while their
+  // flops are held and leave reset on the same edge as the rest of the block.
+  always_comb begin
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      engine_clk_en[e] = (demand.valid && lookup_route.eng[e].train) ||
+          (routed.demand.valid && routed.route.eng[e].train) || engine_busy[e] ||
+          flush_active || flush_clear || cfg.clock_force || !rst_n;
+    end
+    engine_clk_en[YD_ENG_TEMPORAL] = engine_clk_en[YD_ENG_TEMPORAL] || md_rsp_valid_i;
+  end
+
+  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_engine_gate
+    yd_clock_gate u_clock_gate (
+        .clk_i    (clk_i),
+        .en_i     (engine_clk_en[e]),
+        .test_en_i(test_en_i),
+        .clk_o    (engine_clk[e])
+    );
+  end
+
+  // Stream engine
+  yd_stream_engine u_stream_engine (
+      .clk_i         (engine_clk[YD_ENG_STREAM]),
+      .rst_ni        (rst_n),
+      .demand_i      (demand),
+      .lookup_train_i(lookup_route.eng[YD_ENG_STREAM].train),
+      .routed_i      (routed),
+      .flush_i       (flush_clear),
+      .cand_valid_o  (cand_valid[YD_ENG_STREAM]),
+      .cand_o        (cand[YD_ENG_STREAM]),
+      .train_drop_o  (engine_train_drop[YD_ENG_STREAM]),
+      .activity_o    (engine_activity[YD_ENG_STREAM]),
+      .busy_o        (engine_busy[YD_ENG_STREAM])
+  );
+
   // Stride engine
   yd_stride_engine u_stride_engine (
-      .clk_i         (clk_i),
+      .clk_i         (engine_clk[YD_ENG_STRIDE]),
       .rst_ni        (rst_n),
       .demand_i      (demand),
       .lookup_train_i(lookup_route.eng[YD_ENG_STRIDE].train),
       .routed_i      (routed),
-      .flush_i       (1'b0),
+      .flush_i       (flush_clear),
       .cand_valid_o  (cand_valid[YD_ENG_STRIDE]),
       .cand_o        (cand[YD_ENG_STRIDE]),
-      .train_drop_o  (evt_stride_train_drop),
+      .train_drop_o  (engine_train_drop[YD_ENG_STRIDE]),
       .table_read_o  (stride_read),
       .table_write_o (stride_write),
-      .busy_o        (stride_busy)
+      .busy_o        (engine_busy[YD_ENG_STRIDE])
   );
 
-  // Hold the engines that are not built yet idle
-  assign cand_valid[YD_ENG_STREAM] = 1'b0;
-  assign cand[YD_ENG_STREAM] = '0;
-  assign cand_valid[YD_ENG_SPATIAL] = 1'b0;
-  assign cand[YD_ENG_SPATIAL] = '0;
-  assign cand_valid[YD_ENG_TEMPORAL] = 1'b0;
-  assign cand[YD_ENG_TEMPORAL] = '0;
+  assign engine_activity[YD_ENG_STRIDE] = YD_ACT_W'(stride_read) + YD_ACT_W'(stride_write);
+
+  // Spatial pattern engine
+  yd_spatial_engine u_spatial_engine (
+      .clk_i         (engine_clk[YD_ENG_SPATIAL]),
+      .rst_ni        (rst_n),
+      .demand_i      (demand),
+      .lookup_train_i(lookup_route.eng[YD_ENG_SPATIAL].train),
+      .routed_i      (routed),
+      .flush_i       (flush_clear),
+      .cand_valid_o  (cand_valid[YD_ENG_SPATIAL]),
+      .cand_o        (cand[YD_ENG_SPATIAL]),
+      .train_drop_o  (engine_train_drop[YD_ENG_SPATIAL]),
+      .update_drop_o (spatial_update_drop),
+      .activity_o    (engine_activity[YD_ENG_SPATIAL]),
+      .busy_o        (engine_busy[YD_ENG_SPATIAL])
+  );
+
+  // Temporal engine and metadata port
+  yd_temporal_engine u_temporal_engine (
+      .clk_i         (engine_clk[YD_ENG_TEMPORAL]),
+      .rst_ni        (rst_n),
+      .routed_i      (routed),
+      .flush_active_i(flush_active),
+      .flush_i       (flush_clear),
+      .cand_valid_o  (cand_valid[YD_ENG_TEMPORAL]),
+      .cand_o        (cand[YD_ENG_TEMPORAL]),
+      .train_drop_o  (engine_train_drop[YD_ENG_TEMPORAL]),
+      .activity_o    (engine_activity[YD_ENG_TEMPORAL]),
+      .busy_o        (engine_busy[YD_ENG_TEMPORAL]),
+      .md_req_valid_o(md_req_valid_o),
+      .md_req_ready_i(md_req_ready_i),
+      .md_req_o      (md_req_o),
+      .md_rsp_valid_i(md_rsp_valid_i),
+      .md_rsp_i      (md_rsp_i),
+      .md_tag_error_o(md_tag_error)
+  );
+
+  // Every metadata response has a reserved line, so the ready is the
+  // synchronized reset itself and rises in the first cycle out of reset.
+  assign md_rsp_ready_o = rst_n;
 
   // Candidate merge
   yd_cand_merge u_cand_merge (
@@ -293,15 +407,23 @@ module yd_pf
       .evt_issued_o      (evt_issued)
   );
 
-  // Collect event strobes for the counter block
+  // Collect the events of the cycle for the counter block
   always_comb begin
     events = '0;
+    events.record = demand.valid || evt_suppressed || evt_flush_drop;
+    events.demand = demand.valid;
     events.rec_suppressed = evt_suppressed;
     events.rec_flush_drop = evt_flush_drop;
     events.alloc_miss = evt_alloc_miss;
     events.dead_reset = evt_dead_reset;
+    events.epoch_close = evt_epoch_close;
     events.epoch_postponed = evt_epoch_postponed;
-    events.train_drop[YD_ENG_STRIDE] = evt_stride_train_drop;
+    events.activity = engine_activity;
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      events.train_drop[e] = YD_DROP_W'(engine_train_drop[e]);
+    end
+    events.train_drop[YD_ENG_SPATIAL] = YD_DROP_W'(engine_train_drop[YD_ENG_SPATIAL]) +
+        YD_DROP_W'(spatial_update_drop);
     events.fifo_drop = evt_fifo_drop;
     events.page_drop = evt_page_drop;
     events.filter_dup = evt_filter_dup;
@@ -309,25 +431,16 @@ module yd_pf
     events.queue_drop = evt_queue_drop;
     events.issued = evt_issued;
     events.confirmed[confirm_report.engine] = confirm_report.valid;
+    events.fb_late[fb_late_i.engine] = fb_late_i.valid;
+    events.fb_unused[fb_unused_i.engine] = fb_unused_i.valid;
+    events.md_tag_error = md_tag_error;
   end
 
-  // Hold the metadata request idle until the temporal engine is built
-  assign md_req_valid_o = 1'b0;
-  assign md_req_o = '0;
-
-  // Accept every metadata response outside reset. No tag is outstanding
-  // while the temporal engine is absent, so each response is an error. The
-  // ready is the synchronized reset itself, so it rises in the first cycle
-  // out of reset.
-  assign md_rsp_ready_o = rst_n;
-
-  assign md_tag_error = md_rsp_valid_i & md_rsp_ready_o;
-
-  // Unused until the throttle, flush controller and event counters are built
+  // The new ASID is taken by the intake itself, and the merge's busy flag and
+  // the state updates feed only the testbench
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{fb_unused_i, fb_late_i, md_req_ready_i, md_rsp_i, flush_req, flush_asid,
-                    stride_read, stride_write, stride_busy, merge_busy, events, state_update};
+  assign unused = ^{flush_asid, merge_busy, state_update, lookup_entry};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Interface checks
@@ -335,5 +448,17 @@ module yd_pf
              rst_n)
   `YD_ASSERT_KNOWN(pf_valid_known, pf_valid_o, clk_i, rst_n)
   `YD_ASSERT_KNOWN(pready_known, pready_o, clk_i, rst_n)
+  `YD_ASSERT(md_req_payload_stable,
+             md_req_valid_o && !md_req_ready_i |=> md_req_valid_o && $stable(md_req_o), clk_i,
+             rst_n)
+  `YD_ASSERT_KNOWN(md_req_valid_known, md_req_valid_o, clk_i, rst_n)
+
+  // Engines are idle while their clocks are stopped
+  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_gate_checks
+    `YD_ASSERT_NEVER(gated_engine_candidate, !engine_clk_en[e] && cand_valid[e], clk_i, rst_n)
+    `YD_ASSERT_NEVER(gated_engine_activity, !engine_clk_en[e] && engine_activity[e] != '0,
+                     clk_i, rst_n)
+    `YD_ASSERT_NEVER(gated_engine_drop, !engine_clk_en[e] && engine_train_drop[e], clk_i, rst_n)
+  end
 
 endmodule

@@ -22,6 +22,9 @@ module yd_regs
     output yd_reg_data_t       prdata_o,
     output logic               pslverr_o,
     input  logic               md_tag_error_i,
+    input  logic               flush_active_i,
+    input  yd_events_t         events_i,
+    input  yd_throttle_status_t throttle_i,
     output yd_cfg_t            cfg_o
 );
 

@@ -21,6 +21,7 @@ module yd_sample_table
     input yd_pc_engine_report_t confirm_i,
     input yd_pc_report_t        filter_report_i,
     input yd_pc_engine_report_t issue_report_i,
+    input logic                 flush_i,
 
     // Allocation table tags
     input logic [YD_ALLOC_ENTRIES-1:0]                     tag_valid_i,
@@ -33,6 +34,7 @@ module yd_sample_table
 
     // Dead reset and events
     output yd_dead_reset_t dead_reset_o,
+    output logic           evt_epoch_close_o,
     output logic           evt_epoch_postponed_o,
     output logic           evt_dead_reset_o
 );
@@ -253,6 +255,10 @@ module yd_sample_table
       demand_count_q <= '0;
       dead_count_q   <= '0;
       filter_flag_q  <= '0;
+    end else if (flush_i) begin
+      demand_count_q <= '0;
+      dead_count_q   <= '0;
+      filter_flag_q  <= '0;
     end else begin
       if (filter_hit.hit) begin
         filter_flag_q[filter_hit.entry] <= 1'b1;
@@ -352,6 +358,7 @@ module yd_sample_table
   assign dead_reset_o.valid = dead_fire;
   assign dead_reset_o.entry = demand_entry;
   assign dead_reset_o.pc_hash = demand_i.pc_hash;
+  assign evt_epoch_close_o = close_push;
   assign evt_epoch_postponed_o = close_postpone;
   assign evt_dead_reset_o = dead_fire;
 

@@ -64,6 +64,15 @@ package yd_pkg;
   localparam int unsigned YD_CONGESTION_W = 2;
   localparam int unsigned YD_CONGESTION_LEVELS = 4;
 
+  // Engine table accesses in one cycle, reads plus writes
+  localparam int unsigned YD_ACT_W = 4;
+
+  // Training drops of one engine in one cycle
+  localparam int unsigned YD_DROP_W = 2;
+
+  // Throttle window and feedback counts
+  localparam int unsigned YD_WINDOW_W = 8;
+
   /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [YD_PC_W-1:0] yd_pc_t;
@@ -299,21 +308,41 @@ package yd_pkg;
     logic [7:0]                            throttle_unused;
   } yd_cfg_t;
 
-  // Event strobes for the counter block
+  typedef logic [YD_ACT_W-1:0] yd_activity_t;
+  typedef logic [YD_DROP_W-1:0] yd_drop_count_t;
+
+  // Throttle state readable through the registers
   typedef struct packed {
-    logic                      rec_suppressed;
-    logic                      rec_flush_drop;
-    logic                      alloc_miss;
-    logic                      dead_reset;
-    logic                      epoch_postponed;
-    logic [YD_NUM_ENGINES-1:0] train_drop;
-    logic [YD_NUM_ENGINES-1:0] fifo_drop;
-    logic                      page_drop;
-    logic                      filter_dup;
-    logic                      filter_pinned;
-    logic [YD_NUM_ENGINES-1:0] queue_drop;
-    logic [YD_NUM_ENGINES-1:0] issued;
-    logic [YD_NUM_ENGINES-1:0] confirmed;
+    yd_degree_t [YD_NUM_ENGINES-1:0]                  cap;
+    logic [YD_NUM_ENGINES-1:0][YD_WINDOW_W-1:0] window_issued;
+    logic [YD_NUM_ENGINES-1:0][YD_WINDOW_W-1:0] window_unused;
+    logic [YD_NUM_ENGINES-1:0][YD_WINDOW_W-1:0] window_late;
+  } yd_throttle_status_t;
+
+  // Events for the counter block. Every field is valid in one cycle and
+  // counts the events of that cycle exactly, so a field wider than one bit
+  // is a count and a per-engine vector can carry several events at once.
+  typedef struct packed {
+    logic                                      record;
+    logic                                      demand;
+    logic                                      rec_suppressed;
+    logic                                      rec_flush_drop;
+    logic                                      alloc_miss;
+    logic                                      dead_reset;
+    logic                                      epoch_close;
+    logic                                      epoch_postponed;
+    yd_activity_t [YD_NUM_ENGINES-1:0]         activity;
+    yd_drop_count_t [YD_NUM_ENGINES-1:0]       train_drop;
+    logic [YD_NUM_ENGINES-1:0]                 fifo_drop;
+    logic [YD_NUM_ENGINES-1:0]                 page_drop;
+    logic                                      filter_dup;
+    logic                                      filter_pinned;
+    logic [YD_NUM_ENGINES-1:0]                 queue_drop;
+    logic [YD_NUM_ENGINES-1:0]                 issued;
+    logic [YD_NUM_ENGINES-1:0]                 confirmed;
+    logic [YD_NUM_ENGINES-1:0]                 fb_late;
+    logic [YD_NUM_ENGINES-1:0]                 fb_unused;
+    logic                                      md_tag_error;
   } yd_events_t;
 
   // State helpers. Each one reads only its own field of the state.

@@ -39,6 +39,8 @@ module fv_alloc_route
       .congestion_clamp_i(congestion_clamp_i),
       .eval_result_i     (eval_result_i),
       .dead_reset_i      (dead_reset_i),
+      .flush_i           (1'b0),
+      .lookup_entry_o    (),
       .lookup_route_o    (lookup_route),
       .routed_o          (routed),
       .sample_demand_o   (),

@@ -79,6 +79,8 @@ module fv_dead_reset
       .congestion_clamp_i(congestion_clamp_i),
       .eval_result_i     (eval_result_i),
       .dead_reset_i      (dead_reset),
+      .flush_i           (1'b0),
+      .lookup_entry_o    (),
       .lookup_route_o    (),
       .routed_o          (),
       .sample_demand_o   (sample_demand),
@@ -98,12 +100,14 @@ module fv_dead_reset
       .confirm_i            (confirm_i),
       .filter_report_i      (filter_report_i),
       .issue_report_i       (issue_report_i),
+      .flush_i              (1'b0),
       .tag_valid_i          (tag_valid),
       .tag_i                (tag),
       .snap_ready_i         (snap_ready_i),
       .snap_valid_o         (),
       .snap_o               (),
       .dead_reset_o         (dead_reset),
+      .evt_epoch_close_o    (),
       .evt_epoch_postponed_o(),
       .evt_dead_reset_o     ()
   );

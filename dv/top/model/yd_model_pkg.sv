@@ -1289,6 +1289,11 @@ package yd_model_pkg;
     return {line[0], line[5:1], model_sb_tag(line)};
   endfunction
 
+  // Engine models kept in files of their own
+  `include "yd_model_stream.svh"
+  `include "yd_model_spatial.svh"
+  `include "yd_model_temporal.svh"
+
   // A cycle is stepped in this order: sandbox_compare, issue (after the
   // caller has checked the issue port), sample, lookup, the state updates,
   // stride, merge, end_cycle. The caller passes in what it observed where a

@@ -100,6 +100,8 @@ module tb_alloc_table;
       .congestion_clamp_i(congestion),
       .eval_result_i     (eval_result),
       .dead_reset_i      (dead_reset),
+      .flush_i           (1'b0),
+      .lookup_entry_o    (),
       .lookup_route_o    (lookup_route),
       .routed_o          (routed),
       .sample_demand_o   (sample_demand),

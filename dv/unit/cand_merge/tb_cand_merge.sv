@@ -25,7 +25,7 @@ module tb_cand_merge;
   logic                         filter_valid_o;
   yd_filter_req_t               filter_o;
   logic           [Engines-1:0] evt_fifo_drop_o;
-  logic                         evt_page_drop_o;
+  logic [YD_NUM_ENGINES-1:0]    evt_page_drop_o;
   logic                         busy_o;
 
   yd_cand_merge u_dut (
@@ -199,7 +199,7 @@ module tb_cand_merge;
       end
     end
 
-    if (evt_page_drop_o !== expect_page_drop) begin
+    if ((|evt_page_drop_o) !== expect_page_drop) begin
       error($sformatf("evt_page_drop_o %b, expected %b", evt_page_drop_o, expect_page_drop));
     end
     if (evt_fifo_drop_o !== expect_fifo_drop) begin

@@ -177,6 +177,7 @@ module tb_intake;
       .obs_i           (obs),
       .cfg_i           (cfg),
       .flush_active_i  (flush_active),
+      .flush_clear_i   (1'b0),
       .demand_o        (demand),
       .flush_req_o     (flush_req),
       .flush_asid_o    (flush_asid),

@@ -126,6 +126,8 @@ module tb_record_path;
       .congestion_clamp_i(congestion_clamp_i),
       .eval_result_i     (eval_result),
       .dead_reset_i      (dead_reset),
+      .flush_i           (1'b0),
+      .lookup_entry_o    (),
       .lookup_route_o    (lookup_route),
       .routed_o          (routed),
       .sample_demand_o   (sample_demand),
@@ -145,12 +147,14 @@ module tb_record_path;
       .confirm_i            (confirm_i),
       .filter_report_i      (filter_report_i),
       .issue_report_i       (issue_report_i),
+      .flush_i              (1'b0),
       .tag_valid_i          (tag_valid),
       .tag_i                (tag),
       .snap_ready_i         (snap_ready),
       .snap_valid_o         (snap_valid),
       .snap_o               (snap),
       .dead_reset_o         (dead_reset),
+      .evt_epoch_close_o    (),
       .evt_epoch_postponed_o(evt_epoch_postponed),
       .evt_dead_reset_o     (evt_dead_reset)
   );

@@ -94,6 +94,9 @@ module tb_regs;
       .prdata_o      (prdata),
       .pslverr_o     (pslverr),
       .md_tag_error_i(md_tag_error),
+      .flush_active_i(1'b0),
+      .events_i      ('0),
+      .throttle_i    ('0),
       .cfg_o         (cfg)
   );
 

@@ -59,12 +59,14 @@ module tb_sample_table;
       .confirm_i            (confirm_i),
       .filter_report_i      (filter_report_i),
       .issue_report_i       (issue_report_i),
+      .flush_i              (1'b0),
       .tag_valid_i          (tag_valid_i),
       .tag_i                (tag_i),
       .snap_ready_i         (snap_ready_i),
       .snap_valid_o         (snap_valid_o),
       .snap_o               (snap_o),
       .dead_reset_o         (dead_reset_o),
+      .evt_epoch_close_o    (),
       .evt_epoch_postponed_o(evt_epoch_postponed_o),
       .evt_dead_reset_o     (evt_dead_reset_o)
   );

@@ -1,0 +1,3 @@
+Metadata format
+^^^^^^^^^^^^^^^
+

@@ -1,0 +1,1 @@
+// Spatial engine model

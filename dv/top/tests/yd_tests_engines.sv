@@ -1,0 +1,1 @@
+// Top-level stream and spatial engine tests

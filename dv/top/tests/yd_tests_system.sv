@@ -1,0 +1,1 @@
+// Top-level throttle, counter and clock gate tests

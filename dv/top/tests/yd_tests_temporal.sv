@@ -1,0 +1,1 @@
+// Top-level temporal engine and flush tests
