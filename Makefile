@@ -8,7 +8,7 @@ TOP := yd_pf
 BUILD := build
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint test elab synth formal mutants clean
+.PHONY: all lint test elab synth formal mutants traces clean
 
 all: lint elab test
 
@@ -41,6 +41,10 @@ mutants:
 
 synth:
 	bash syn/run_synth.sh
+
+# Regenerate the RISC-V kernel traces (needs gcc-riscv64-unknown-elf and qemu-user)
+traces:
+	python3 dv/scripts/make_traces.py
 
 clean:
 	rm -rf $(BUILD)
