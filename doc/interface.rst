@@ -318,7 +318,8 @@ taken at the rising edge when its ``valid`` is high. The two ports are
 independent, and both can carry an event in the same cycle. There is no
 ready. Send ``fb_unused_i`` when a line filled by a prefetch is evicted
 without a demand use, and ``fb_late_i`` when a demand hits a prefetch that is
-still in flight. In this build both ports are ignored.
+still in flight. Both ports feed the throttle and the event counters (see
+Feedback throttle and Event counters).
 
 Metadata port
 ~~~~~~~~~~~~~
@@ -377,11 +378,11 @@ writable register with PSTRB = 0 completes without error and changes nothing.
 Where a field clamps its value, the clamp is applied to the value formed after
 the PSTRB merge. A value that no clamp in the table covers is stored as
 written, 0 included (PB, DB and THROTTLE.WINDOW, for example). Unused bits
-read zero and ignore writes.
+read zero and ignore writes. A write-only register reads zero without error.
 
 .. list-table:: Register map
    :header-rows: 1
-   :widths: 14 18 12 16 40
+   :widths: 14 22 10 16 38
 
    * - Offset
      - Name
@@ -427,18 +428,34 @@ read zero and ignore writes.
      - THROTTLE
      - RW
      - 0x0000_4040
-     - Stored, not used in this build.
+     -
    * - 0x020
      - STATUS
      - W1C
      - 0x0000_0000
+     - Bit 1 is read-only.
+   * - 0x024
+     - COUNTER_CTRL
+     - WO
+     - 0x0000_0000
      -
-   * - 0x100 to 0x1FC
-     - COUNTER_LO/HI[0..31]
-     - reserved
-     -
-     - Event counters, not built yet. An access returns PSLVERR like an
-       unmapped address.
+   * - 0x040 + 4\ *e*
+     - THROTTLE_STATE\ *e*
+     - RO
+     - 0x0900_0000
+     - One register per engine, *e* = engine ID (0 to 3).
+   * - 0x100 + 8\ *k*
+     - COUNTER_LO\ *k*
+     - RO
+     - 0x0000_0000
+     - Event counter *k* (0 to 31), bits 31:0.
+   * - 0x104 + 8\ *k*
+     - COUNTER_HI\ *k*
+     - RO
+     - 0x0000_0000
+     - Event counter *k*, bits 47:32.
+
+Every other offset is unmapped.
 
 .. list-table:: Register fields
    :header-rows: 1
@@ -464,7 +481,7 @@ read zero and ignore writes.
      - ENGINE_EN
      - 0xF
      - One enable per engine, bit index = engine ID. A disabled engine does
-       not train.
+       not train. Work already inside it drains.
    * -
      - 4
      - BYPASS
@@ -475,7 +492,7 @@ read zero and ignore writes.
      - 5
      - FLUSH_EN
      - 1
-     - A change of ASID drops the record and requests a flush.
+     - A change of ASID drops the record and starts a flush (see ASID flush).
    * -
      - 6
      - CLOCK_FORCE
@@ -536,18 +553,62 @@ read zero and ignore writes.
      - 7:0
      - WINDOW
      - 64
-     - Throttle window in issued prefetches of one engine.
+     - Throttle window *W* in issued prefetches of one engine. A value of 0
+       turns the throttle off (see Feedback throttle).
    * -
      - 15:8
      - UNUSED_THRESHOLD
      - 64
-     - Unused share that lowers an engine's cap, in 1/256 of the window.
+     - Unused share *T* that lowers an engine's cap, in 1/256 of the window.
    * - STATUS
      - 0
      - MD_TAG_ERROR
      - 0
      - Sticky. Set by a metadata response whose tag is not outstanding. A
        write with PSTRB[0] and PWDATA[0] set clears it.
+   * -
+     - 1
+     - FLUSH_ACTIVE
+     - 0
+     - Read-only. High while an ASID flush runs.
+   * - COUNTER_CTRL
+     - 0
+     - CLEAR
+     - 0
+     - A write with PSTRB[0] and PWDATA[0] set clears every event counter.
+       Reads as 0.
+   * - THROTTLE_STATE\ *e*
+     - 7:0
+     - ISSUED
+     - 0
+     - Prefetches of engine *e* issued in the current window.
+   * -
+     - 15:8
+     - UNUSED
+     - 0
+     - Unused feedback events of engine *e* in the current window,
+       saturating at 255.
+   * -
+     - 23:16
+     - LATE
+     - 0
+     - Late feedback events of engine *e* in the current window, saturating
+       at 255.
+   * -
+     - 27:24
+     - CAP
+     - 9
+     - Degree cap of engine *e*, 1 to 9.
+   * - COUNTER_LO\ *k*
+     - 31:0
+     - COUNT_LO
+     - 0
+     - Bits 31:0 of event counter *k*. The read latches bits 47:32.
+   * - COUNTER_HI\ *k*
+     - 15:0
+     - COUNT_HI
+     - 0
+     - Bits 47:32 of event counter *k* (see Event counters).
 
 A register write in the access phase of cycle *w* is used by every decision
 made in cycle *w*\+1 or later. The decisions that read each field are made in
@@ -562,7 +623,7 @@ these cycles.
    * - ENGINE_EN, BYPASS, CONS_DEGREE, CLAMP0 to CLAMP3
      - *n*\+1 of a record (routing)
    * - FLUSH_EN
-     - *n*\+1 of a record (intake)
+     - *n*\+1 of a record (intake). It is not read while a flush runs.
    * - EPOCH_LEN, DEAD_THRESHOLD
      - *n*\+2 of a record (sample table)
    * - LLC_THRESHOLD
@@ -571,6 +632,215 @@ these cycles.
      - during an evaluation. A snapshot evaluated while THRESH is written can
        get verdicts from either value, so change THRESH while no evaluation
        is in flight if you need an exact result.
+   * - WINDOW, UNUSED_THRESHOLD
+     - every cycle (throttle)
+   * - CLEAR
+     - the access cycle of the write (see Event counters)
+
+A read of STATUS or THROTTLE_STATE\ *e* returns the state at the start of its
+access cycle, so an event in that cycle shows in the next read. Counter reads
+follow the rule in Event counters.
+
+Feedback throttle
+~~~~~~~~~~~~~~~~~
+
+The throttle keeps three window counts and a degree cap for every engine *e*,
+all visible in THROTTLE_STATE\ *e*. ISSUED counts the prefetches of engine *e*
+accepted on the issue port (``pf_o.engine`` = *e* at the handshake). UNUSED
+counts the events on ``fb_unused_i`` and LATE the events on ``fb_late_i`` whose
+``engine`` field is *e*. Both feedback ports and an issue can fall in one cycle
+for one engine, and each is counted.
+
+A window of engine *e* ends in the cycle of an issue of engine *e* that brings
+ISSUED to *W* or above. Feedback of that cycle counts in the ending window.
+With *u* the UNUSED count including that feedback, the cap then moves as
+follows:
+
+.. list-table:: Cap step at a window end (*W* and *T* from THROTTLE)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Cap
+   * - 256 x *u* > *T* x *W*
+     - lowered by one, not below 1
+   * - 512 x *u* < *T* x *W*
+     - raised by one, not above 9
+   * - otherwise
+     - held
+
+ISSUED, UNUSED and LATE of the engine then restart from zero, and feedback
+from the next cycle on counts in the new window. If you lower WINDOW below an
+engine's ISSUED count, that engine's window ends at its next issue. While
+WINDOW is 0, every count is held at zero and every cap at 9. Reset sets every
+count to zero and every cap to 9, and feedback taken in the first cycle after
+reset is counted.
+
+The cap limits the degree in the routing of each engine. A trained engine's
+degree is its state's degree limited by its cap and by the congestion clamp,
+and never below 1. A cap that changes at the end of cycle *t* is used by
+records whose routing is made in *t*\+1 or later. LATE is counted for you to
+read and does not move the cap.
+
+ASID flush
+~~~~~~~~~~
+
+The intake keeps the current ASID. The first record after reset sets it
+without a flush. With FLUSH_EN set, a record whose ASID differs from the
+current one is dropped, its ASID becomes the current ASID, and a flush starts.
+FLUSH_ACTIVE rises in *n*\+2 of that record.
+
+While the flush runs, every record is dropped and counted in FLUSH_DROP,
+whatever its ASID, and no record changes the current ASID. No metadata read
+is started. Prefetches already in the merge and the queue keep issuing. The
+flush waits until no metadata access is outstanding, every engine is idle and
+no epoch evaluation is pending, for four cycles in a row. It then clears the
+PC-keyed tables (intake history, allocation table, sample table, evaluation
+queue and the engines' PC and region tables) in one cycle and ends. The
+sandbox, the queue, the merge FIFOs and the temporal metadata cache are kept.
+FLUSH_ACTIVE is still high in the cycle of the clear, and a flush lasts at
+least 5 cycles. Every record whose *n*\+1 lies between the cycle of the
+request and the cycle of the clear, both included, is dropped.
+
+.. list-table:: Requests that meet a running flush
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Request
+     - Outcome
+   * - A record with a second new ASID
+     - Dropped like every record of the flush. The flush neither restarts
+       nor lasts longer. After the flush, the first record whose ASID differs
+       from the adopted one starts a new flush.
+   * - A write that clears FLUSH_EN
+     - The running flush completes, and records are dropped until it ends.
+       Later ASID changes only update the current ASID.
+   * - Reset
+     - The flush ends at once with the rest of the block. No ASID is held
+       after reset, and the first record sets it without a flush.
+
+Event counters
+--------------
+
+The block counts 32 kinds of event in counters of 48 bits. Every event is
+counted exactly, and several events of one counter in one cycle all count.
+The merge drops, the feedback events and the queue drops are summed over the
+engines into one counter each (FIFO_DROP, PAGE_DROP, FB_LATE, FB_UNUSED and
+QUEUE_DROP), because the counter file has 32 words. Per-engine feedback counts
+are in THROTTLE_STATE\ *e* for the current window.
+
+.. list-table:: Event counters
+   :header-rows: 1
+   :widths: 8 18 54 20
+
+   * - *k*
+     - Name
+     - Event
+     - Event cycle
+   * - 0
+     - RECORD
+     - A valid record taken on ``obs_i``. RECORD equals DEMAND plus
+       SUPPRESSED plus FLUSH_DROP.
+     - *n*\+1
+   * - 1
+     - DEMAND
+     - A record that becomes a demand.
+     - *n*\+1
+   * - 2
+     - SUPPRESSED
+     - A record suppressed because its line matches a recent record.
+     - *n*\+1
+   * - 3
+     - FLUSH_DROP
+     - A record dropped for the ASID flush, the record that starts the flush
+       included.
+     - *n*\+1
+   * - 4
+     - ALLOC_MISS
+     - A demand that misses the allocation table and allocates an entry.
+     - *n*\+2
+   * - 5
+     - DEAD_RESET
+     - A dead reset of an allocation entry.
+     - *n*\+2
+   * - 6
+     - EPOCH_CLOSE
+     - An epoch close whose snapshot enters the evaluation queue.
+     - *n*\+2
+   * - 7
+     - EPOCH_POSTPONED
+     - An epoch close postponed because the evaluation queue is full.
+     - *n*\+2
+   * - 8 + *e*
+     - ACTIVITY\ *e*
+     - Table reads plus table writes of engine *e*, as each engine's section
+       of the design specification counts them. Several can fall in one
+       cycle.
+     - the access
+   * - 12 + *e*
+     - TRAIN_DROP\ *e*
+     - A routed training that engine *e* drops. For the spatial engine
+       (*k* = 14) a dropped pattern-history update also counts.
+     - the drop
+   * - 16 + *e*
+     - ISSUED\ *e*
+     - A prefetch of engine *e* accepted on the issue port.
+     - the handshake
+   * - 20 + *e*
+     - CONFIRMED\ *e*
+     - A demand that confirms a prefetch of engine *e*.
+     - *n*\+3 of the demand
+   * - 24
+     - FIFO_DROP
+     - A candidate of any engine dropped at a full merge FIFO.
+     - the push
+   * - 25
+     - PAGE_DROP
+     - A candidate of any engine dropped outside its trigger's page.
+     - the push
+   * - 26
+     - FB_LATE
+     - An event on ``fb_late_i``.
+     - taken
+   * - 27
+     - FB_UNUSED
+     - An event on ``fb_unused_i``.
+     - taken
+   * - 28
+     - FILTER_DUP
+     - A candidate dropped by the sandbox filter as a duplicate.
+     - the filter compare
+   * - 29
+     - FILTER_PINNED
+     - A candidate dropped because every way of its sandbox set is pinned.
+     - the filter compare
+   * - 30
+     - QUEUE_DROP
+     - A queue entry of any engine dropped when a survivor meets a full
+       queue.
+     - the push
+   * - 31
+     - MD_TAG_ERROR
+     - A metadata response whose tag is not outstanding.
+     - the response
+
+A read whose access phase is in cycle *a* returns the count of the events
+whose event cycle is *a*\-2 or earlier. Between two clears or resets, a later
+read of a counter never returns less than an earlier one, unless the counter
+has wrapped from 2\ :sup:`48`\-1 to 0.
+
+Read a counter low half first. A read of COUNTER_LO\ *k* returns bits 31:0 and
+latches bits 47:32 of the same value. A read of COUNTER_HI\ *k* returns the
+latched bits when the last COUNTER_LO read since reset or the last clear was
+of counter *k*, and the current bits 47:32 otherwise. The latch holds until
+the next COUNTER_LO read, so a low read followed by a high read of the same
+counter always gives one 48-bit value, even while the counter moves.
+
+Reset sets every counter to zero, and the events of the first cycle after
+reset are the first to count. A read in that cycle returns zero. A write of
+COUNTER_CTRL.CLEAR in access cycle *w* discards every event of cycle *w*\-1
+and earlier, keeps the events of cycle *w* and later, and empties the high
+latch.
 
 Reset
 -----
@@ -704,38 +974,16 @@ states, the sandbox and the queue are described in the design specification.
      - The request is withdrawn and never counted as issued.
    * - First cycle after reset
      - As given in the table of the Reset section.
+   * - Feedback and the issue that ends that engine's throttle window, same
+       cycle
+     - The feedback counts in the ending window.
+   * - A record with a new ASID while a flush runs
+     - As given under ASID flush.
+   * - ``CTRL.FLUSH_EN`` cleared while a flush runs
+     - The flush completes.
+   * - ``COUNTER_CTRL.CLEAR`` and events, same cycle
+     - The events of the clear's cycle count after the clear.
    * - Candidates of several engines in the merge, and entries in the queue
      - The merge picks by level and then round robin, and the queue by level
        and then age. The design specification gives both rules, and no order
        is left free.
-
-Parts not built yet
--------------------
-
-The specification of these parts is given in the design specification. In
-this build they behave as follows.
-
-.. list-table:: Parts not built yet
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Part
-     - Behaviour in this build
-   * - Stream, spatial and temporal engines
-     - They never train and never produce a candidate. Their routing bits
-       and allocation states are still computed, and their issued counts
-       stay zero.
-   * - Temporal metadata traffic
-     - ``md_req_valid_o`` is held low. Responses are accepted as given under
-       Metadata port.
-   * - Feedback and throttle
-     - ``fb_unused_i`` and ``fb_late_i`` are ignored. Every engine's degree
-       cap is 9. THROTTLE is stored and has no effect.
-   * - Flush controller
-     - A change of ASID with ``CTRL.FLUSH_EN`` set drops its record and
-       raises the flush request, which nothing acts on. No table is cleared.
-   * - Event counters
-     - The counter range returns PSLVERR.
-   * - Clock gating
-     - Engine clocks run at all times. ``CTRL.CLOCK_FORCE`` and
-       ``test_en_i`` have no effect.

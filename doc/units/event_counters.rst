@@ -1,10 +1,114 @@
 Event counters
 --------------
 
-Thirty-two counters of 48 bits live in one ``yd_ram_1r1w`` of 64 x 64 fed
-by per-event pre-counters in flops, which a round-robin sweep adds into the
-macro. A read returns the macro word plus its pre-counter. A counter is read
-low half first, and the low read latches the high half. The events are the
-fields of ``yd_events_t``, driven by the ``evt_*`` strobes named in this
-document. The counter index of each event and the clear bit are assigned with
-the counter block.
+The 32 event counters of ``yd_regs`` are 48 bits wide and live in one
+``yd_ram_1r1w`` of 64 x 64 (words 0 to 31, bits 47:0). Small pre-counters in
+flops take the events, and a sweep adds them into the register file. The
+register file is not reset, so a zero flag per counter stands in for its
+word until the sweep first writes it. The counter list and the read rules
+seen through APB are in the interface specification.
+
+Events
+~~~~~~
+
+``yd_pf`` gathers the strobes of the units into ``yd_events_t`` every cycle.
+Each field counts the events of its cycle: a 1-bit field is one event, a
+per-engine vector holds one event per engine, and ``activity`` and
+``train_drop`` are counts. The register block folds them into one step per
+counter.
+
+.. list-table:: Sources of the events
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Source
+   * - ``record``
+     - ``u_intake`` demand, ``evt_suppressed_o`` or ``evt_flush_drop_o``
+   * - ``demand``, ``rec_suppressed``, ``rec_flush_drop``
+     - ``u_intake.demand_o.valid``, ``evt_suppressed_o``,
+       ``evt_flush_drop_o``
+   * - ``alloc_miss``
+     - ``u_alloc_table.evt_alloc_miss_o``
+   * - ``dead_reset``, ``epoch_close``, ``epoch_postponed``
+     - ``u_sample_table`` event strobes
+   * - ``activity[e]``
+     - ``activity_o`` of the engine (stride: table read plus table write)
+   * - ``train_drop[e]``
+     - ``train_drop_o`` of the engine, plus ``update_drop_o`` for the
+       spatial engine
+   * - ``fifo_drop``, ``page_drop``
+     - ``u_cand_merge.evt_fifo_drop_o``, ``evt_page_drop_o``
+   * - ``filter_dup``, ``filter_pinned``
+     - ``u_sandbox.evt_filter_dup_o``, ``evt_filter_pinned_o``
+   * - ``queue_drop``, ``issued``
+     - ``u_pf_queue.evt_queue_drop_o``, ``evt_issued_o``
+   * - ``confirmed[e]``
+     - ``u_sandbox.confirm_o`` for its engine
+   * - ``fb_late[e]``, ``fb_unused[e]``
+     - ``fb_late_i`` and ``fb_unused_i`` for their engine
+   * - ``md_tag_error``
+     - ``u_temporal_engine.md_tag_error_o``
+
+Pre-counters and sweep
+~~~~~~~~~~~~~~~~~~~~~~
+
+The step of each counter is registered, so an event of cycle *t* reaches its
+pre-counter at the end of *t*\+1. In every cycle that is not the setup phase
+of a counter read, the sweep reads the next word of the register file. In
+the cycle after, it adds the word, or zero while the word's zero flag is set,
+to the pre-counter, writes the sum back, clears the zero flag and reloads the
+pre-counter with that cycle's step only.
+
+APB setup phases never come back to back, so the sweep reads every word at
+least once in 64 cycles. A write is held for one cycle when it meets a read
+of its own word (see below), so a pre-counter is emptied at least once in
+65 cycles. Each pre-counter is sized for 65 cycles of its largest step. The
+assertion ``PreCountOverflow`` checks the carry out of every pre-counter, and
+``SweepPeriodBound`` checks that every word is written within 65 cycles.
+
+.. list-table:: Pre-counter widths
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Counters
+     - Largest step
+     - 65 x step
+     - Width
+   * - ACTIVITY (8 to 11)
+     - 15
+     - 975
+     - 10
+   * - TRAIN_DROP (12 to 15)
+     - 3
+     - 195
+     - 8
+   * - FIFO_DROP, PAGE_DROP, FB_LATE, FB_UNUSED, QUEUE_DROP
+     - 4
+     - 260
+     - 9
+   * - every other counter
+     - 1
+     - 65
+     - 7
+
+Reads
+~~~~~
+
+The setup phase of a counter read takes the register file's read port for
+its word, and the index is registered. In the access phase the same adder
+forms the word plus the pre-counter, and the low half goes to PRDATA. A low
+read also latches bits 47:32 with the counter index. A high read returns the
+latched bits when the index matches and the current bits otherwise. A clear
+or a reset empties the latch.
+
+If the sweep is about to write the same word in the setup cycle, the write
+waits one cycle and is made in the access phase from the same sum that the
+read returns. The read therefore never sees the old word with an emptied
+pre-counter, and a later read never returns less. An access phase held
+through reset has no setup read, but every zero flag and pre-counter is
+clear in the first cycle after reset, so it returns zero.
+
+The clear bit sets every zero flag and empties every pre-counter at the end
+of its access cycle. A sweep write in that cycle is made but is ignored,
+because the zero flag of its word is set.

@@ -1,8 +1,54 @@
 Throttle
 --------
 
-The throttle counts late and unused feedback per engine over a window of
-``cfg.throttle_window`` issued prefetches of that engine. At each window end
-it lowers the engine's degree cap by one (not below 1) when the unused share
-is above ``cfg.throttle_unused`` / 256, and raises it by one (not above 9)
-when the share is below half of that.
+``yd_throttle`` keeps, for each engine, the window counts and the degree cap
+that the interface specification describes under Feedback throttle, and
+drives the caps into the routing of the allocation table.
+
+.. list-table:: Ports of ``yd_throttle``
+   :header-rows: 1
+   :widths: 24 8 26 42
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``cfg_i``
+     - in
+     - ``yd_cfg_t``
+     - ``throttle_window`` (*W*) and ``throttle_unused`` (*T*)
+   * - ``fb_unused_i``, ``fb_late_i``
+     - in
+     - ``yd_feedback_t``
+     - Feedback ports of the block, counted in the cycle they are valid
+   * - ``issued_i``
+     - in
+     - 4
+     - ``u_pf_queue.evt_issued_o``, one-hot, high in the issue handshake
+       cycle
+   * - ``degree_cap_o``
+     - out
+     - ``yd_degree_t`` [4]
+     - Cap per engine, registered, 9 after reset
+   * - ``status_o``
+     - out
+     - ``yd_throttle_status_t``
+     - Window counts and caps for THROTTLE_STATE
+
+Each engine has an issued count, an unused count and a late count of 8 bits,
+and a 4-bit cap. The feedback counts saturate at 255. The issued count needs
+no saturation, because a window ends at the issue that brings it to *W* and
+a window shortened below the count ends at the next issue.
+
+The window end compares the unused count *u*, including a feedback event of
+the same cycle, with the product *P* = *T* x *W*, formed every cycle from the
+configuration. The share is above the threshold when 256 x *u* > *P*, which
+for an integer *u* holds exactly when *u* > *P*\[15:8]. It is below half of
+the threshold when 512 x *u* < *P*, which holds exactly when 2 x *u* <
+ceil(*P* / 256). No divider is used. Only one prefetch issues a cycle, so one
+comparison, on the unused count of the issuing engine, serves all four.
+
+A cap set at the end of cycle *t* reaches ``routed_o`` of a record whose
+*n*\+1 is *t*\+1 or later. The allocation table forms the degree as
+max(1, min(*d*, 9, cap, *C*)), so a training engine never gets a degree of 0
+from the throttle.

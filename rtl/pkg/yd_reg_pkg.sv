@@ -23,10 +23,43 @@ package yd_reg_pkg;
   localparam yd_reg_addr_t YD_REG_CONGESTION = 12'h018;
   localparam yd_reg_addr_t YD_REG_THROTTLE = 12'h01C;
   localparam yd_reg_addr_t YD_REG_STATUS = 12'h020;
+  localparam yd_reg_addr_t YD_REG_COUNTER_CTRL = 12'h024;
+  localparam yd_reg_addr_t YD_REG_THROTTLE_STATE0 = 12'h040;
+  localparam yd_reg_addr_t YD_REG_THROTTLE_STATE1 = 12'h044;
+  localparam yd_reg_addr_t YD_REG_THROTTLE_STATE2 = 12'h048;
+  localparam yd_reg_addr_t YD_REG_THROTTLE_STATE3 = 12'h04C;
 
-  // Reserved event counter window
+  // Event counter window, COUNTER_LO[k] at FIRST + 8k and COUNTER_HI[k] 4 above
   localparam yd_reg_addr_t YD_REG_COUNTER_FIRST = 12'h100;
   localparam yd_reg_addr_t YD_REG_COUNTER_LAST = 12'h1FC;
+  localparam int unsigned YD_COUNTER_NUM = 32;
+  localparam int unsigned YD_COUNTER_W = 48;
+  localparam int unsigned YD_COUNTER_INDEX_W = 5;
+  localparam int unsigned YD_COUNTER_STRIDE = 8;
+  localparam int unsigned YD_COUNTER_HI_OFFSET = 4;
+  localparam int unsigned YD_COUNTER_HI_W = YD_COUNTER_W - YD_APB_DATA_W;
+
+  // Event counter indices
+  localparam int unsigned YD_CNT_RECORD = 0;
+  localparam int unsigned YD_CNT_DEMAND = 1;
+  localparam int unsigned YD_CNT_SUPPRESSED = 2;
+  localparam int unsigned YD_CNT_FLUSH_DROP = 3;
+  localparam int unsigned YD_CNT_ALLOC_MISS = 4;
+  localparam int unsigned YD_CNT_DEAD_RESET = 5;
+  localparam int unsigned YD_CNT_EPOCH_CLOSE = 6;
+  localparam int unsigned YD_CNT_EPOCH_POSTPONED = 7;
+  localparam int unsigned YD_CNT_ACTIVITY = 8;  // 8 to 11, one per engine
+  localparam int unsigned YD_CNT_TRAIN_DROP = 12;  // 12 to 15
+  localparam int unsigned YD_CNT_ISSUED = 16;  // 16 to 19
+  localparam int unsigned YD_CNT_CONFIRMED = 20;  // 20 to 23
+  localparam int unsigned YD_CNT_FIFO_DROP = 24;
+  localparam int unsigned YD_CNT_PAGE_DROP = 25;
+  localparam int unsigned YD_CNT_FB_LATE = 26;
+  localparam int unsigned YD_CNT_FB_UNUSED = 27;
+  localparam int unsigned YD_CNT_FILTER_DUP = 28;
+  localparam int unsigned YD_CNT_FILTER_PINNED = 29;
+  localparam int unsigned YD_CNT_QUEUE_DROP = 30;
+  localparam int unsigned YD_CNT_MD_TAG_ERROR = 31;
 
   // ID fields
   localparam int unsigned YD_ID_VERSION_LSB = 0;
@@ -74,6 +107,18 @@ package yd_reg_pkg;
 
   // STATUS fields
   localparam int unsigned YD_STATUS_MD_TAG_ERROR_BIT = 0;
+  localparam int unsigned YD_STATUS_FLUSH_ACTIVE_BIT = 1;
+
+  // COUNTER_CTRL fields
+  localparam int unsigned YD_COUNTER_CTRL_CLEAR_BIT = 0;
+
+  // THROTTLE_STATE fields, one register per engine
+  localparam int unsigned YD_THROTTLE_STATE_ISSUED_LSB = 0;
+  localparam int unsigned YD_THROTTLE_STATE_UNUSED_LSB = 8;
+  localparam int unsigned YD_THROTTLE_STATE_LATE_LSB = 16;
+  localparam int unsigned YD_THROTTLE_STATE_COUNT_W = 8;
+  localparam int unsigned YD_THROTTLE_STATE_CAP_LSB = 24;
+  localparam int unsigned YD_THROTTLE_STATE_CAP_W = 4;
 
   // Field reset values
   localparam logic [YD_CTRL_ENGINE_EN_W-1:0] YD_RST_ENGINE_EN = 4'hF;
@@ -93,6 +138,8 @@ package yd_reg_pkg;
   localparam logic [YD_THROTTLE_WINDOW_W-1:0] YD_RST_THROTTLE_WINDOW = 8'd64;
   localparam logic [YD_THROTTLE_UNUSED_W-1:0] YD_RST_THROTTLE_UNUSED = 8'd64;
   localparam logic YD_RST_MD_TAG_ERROR = 1'b0;
+  localparam logic YD_RST_FLUSH_ACTIVE = 1'b0;
+  localparam logic [YD_THROTTLE_STATE_CAP_W-1:0] YD_RST_THROTTLE_CAP = 4'd9;
 
   // Register reset values
   localparam yd_reg_data_t YD_REG_ID_RESET = {YD_ID_PRODUCT, YD_ID_VERSION};
@@ -109,7 +156,10 @@ package yd_reg_pkg;
   localparam yd_reg_data_t YD_REG_THROTTLE_RESET = {
     16'd0, YD_RST_THROTTLE_UNUSED, YD_RST_THROTTLE_WINDOW
   };
-  localparam yd_reg_data_t YD_REG_STATUS_RESET = {31'd0, YD_RST_MD_TAG_ERROR};
+  localparam yd_reg_data_t YD_REG_STATUS_RESET = {30'd0, YD_RST_FLUSH_ACTIVE, YD_RST_MD_TAG_ERROR};
+  localparam yd_reg_data_t YD_REG_COUNTER_CTRL_RESET = 32'd0;
+  localparam yd_reg_data_t YD_REG_THROTTLE_STATE_RESET = {4'd0, YD_RST_THROTTLE_CAP, 24'd0};
+  localparam yd_reg_data_t YD_REG_COUNTER_RESET = 32'd0;
 
   // Implemented bits
   localparam yd_reg_data_t YD_REG_ID_MASK = 32'hFFFF_FFFF;
@@ -120,7 +170,11 @@ package yd_reg_pkg;
   localparam yd_reg_data_t YD_REG_DEAD_MASK = 32'h0000_00FF;
   localparam yd_reg_data_t YD_REG_CONGESTION_MASK = 32'h0003_FFFF;
   localparam yd_reg_data_t YD_REG_THROTTLE_MASK = 32'h0000_FFFF;
-  localparam yd_reg_data_t YD_REG_STATUS_MASK = 32'h0000_0001;
+  localparam yd_reg_data_t YD_REG_STATUS_MASK = 32'h0000_0003;
+  localparam yd_reg_data_t YD_REG_COUNTER_CTRL_MASK = 32'h0000_0001;
+  localparam yd_reg_data_t YD_REG_THROTTLE_STATE_MASK = 32'h0FFF_FFFF;
+  localparam yd_reg_data_t YD_REG_COUNTER_LO_MASK = 32'hFFFF_FFFF;
+  localparam yd_reg_data_t YD_REG_COUNTER_HI_MASK = 32'h0000_FFFF;
 
   // Clamping limits, applied after byte-lane merging
   localparam int unsigned YD_THRESH_MAX = 256;
@@ -135,10 +189,15 @@ package yd_reg_pkg;
   typedef enum logic [1:0] {
     YD_ACCESS_RO  = 2'd0,
     YD_ACCESS_RW  = 2'd1,
-    YD_ACCESS_W1C = 2'd2
+    YD_ACCESS_W1C = 2'd2,
+    YD_ACCESS_WO  = 2'd3
   } yd_reg_access_e;
 
-  localparam int unsigned YD_REG_NUM = 9;
+  // Every register counter is RO and resets to zero
+  localparam yd_reg_access_e YD_COUNTER_ACCESS = YD_ACCESS_RO;
+
+  // Named registers, the counter window apart
+  localparam int unsigned YD_REG_NUM = 14;
 
   localparam yd_reg_addr_t YD_REG_OFFSET_TABLE[YD_REG_NUM] = '{
       YD_REG_ID,
@@ -149,7 +208,12 @@ package yd_reg_pkg;
       YD_REG_DEAD,
       YD_REG_CONGESTION,
       YD_REG_THROTTLE,
-      YD_REG_STATUS
+      YD_REG_STATUS,
+      YD_REG_COUNTER_CTRL,
+      YD_REG_THROTTLE_STATE0,
+      YD_REG_THROTTLE_STATE1,
+      YD_REG_THROTTLE_STATE2,
+      YD_REG_THROTTLE_STATE3
   };
 
   localparam yd_reg_data_t YD_REG_RESET_TABLE[YD_REG_NUM] = '{
@@ -161,7 +225,12 @@ package yd_reg_pkg;
       YD_REG_DEAD_RESET,
       YD_REG_CONGESTION_RESET,
       YD_REG_THROTTLE_RESET,
-      YD_REG_STATUS_RESET
+      YD_REG_STATUS_RESET,
+      YD_REG_COUNTER_CTRL_RESET,
+      YD_REG_THROTTLE_STATE_RESET,
+      YD_REG_THROTTLE_STATE_RESET,
+      YD_REG_THROTTLE_STATE_RESET,
+      YD_REG_THROTTLE_STATE_RESET
   };
 
   localparam yd_reg_data_t YD_REG_MASK_TABLE[YD_REG_NUM] = '{
@@ -173,7 +242,12 @@ package yd_reg_pkg;
       YD_REG_DEAD_MASK,
       YD_REG_CONGESTION_MASK,
       YD_REG_THROTTLE_MASK,
-      YD_REG_STATUS_MASK
+      YD_REG_STATUS_MASK,
+      YD_REG_COUNTER_CTRL_MASK,
+      YD_REG_THROTTLE_STATE_MASK,
+      YD_REG_THROTTLE_STATE_MASK,
+      YD_REG_THROTTLE_STATE_MASK,
+      YD_REG_THROTTLE_STATE_MASK
   };
 
   localparam yd_reg_access_e YD_REG_ACCESS_TABLE[YD_REG_NUM] = '{
@@ -185,7 +259,12 @@ package yd_reg_pkg;
       YD_ACCESS_RW,
       YD_ACCESS_RW,
       YD_ACCESS_RW,
-      YD_ACCESS_W1C
+      YD_ACCESS_W1C,
+      YD_ACCESS_WO,
+      YD_ACCESS_RO,
+      YD_ACCESS_RO,
+      YD_ACCESS_RO,
+      YD_ACCESS_RO
   };
 
 endpackage

@@ -1,4 +1,5 @@
 rtl/pkg/yd_pkg.sv
 rtl/pkg/yd_reg_pkg.sv
+rtl/lib/yd_ram_1r1w.sv
 rtl/core/yd_regs.sv
 dv/unit/regs/tb_regs.sv

@@ -18,11 +18,14 @@ module tb_regs;
   localparam logic [11:0] AddrCongestion = 12'h018;
   localparam logic [11:0] AddrThrottle = 12'h01C;
   localparam logic [11:0] AddrStatus = 12'h020;
+  localparam logic [11:0] AddrCounterCtrl = 12'h024;
+  localparam logic [11:0] AddrThrottleState0 = 12'h040;
+  localparam logic [11:0] AddrThrottleState3 = 12'h04C;
   localparam logic [11:0] AddrCounterFirst = 12'h100;
   localparam logic [11:0] AddrCounterLast = 12'h1FC;
   localparam logic [31:0] IdValue = {16'h5944, 16'h0100};
 
-  localparam int NumMapped = 9;
+  localparam int NumMapped = 14;
   localparam logic [11:0] MappedAddr[NumMapped] = '{
       AddrId,
       AddrCtrl,
@@ -32,10 +35,24 @@ module tb_regs;
       AddrDead,
       AddrCongestion,
       AddrThrottle,
-      AddrStatus
+      AddrStatus,
+      AddrCounterCtrl,
+      12'h040,
+      12'h044,
+      12'h048,
+      12'h04C
   };
-  localparam int NumWritable = 7;
+
+  // Event counters as the register map lists them
+  localparam int NumCounters = 32;
+  localparam int CounterBits = 48;
+  localparam int CntActivity = 8;
+  localparam int CntTrainDrop = 12;
+  localparam int CntIssued = 16;
+  localparam int CntConfirmed = 20;
+  localparam int NumWritable = 8;
   localparam logic [11:0] WritableAddr[NumWritable] = '{
+      AddrCounterCtrl,
       AddrCtrl,
       AddrThresh,
       AddrDegree,
@@ -45,40 +62,54 @@ module tb_regs;
       AddrThrottle
   };
 
-  logic               clk;
-  logic               rst_n;
-  logic               psel;
-  logic               penable;
-  logic               pwrite;
-  logic        [11:0] paddr;
-  logic        [31:0] pwdata;
-  logic        [ 3:0] pstrb;
-  logic        [ 2:0] pprot;
-  logic               pready;
-  logic        [31:0] prdata;
-  logic               pslverr;
-  logic               md_tag_error;
-  yd_cfg_t            cfg;
+  logic                       clk;
+  logic                       rst_n;
+  logic                       psel;
+  logic                       penable;
+  logic                       pwrite;
+  logic                [11:0] paddr;
+  logic                [31:0] pwdata;
+  logic                [ 3:0] pstrb;
+  logic                [ 2:0] pprot;
+  logic                       pready;
+  logic                [31:0] prdata;
+  logic                       pslverr;
+  logic                       md_tag_error;
+  yd_cfg_t                    cfg;
+  logic                       flush_active;
+  yd_events_t                 events;
+  yd_throttle_status_t        throttle_status;
+  int unsigned                event_mode;
 
-  int unsigned        errors;
-  int unsigned        checked_reads;
-  int unsigned        checked_writes;
-  int unsigned        checked_errors;
-  int unsigned        checked_reset_cycles;
-  int unsigned        aborted_transfers;
-  logic               monitor_on;
-  realtime            reset_fall_time;
-  realtime            last_sample_time;
+  // Counter model: counts up to two cycles back, and the steps of last cycle
+  longint unsigned            model_count           [NumCounters];
+  longint unsigned            model_pending         [NumCounters];
+  logic                       model_clear;
+  logic                       model_latch_valid;
+  int unsigned                model_latch_index;
+  logic                [15:0] model_latch_hi;
+  int unsigned                checked_counter_reads;
+  int unsigned                held_write_reads;
+
+  int unsigned                errors;
+  int unsigned                checked_reads;
+  int unsigned                checked_writes;
+  int unsigned                checked_errors;
+  int unsigned                checked_reset_cycles;
+  int unsigned                aborted_transfers;
+  logic                       monitor_on;
+  realtime                    reset_fall_time;
+  realtime                    last_sample_time;
 
   // Model images
-  logic        [31:0] model_ctrl;
-  logic        [31:0] model_thresh;
-  logic        [31:0] model_degree;
-  logic        [31:0] model_epoch;
-  logic        [31:0] model_dead;
-  logic        [31:0] model_congestion;
-  logic        [31:0] model_throttle;
-  logic        [31:0] model_status;
+  logic                [31:0] model_ctrl;
+  logic                [31:0] model_thresh;
+  logic                [31:0] model_degree;
+  logic                [31:0] model_epoch;
+  logic                [31:0] model_dead;
+  logic                [31:0] model_congestion;
+  logic                [31:0] model_throttle;
+  logic                [31:0] model_status;
 
   yd_regs u_regs (
       .clk_i         (clk),
@@ -94,9 +125,9 @@ module tb_regs;
       .prdata_o      (prdata),
       .pslverr_o     (pslverr),
       .md_tag_error_i(md_tag_error),
-      .flush_active_i(1'b0),
-      .events_i      ('0),
-      .throttle_i    ('0),
+      .flush_active_i(flush_active),
+      .events_i      (events),
+      .throttle_i    (throttle_status),
       .cfg_o         (cfg)
   );
 
@@ -104,6 +135,27 @@ module tb_regs;
   initial begin
     clk = 1'b0;
     forever #HalfPeriod clk = ~clk;
+  end
+
+  // Drive events, throttle state and the flush flag after each edge
+  initial begin
+    forever begin
+      @(posedge clk);
+      #1ns;
+      case (event_mode)
+        0: events = '0;
+        1:
+        events = yd_events_t'({$urandom(), $urandom(), $urandom()} &
+                                 {$urandom(), $urandom(), $urandom()} &
+                                 {$urandom(), $urandom(), $urandom()});
+        2: events = '1;
+        default: events = yd_events_t'({$urandom(), $urandom(), $urandom()});
+      endcase
+      if (event_mode >= 3) begin
+        throttle_status = yd_throttle_status_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+        flush_active = 1'($urandom_range(0, 1));
+      end
+    end
   end
 
   // Stop a hung test
@@ -144,10 +196,90 @@ module tb_regs;
     model_congestion = (32'd2 << 16) | (32'd3 << 12) | (32'd6 << 8) | (32'd9 << 4) | 32'd9;
     model_throttle   = (32'd64 << 8) | 32'd64;
     model_status     = 32'd0;
+    foreach (model_count[k]) begin
+      model_count[k]   = 0;
+      model_pending[k] = 0;
+    end
+    model_clear       = 1'b0;
+    model_latch_valid = 1'b0;
+  endfunction
+
+  // Fold one cycle of events into per-counter steps, as the event table lists them
+  function automatic void event_steps(yd_events_t ev, output longint unsigned steps[NumCounters]);
+    foreach (steps[k]) steps[k] = 0;
+    steps[0] = 64'(ev.record);
+    steps[1] = 64'(ev.demand);
+    steps[2] = 64'(ev.rec_suppressed);
+    steps[3] = 64'(ev.rec_flush_drop);
+    steps[4] = 64'(ev.alloc_miss);
+    steps[5] = 64'(ev.dead_reset);
+    steps[6] = 64'(ev.epoch_close);
+    steps[7] = 64'(ev.epoch_postponed);
+    for (int e = 0; e < 4; e++) begin
+      steps[CntActivity+e] = 64'(ev.activity[e]);
+      steps[CntTrainDrop+e] = 64'(ev.train_drop[e]);
+      steps[CntIssued+e] = 64'(ev.issued[e]);
+      steps[CntConfirmed+e] = 64'(ev.confirmed[e]);
+      steps[24] += 64'(ev.fifo_drop[e]);
+      steps[25] += 64'(ev.page_drop[e]);
+      steps[26] += 64'(ev.fb_late[e]);
+      steps[27] += 64'(ev.fb_unused[e]);
+      steps[30] += 64'(ev.queue_drop[e]);
+    end
+    steps[28] = 64'(ev.filter_dup);
+    steps[29] = 64'(ev.filter_pinned);
+    steps[31] = 64'(ev.md_tag_error);
+  endfunction
+
+  function automatic logic model_counter_space(logic [11:0] addr);
+    return addr >= AddrCounterFirst && addr <= (AddrCounterLast | 12'h003);
+  endfunction
+
+  function automatic logic [31:0] model_counter_image(logic [11:0] addr);
+    int unsigned     index = int'(addr[7:3]);
+    longint unsigned value = model_count[index] & ((64'd1 << CounterBits) - 1);
+    if (!addr[2]) begin
+      return value[31:0];
+    end
+    if (model_latch_valid && model_latch_index == index) begin
+      return {16'd0, model_latch_hi};
+    end
+    return {16'd0, value[47:32]};
+  endfunction
+
+  function automatic logic [31:0] model_throttle_image(int unsigned engine);
+    return {
+      4'd0,
+      throttle_status.cap[engine],
+      throttle_status.window_late[engine],
+      throttle_status.window_unused[engine],
+      throttle_status.window_issued[engine]
+    };
+  endfunction
+
+  // Move the counter model on by one cycle
+  function automatic void model_count_cycle();
+    longint unsigned steps[NumCounters];
+    event_steps(events, steps);
+    foreach (model_count[k]) begin
+      if (model_clear) begin
+        model_count[k] = 0;
+      end else begin
+        model_count[k] += model_pending[k];
+      end
+      model_pending[k] = steps[k];
+    end
+    if (model_clear) begin
+      model_latch_valid = 1'b0;
+    end
+    model_clear = 1'b0;
   endfunction
 
   function automatic logic model_mapped(logic [11:0] addr);
     logic [11:0] word = addr & ~12'h003;
+    if (model_counter_space(addr)) begin
+      return 1'b1;
+    end
     foreach (MappedAddr[i]) begin
       if (MappedAddr[i] == word) begin
         return 1'b1;
@@ -166,8 +298,13 @@ module tb_regs;
       AddrDead: return model_dead;
       AddrCongestion: return model_congestion;
       AddrThrottle: return model_throttle;
-      AddrStatus: return model_status;
-      default: return 32'd0;
+      AddrStatus: return model_status | (32'(flush_active) << 1);
+      AddrCounterCtrl: return 32'd0;
+      12'h040: return model_throttle_image(0);
+      12'h044: return model_throttle_image(1);
+      12'h048: return model_throttle_image(2);
+      12'h04C: return model_throttle_image(3);
+      default: return model_counter_space(addr) ? model_counter_image(addr) : 32'd0;
     endcase
   endfunction
 
@@ -175,7 +312,9 @@ module tb_regs;
     if (!model_mapped(addr)) begin
       return 1'b1;
     end
-    return write && ((addr & ~12'h003) == AddrId);
+    return write && ((addr & ~12'h003) == AddrId || model_counter_space(
+        addr
+    ) || ((addr & ~12'h003) >= AddrThrottleState0 && (addr & ~12'h003) <= AddrThrottleState3));
   endfunction
 
   // Apply a completed write; STATUS set by the error pulse is applied afterwards
@@ -208,6 +347,11 @@ module tb_regs;
       AddrStatus: begin
         if (strb[0] && data[0]) begin
           model_status = 32'd0;
+        end
+      end
+      AddrCounterCtrl: begin
+        if (strb[0] && data[0]) begin
+          model_clear = 1'b1;
         end
       end
       default: begin
@@ -288,6 +432,17 @@ module tb_regs;
         checked_reads++;
         check(prdata === model_image(paddr), $sformatf(
               "read of %h returned %h, expected %h", paddr, prdata, model_image(paddr)));
+        if (model_counter_space(paddr)) begin
+          checked_counter_reads++;
+          if (u_regs.read_q && u_regs.sweep_write) begin
+            held_write_reads++;
+          end
+          if (!paddr[2]) begin
+            model_latch_valid = 1'b1;
+            model_latch_index = int'(paddr[7:3]);
+            model_latch_hi    = 16'(model_count[paddr[7:3]] >> 32);
+          end
+        end
       end
     end else begin
       check(pslverr === 1'b0, "PSLVERR outside an access phase");
@@ -295,6 +450,7 @@ module tb_regs;
     if (md_tag_error) begin
       model_status = 32'd1;
     end
+    model_count_cycle();
   endtask
 
   // APB master
@@ -405,6 +561,14 @@ module tb_regs;
     expect_read(AddrCongestion, 32'h0002_3699);
     expect_read(AddrThrottle, 32'h0000_4040);
     expect_read(AddrStatus, 32'h0000_0000);
+    expect_read(AddrCounterCtrl, 32'h0000_0000);
+    for (int e = 0; e < 4; e++) begin
+      expect_read(AddrThrottleState0 + 12'(4 * e), 32'h0900_0000);
+    end
+    for (int k = 0; k < NumCounters; k++) begin
+      expect_read(AddrCounterFirst + 12'(8 * k), 32'd0);
+      expect_read(AddrCounterFirst + 12'(8 * k + 4), 32'd0);
+    end
     check(cfg.engine_en == 4'hF && !cfg.bypass && cfg.flush_en && !cfg.clock_force,
           "CTRL fields not at reset values");
     check(cfg.pb == 9'd192 && cfg.db == 9'd13, "THRESH fields not at reset values");
@@ -555,7 +719,7 @@ module tb_regs;
   // Error responses and their lack of side effects
   task automatic test_errors();
     logic [11:0] bad_addr[] = '{
-        12'h024,
+        12'h03C,
         12'h028,
         12'h0C0,
         12'h0FC,
@@ -564,7 +728,8 @@ module tb_regs;
         12'h7FC,
         12'hFFC,
         12'hFFF,
-        12'h026
+        12'h050,
+        12'h0FE
     };
     logic [31:0] saved[NumMapped];
     logic [31:0] data;
@@ -579,9 +744,12 @@ module tb_regs;
       apb_write(bad_addr[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
     end
     for (int addr = int'(AddrCounterFirst); addr <= int'(AddrCounterLast); addr += 4) begin
-      expect_read(12'(addr), 32'd0, 1'b1);
       apb_write(12'(addr), 32'hFFFF_FFFF, 4'hF, 1'b1);
       apb_write(12'(addr + 1), 32'h0, 4'h1, 1'b1);
+      apb_read_any(12'(addr));
+    end
+    for (int e = 0; e < 4; e++) begin
+      apb_write(AddrThrottleState0 + 12'(4 * e), 32'h0, 4'hF, 1'b1);
     end
     apb_write(AddrId, 32'd0, 4'hF, 1'b1);
     apb_write(AddrId, 32'hFFFF_FFFF, 4'h0, 1'b1);
@@ -775,6 +943,191 @@ module tb_regs;
     expect_read(AddrEpoch, 32'd100);
   endtask
 
+  // Event counters
+
+  task automatic read_counter(int unsigned index, logic high, output logic [31:0] data);
+    logic err;
+    apb_read(AddrCounterFirst + 12'(8 * index + (high ? 4 : 0)), data, err);
+    check(!err, $sformatf("counter %0d read returned PSLVERR", index));
+  endtask
+
+  task automatic read_all_counters();
+    logic [31:0] data;
+    for (int k = 0; k < NumCounters; k++) begin
+      read_counter(k, 1'b0, data);
+      read_counter(k, 1'b1, data);
+    end
+  endtask
+
+  // Let every pre-counter drain into the register file
+  task automatic drain_counters();
+    int unsigned saved_mode = event_mode;
+    event_mode = 0;
+    step(3 * NumCounters);
+    event_mode = saved_mode;
+  endtask
+
+  // Put a value into a counter's stored word. The counter must have been
+  // drained and must not be in the sweep's write stage at the deposit.
+  task automatic deposit_counter(int unsigned index, longint unsigned value);
+    while (u_regs.sweep_pending_q && u_regs.sweep_slot_q == 5'(index)) begin
+      step();
+    end
+    check(!u_regs.zero_q[index] && u_regs.g_pre_count[0].pre_q == 0,
+          "counter not drained before a deposit");
+    u_regs.u_counter_ram.mem_q[index] <= 64'(value);
+    model_count[index] = value;
+  endtask
+
+  task automatic test_counter_every_event();
+    $display("[tb_regs] every counter against its own count");
+    event_mode = 3;
+    step(500);
+    read_all_counters();
+    event_mode = 1;
+    step(300);
+    read_all_counters();
+    event_mode = 2;
+    step(700);
+    read_all_counters();
+    drain_counters();
+    read_all_counters();
+    for (int k = 0; k < NumCounters; k++) begin
+      check(model_count[k] > 0, $sformatf("counter %0d never counted in the test", k));
+    end
+  endtask
+
+  task automatic test_counter_clear();
+    logic [31:0] data;
+    $display("[tb_regs] clear while counting");
+    event_mode = 2;
+    step(100);
+    apb_write(AddrCounterCtrl, 32'h1);
+    for (int k = 0; k < NumCounters; k++) begin
+      read_counter(k, 1'b0, data);
+    end
+    event_mode = 3;
+    step(37);
+    apb_write(AddrCounterCtrl, 32'h1, 4'h2);
+    read_all_counters();
+    event_mode = 0;
+    step(2);
+    apb_write(AddrCounterCtrl, 32'h1);
+    for (int k = 0; k < NumCounters; k++) begin
+      read_counter(k, 1'b0, data);
+      check(data == 0, $sformatf("counter %0d reads %0d after a clear with no events", k, data));
+      read_counter(k, 1'b1, data);
+      check(data == 0, $sformatf("counter %0d high half %0d after a clear", k, data));
+    end
+  endtask
+
+  // Carry past 2^32 from a stored word just below it, then read low and high
+  // while the counter keeps moving
+  task automatic test_counter_carry();
+    logic [31:0] low;
+    logic [31:0] high;
+    longint unsigned value;
+    longint unsigned previous;
+    $display("[tb_regs] carry past 2^32, low then high while counting");
+    event_mode = 2;
+    step(80);
+    drain_counters();
+    event_mode = 0;
+    deposit_counter(CntActivity, 64'hFFFF_FF00);
+    deposit_counter(0, 64'h1_FFFF_FFF0);
+    deposit_counter(CntIssued, 64'hFFFF_FFFF_FFF0);
+
+    // A high read after the low read of another counter gives its own high half
+    read_counter(CntIssued, 1'b0, low);
+    read_counter(0, 1'b1, high);
+    check(high == 32'd1, $sformatf("record counter high half %h after a low read of another", high
+          ));
+    read_counter(CntIssued, 1'b1, high);
+    check(high == 32'h0000_FFFF, $sformatf("issued counter high half %h", high));
+    event_mode = 2;
+    previous   = 0;
+    for (int i = 0; i < 40; i++) begin
+      read_counter(CntActivity, 1'b0, low);
+      read_counter(CntActivity, 1'b1, high);
+      value = 64'({high[15:0], low});
+      check(value >= previous, $sformatf(
+            "activity counter stepped back from %h to %h", previous, value));
+      previous = value;
+    end
+    check(previous > 64'hFFFF_FFFF, "activity counter did not pass 2^32");
+    for (int i = 0; i < 10; i++) begin
+      read_counter(0, 1'b0, low);
+      step(i);
+      read_counter(0, 1'b1, high);
+    end
+    check(high[15:0] == 16'd2, "record counter did not carry into its high half");
+    read_counter(CntIssued, 1'b0, low);
+    read_counter(CntIssued, 1'b1, high);
+    step(40);
+    read_counter(CntIssued, 1'b0, low);
+    read_counter(CntIssued, 1'b1, high);
+    check(64'({high[15:0], low}) < 64'h1000, "issued counter did not wrap at 2^48");
+  endtask
+
+  // Back-to-back reads of one counter while its event fires every cycle
+  task automatic test_counter_race();
+    logic [31:0] low;
+    logic [31:0] previous;
+    int unsigned held_write_start;
+    $display("[tb_regs] reads racing the sweep");
+    held_write_start = held_write_reads;
+    event_mode = 2;
+    for (int k = 0; k < NumCounters; k++) begin
+      previous = 0;
+      for (int i = 0; i < 70; i++) begin
+        read_counter(k, 1'b0, low);
+        check(low >= previous, $sformatf(
+              "counter %0d stepped back from %0d to %0d", k, previous, low));
+        previous = low;
+        if (i % 3 == 2) begin
+          step(1);
+        end
+      end
+    end
+    $display("[tb_regs]   %0d reads met the sweep's write of their word",
+             held_write_reads - held_write_start);
+    check(held_write_reads > held_write_start, "no read met the sweep's write of its word");
+  endtask
+
+  // Counter reads in the first cycles after reset
+  task automatic test_counter_after_reset();
+    logic [31:0] data;
+    $display("[tb_regs] counter reads in the first cycle after reset");
+    event_mode = 2;
+    step(100);
+    apply_reset();
+    read_counter(0, 1'b0, data);
+    check(data == 32'd0, $sformatf("record counter read %0d in the first cycle after reset", data));
+    read_counter(CntActivity, 1'b0, data);
+    check(data == 32'd30, $sformatf("activity counter read %0d two cycles after reset", data));
+
+    // Access phase held through reset into the first cycle
+    step(50);
+    #2ns;
+    rst_n = 1'b0;
+    step();
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = AddrCounterFirst + 12'(8 * CntIssued);
+    step();
+    penable = 1'b1;
+    step(2);
+    rst_n = 1'b1;
+    #1ns;
+    check(prdata === 32'd0, $sformatf("held counter read returned %h after reset", prdata));
+    step();
+    bus_idle();
+    read_counter(CntIssued, 1'b1, data);
+    check(data == 32'd0, "held low read left a stale high half");
+    read_all_counters();
+  endtask
+
   // Random traffic
 
   function automatic logic [11:0] random_addr();
@@ -882,6 +1235,15 @@ module tb_regs;
     model_reset();
     bus_idle();
     md_tag_error = 1'b0;
+    event_mode = 0;
+    events = '0;
+    flush_active = 1'b0;
+    checked_counter_reads = 0;
+    held_write_reads = 0;
+    throttle_status = '0;
+    for (int e = 0; e < 4; e++) begin
+      throttle_status.cap[e] = 4'd9;
+    end
 
     // Start reset with a falling edge, which the simulated flops need to clear
     rst_n = 1'b1;
@@ -900,11 +1262,20 @@ module tb_regs;
     test_status();
     test_after_reset();
     test_reset_in_access();
+    test_counter_every_event();
+    test_counter_clear();
+    test_counter_carry();
+    test_counter_race();
+    test_counter_after_reset();
+    event_mode = 3;
     test_random(transfers);
+    event_mode = 0;
 
     $display("[tb_regs] checked %0d reads, %0d writes, %0d error responses, %0d reset cycles",
              checked_reads, checked_writes, checked_errors, checked_reset_cycles);
     $display("[tb_regs] %0d transfers abandoned at a reset", aborted_transfers);
+    $display("[tb_regs] %0d counter reads checked, %0d of them met the sweep write of their word",
+             checked_counter_reads, held_write_reads);
     check(
         checked_reads > 1000 && checked_writes > 1000 && checked_errors > 100 &&
           checked_reset_cycles > 10,
