@@ -84,9 +84,19 @@ Units
      - ``yd_sandbox``
      - 256-entry line table. Filters candidates, confirms demands, pins
        queued lines.
+   * - ``u_stream_engine``
+     - ``yd_stream_engine``
+     - 32 stream trackers over 4 KB or 2 MB regions.
    * - ``u_stride_engine``
      - ``yd_stride_engine``
      - 128-entry PC stride prefetcher.
+   * - ``u_spatial_engine``
+     - ``yd_spatial_engine``
+     - 32-entry region accumulation table and the 512-row pattern history.
+   * - ``u_temporal_engine``
+     - ``yd_temporal_engine``
+     - Successor pairs in the reserved L2 ways, a 64-line metadata cache and
+       the metadata port, with its tracker ``yd_temporal_tracker``.
    * - ``u_cand_merge``
      - ``yd_cand_merge``
      - Per-engine candidate FIFOs, page check, arbitration into the filter.
@@ -95,11 +105,13 @@ Units
      - 32-entry prefetch queue and the issue port's output register.
    * - ``u_regs``
      - ``yd_regs``
-     - APB4 registers, configuration ``yd_cfg_t``.
-   * - not built
-     - ``yd_stream_engine``, ``yd_spatial_engine``, ``yd_temporal_engine``,
-       ``yd_throttle``, ``yd_flush_ctrl``
-     - See Parts not built yet.
+     - APB4 registers, configuration ``yd_cfg_t``, the 32 event counters.
+   * - ``u_throttle``
+     - ``yd_throttle``
+     - Per-engine degree caps from late and unused feedback.
+   * - ``u_flush_ctrl``
+     - ``yd_flush_ctrl``
+     - ASID flush sequence, drain and clear.
 
 The wrappers ``yd_ram_1r1w``, ``yd_ram_1p``, ``yd_clock_gate`` and
 ``yd_reset_sync`` hold every RAM, clock gate and synchronizer.
@@ -238,7 +250,7 @@ engine ID), a train bit, a degree and a queue level. It is computed in
 the same clock edge applies, and registered into ``routed_o``.
 
 With *c* = ``cfg.cons_degree``, clamp(*d*) = max(1, min(*d*, 9, cap\ *e*,
-*C*)), where cap\ *e* is ``degree_cap_i[e]`` (9 in this build) and *C* is
+*C*)), where cap\ *e* is ``degree_cap_i[e]`` from ``u_throttle`` and *C* is
 ``cfg.congestion_clamp`` of the congestion level registered at the end of
 cycle *n*.
 
@@ -326,131 +338,7 @@ not reported. A lane carries the entry, the PC hash, and the states before and
 after the change. For an allocation the PC hash is the new PC's, and the old
 states are those the victim way held, or UI if the way was invalid.
 
-Sample table
-------------
-
-The sample table has one entry per allocation entry, with the same index.
-
-.. list-table:: Ports of ``yd_sample_table`` (besides ``clk_i``, ``rst_ni``)
-   :header-rows: 1
-   :widths: 28 8 28 36
-
-   * - Port
-     - Dir
-     - Type
-     - Use
-   * - ``cfg_i``
-     - in
-     - ``yd_cfg_t``
-     - ``epoch_len``, ``dead_threshold``
-   * - ``demand_i``
-     - in
-     - ``yd_sample_demand_t``
-     - Demand in *n*\+2
-   * - ``alloc_i``
-     - in
-     - 1
-     - The demand allocated its entry
-   * - ``confirm_i``
-     - in
-     - ``yd_pc_engine_report_t``
-     - Counted confirmation, *n*\+3
-   * - ``filter_report_i``
-     - in
-     - ``yd_pc_report_t``
-     - A candidate of the PC reached the filter, *f*\+1
-   * - ``issue_report_i``
-     - in
-     - ``yd_pc_engine_report_t``
-     - Prefetch accepted on the issue port, *t*
-   * - ``tag_valid_i``, ``tag_i``
-     - in
-     - [64], [64] x 6
-     - Allocation table valid bits and tags
-   * - ``snap_ready_i``
-     - in
-     - 1
-     - The evaluator takes the snapshot
-   * - ``snap_valid_o``, ``snap_o``
-     - out
-     - 1, ``yd_epoch_snap_t``
-     - Oldest queued snapshot
-   * - ``dead_reset_o``
-     - out
-     - ``yd_dead_reset_t``
-     - Dead reset, combinational in *n*\+2
-   * - ``evt_epoch_postponed_o``, ``evt_dead_reset_o``
-     - out
-     - 1, 1
-     - Event strobes
-
-An entry holds, per engine, an 8-bit issued and an 8-bit confirmed count, and
-for the PC an 8-bit demand counter, an 8-bit dead counter and a filter flag.
-All are zero at reset.
-
-Reports
-~~~~~~~
-
-``confirm_i``, ``filter_report_i`` and ``issue_report_i`` carry a PC hash. The
-table finds the entry through the allocation tags as they stand at the start
-of the cycle (set = hash[3:0], the way in that set whose tag is valid and
-equals hash[9:4]) and discards the report if no way holds it. A confirmation
-adds one to the confirmed count of its engine, an issue report adds one to the
-issued count of its engine, and a filter report sets the filter flag.
-
-If an increment would take the issued or the confirmed count of an engine past
-255, both counts of that engine are first halved (shifted right by one) and
-then the increments of the cycle apply. An issued and a confirmed increment of
-one engine in one cycle both apply, with one halving at most.
-
-Within one cycle the work on one entry is done in this order:
-
-1. If ``alloc_i`` is high for the entry, all its counts, counters and the
-   flag clear.
-2. The reports of the cycle apply. A filter report therefore counts as
-   arriving before a demand in the same cycle.
-3. The demand applies to the dead counter and then to the demand counter.
-4. A dead reset, if one fires, clears every count, counter and the flag of
-   the entry. As at an epoch close, the issued and confirmed counts then
-   restart from the same cycle's increments, so an issue or confirmation
-   report in the cycle of the dead reset counts toward the cleared entry.
-
-Epoch
-~~~~~
-
-Each demand adds one to its entry's demand counter (compared without
-wrapping). When the new value is at least ``cfg.epoch_len``, the epoch
-closes. The snapshot of the entry index, PC hash and the issued and confirmed
-counts as they stood at the start of the cycle is pushed into the evaluation
-queue. The counts restart from zero plus the increments of the same cycle, and
-the demand counter restarts at 0. A new, smaller ``epoch_len`` thus takes
-effect at the next demand.
-
-The evaluation queue holds 8 snapshots and hands them to the evaluator in
-arrival order through ``snap_valid_o``, ``snap_o`` and ``snap_ready_i``. It is
-full when it holds 8 snapshots at the start of the cycle, and a snapshot
-leaving or discarded in the same cycle does not make room. A close that finds
-it full is postponed. The demand counter is then set to ``cfg.epoch_len``,
-the counts keep counting, ``evt_epoch_postponed_o`` pulses, and the close is
-tried again at the entry's next demand.
-
-Dead counter
-~~~~~~~~~~~~
-
-The filter flag records that a candidate of the PC reached the filter (passed
-or dropped) since the PC's previous demand. On each demand:
-
-* if ``has_ia`` is set and the flag is set, the dead counter clears to 0;
-* if ``has_ia`` is set and the flag is clear, the dead counter adds one, and
-  when the new value is at least ``cfg.dead_threshold`` the dead reset fires;
-* if ``has_ia`` is clear, the dead counter holds.
-
-Every demand clears the flag. A dead reset drives ``dead_reset_o`` with the
-entry index and PC hash in *n*\+2 and ``evt_dead_reset_o``. It clears the
-entry as given above, discards an epoch close of the same entry in the same
-cycle, and removes every queued snapshot of that entry index at the end of
-the cycle. The allocation table sets the entry's states to UI, and the
-evaluator drops an evaluation of that entry in flight.
+.. include:: units/sample_table.rst
 
 Epoch evaluator
 ---------------
@@ -765,5 +653,3 @@ the result cycle, if an allocation of the entry applies in the result cycle,
 or if the result no longer matches the entry when it applies. Because the
 result cycle is bounded rather than fixed, the model takes the timing of every
 state change from ``update_o`` and checks its content against the rules above.
-In this build only the stride engine's candidates can be checked, because it
-is the only engine built.

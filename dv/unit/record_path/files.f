@@ -1,4 +1,5 @@
 rtl/pkg/yd_pkg.sv
+rtl/lib/yd_ram_1r1w.sv
 rtl/core/yd_alloc_table.sv
 rtl/core/yd_sample_table.sv
 rtl/core/yd_epoch_eval.sv

@@ -104,6 +104,7 @@ module tb_record_path;
   yd_route_t lookup_route;
   yd_routed_t routed;
   yd_sample_demand_t sample_demand;
+  yd_alloc_idx_t lookup_entry;
   logic sample_alloc;
   logic [Entries-1:0] tag_valid;
   logic [Entries-1:0][YD_ALLOC_TAG_W-1:0] tag;
@@ -127,7 +128,7 @@ module tb_record_path;
       .eval_result_i     (eval_result),
       .dead_reset_i      (dead_reset),
       .flush_i           (1'b0),
-      .lookup_entry_o    (),
+      .lookup_entry_o    (lookup_entry),
       .lookup_route_o    (lookup_route),
       .routed_o          (routed),
       .sample_demand_o   (sample_demand),
@@ -148,6 +149,8 @@ module tb_record_path;
       .filter_report_i      (filter_report_i),
       .issue_report_i       (issue_report_i),
       .flush_i              (1'b0),
+      .lookup_valid_i       (demand_i.valid),
+      .lookup_entry_i       (lookup_entry),
       .tag_valid_i          (tag_valid),
       .tag_i                (tag),
       .snap_ready_i         (snap_ready),

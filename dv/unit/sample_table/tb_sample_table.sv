@@ -31,11 +31,16 @@ module tb_sample_table;
     yd_pc_hash_t issue_hash;
     int          issue_engine;
     bit          ready;
+    bit          flush;
   } stimulus_t;
 
   logic clk_i;
   logic rst_ni;
   yd_cfg_t cfg_i;
+  yd_cfg_t cfg_next;
+  logic lookup_valid_i;
+  logic flush_i;
+  yd_alloc_idx_t lookup_entry_i;
   yd_sample_demand_t demand_i;
   logic alloc_i;
   yd_pc_engine_report_t confirm_i;
@@ -59,7 +64,9 @@ module tb_sample_table;
       .confirm_i            (confirm_i),
       .filter_report_i      (filter_report_i),
       .issue_report_i       (issue_report_i),
-      .flush_i              (1'b0),
+      .flush_i              (flush_i),
+      .lookup_valid_i       (lookup_valid_i),
+      .lookup_entry_i       (lookup_entry_i),
       .tag_valid_i          (tag_valid_i),
       .tag_i                (tag_i),
       .snap_ready_i         (snap_ready_i),
@@ -93,6 +100,18 @@ module tb_sample_table;
   longint total_halvings;
   longint total_unheld_reports;
   longint total_joint_halvings;
+  longint total_flushes;
+
+  // Clears that meet report traffic on their entry, by kind (allocation, dead
+  // reset, close) and by how many cycles the report came before the clear
+  localparam int unsigned ClearKinds = 3;
+  localparam int unsigned ReportAges = 3;
+  longint clear_meets_report[ClearKinds][ReportAges];
+  longint reports_same_pair_back_to_back;
+  longint reports_same_entry_back_to_back;
+  longint reports_one_pair_one_cycle;
+  int report_entry_history[ReportAges][2];
+  int report_engine_history[ReportAges][2];
 
   stimulus_t stim;
 
@@ -150,15 +169,14 @@ module tb_sample_table;
     return set_of(hash) * YD_ALLOC_WAYS + int'($urandom_range(YD_ALLOC_WAYS - 1));
   endfunction
 
-  // Drive one cycle of stimulus onto the ports
-  task automatic drive(stimulus_t s);
-    int entry;
+  // Drive one cycle of stimulus onto the ports. The demand's entry was looked
+  // up a cycle earlier, and an allocation installs its tag now, as the
+  // allocation table does at the end of its lookup cycle.
+  task automatic drive(stimulus_t s, int entry, bit alloc);
     demand_i = '0;
     alloc_i  = 1'b0;
     if (s.demand) begin
-      entry = find(s.demand_hash);
-      if (entry < 0) begin
-        entry = choose_victim(s.demand_hash);
+      if (alloc) begin
         tag_valid_i[entry] = 1'b1;
         tag_i[entry] = tag_of(s.demand_hash);
         alloc_i = 1'b1;
@@ -180,6 +198,7 @@ module tb_sample_table;
         engine: yd_engine_e'(s.issue_engine)
     };
     snap_ready_i = s.ready;
+    flush_i = s.flush;
   endtask
 
   // Clear the model, as a reset of the table and of the allocation table does
@@ -385,6 +404,60 @@ module tb_sample_table;
     last_dead_reset = expect_dead;
     last_postponed = expect_postpone;
     last_pushed = expect_push;
+    count_hazards(demand_entry, expect_dead, expect_push, issue_entry, confirm_entry);
+
+    // A flush clears every demand counter, dead counter and flag after the
+    // cycle's own decisions, and leaves the counts and the queue alone
+    if (flush_i) begin
+      foreach (model[entry]) begin
+        model[entry].demand_count = 0;
+        model[entry].dead_count = 0;
+        model[entry].flag = 0;
+      end
+      total_flushes++;
+    end
+  endtask
+
+  // Count the read-after-write hazards the cycle exercised
+  task automatic count_hazards(int demand_entry, bit dead, bit push, int issue_entry,
+                               int confirm_entry);
+    int kind;
+    int engines[2];
+    int entries[2];
+    entries = '{issue_entry, confirm_entry};
+    engines = '{int'(issue_report_i.engine), int'(confirm_i.engine)};
+    for (int age = ReportAges - 1; age > 0; age--) begin
+      report_entry_history[age]  = report_entry_history[age-1];
+      report_engine_history[age] = report_engine_history[age-1];
+    end
+    report_entry_history[0] = entries;
+    report_engine_history[0] = engines;
+
+    kind = alloc_i ? 0 : dead ? 1 : push ? 2 : -1;
+    if (demand_entry >= 0 && kind >= 0) begin
+      for (int age = 0; age < ReportAges; age++) begin
+        if (report_entry_history[age][0] == demand_entry ||
+            report_entry_history[age][1] == demand_entry) begin
+          clear_meets_report[kind][age]++;
+        end
+      end
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (entries[port] >= 0) begin
+        for (int other = 0; other < 2; other++) begin
+          if (report_entry_history[1][other] == entries[port]) begin
+            if (report_engine_history[1][other] == engines[port]) begin
+              reports_same_pair_back_to_back++;
+            end else begin
+              reports_same_entry_back_to_back++;
+            end
+          end
+        end
+      end
+    end
+    if (issue_entry >= 0 && issue_entry == confirm_entry && engines[0] == engines[1]) begin
+      reports_one_pair_one_cycle++;
+    end
   endtask
 
   // Check every cycle in the middle of the clock period, from the first edge on
@@ -394,10 +467,31 @@ module tb_sample_table;
     end
   end
 
-  // Advance one clock with the given stimulus
+  // Advance one clock with the given stimulus. The lookup goes out in the
+  // cycle before, after that cycle has been checked, and the step returns once
+  // its own cycle has been checked. Configuration changes take effect with the
+  // ports, never between a check and the clock edge.
   task automatic step(stimulus_t s);
-    drive(s);
+    int entry;
+    bit alloc;
+    entry = -1;
+    alloc = 0;
+    if (s.demand) begin
+      entry = find(s.demand_hash);
+      if (entry < 0) begin
+        entry = choose_victim(s.demand_hash);
+        alloc = 1;
+      end
+    end
+    lookup_valid_i = s.demand;
+    lookup_entry_i = s.demand ? yd_alloc_idx_t'(entry) : yd_alloc_idx_t'($urandom);
     @(posedge clk_i);
+    #1;
+    cfg_i = cfg_next;
+    drive(s, entry, alloc);
+    lookup_valid_i = 1'b0;
+    lookup_entry_i = yd_alloc_idx_t'($urandom);
+    @(negedge clk_i);
     #1;
   endtask
 
@@ -476,7 +570,7 @@ module tb_sample_table;
     yd_pc_hash_t pc;
     $display("directed: halving with two increments in one cycle");
     pc = 10'h021;
-    cfg_i.epoch_len = 8'd20;
+    cfg_next.epoch_len = 8'd20;
     demand(pc, 0, 1);
     repeat (255) issue(pc, 1, 1);
     repeat (10) confirm(pc, 1, 1);
@@ -525,7 +619,7 @@ module tb_sample_table;
     yd_pc_hash_t pc;
     $display("directed: counter saturation mid-epoch");
     pc = 10'h132;
-    cfg_i.epoch_len = 8'd16;
+    cfg_next.epoch_len = 8'd16;
     for (int idx = 0; idx < 700; idx++) begin
       s = idle();
       s.issue = 1;
@@ -546,12 +640,12 @@ module tb_sample_table;
     yd_pc_hash_t pc;
     $display("directed: epoch length reprogrammed below the current count");
     pc = 10'h243;
-    cfg_i.epoch_len = 8'd100;
+    cfg_next.epoch_len = 8'd100;
     repeat (50) begin
       demand(pc, 0, 1);
       expect_true(!last_pushed, "an epoch closed before reaching its length");
     end
-    cfg_i.epoch_len = 8'd20;
+    cfg_next.epoch_len = 8'd20;
     demand(pc, 0, 1);
     expect_true(last_pushed, "the lowered epoch length did not close at the next demand");
     repeat (19) begin
@@ -567,7 +661,7 @@ module tb_sample_table;
   task automatic directed_postpone();
     yd_pc_hash_t pc;
     $display("directed: postponement when the queue is full");
-    cfg_i.epoch_len = 8'd16;
+    cfg_next.epoch_len = 8'd16;
     for (int idx = 0; idx < QueueDepth + 1; idx++) begin
       pc = yd_pc_hash_t'(10'h300 + idx);
       repeat (16) demand(pc, 0, 0);
@@ -599,8 +693,8 @@ module tb_sample_table;
     stimulus_t s;
     int dead_entry;
     $display("directed: dead reset with a full evaluation queue");
-    cfg_i.epoch_len = 8'd16;
-    cfg_i.dead_threshold = 8'd150;
+    cfg_next.epoch_len = 8'd16;
+    cfg_next.dead_threshold = 8'd150;
     dead_pc = 10'h055;
     for (int idx = 0; idx < QueueDepth; idx++) begin
       other_pc = yd_pc_hash_t'(10'h1a0 + idx);
@@ -614,7 +708,7 @@ module tb_sample_table;
     dead_entry = find(dead_pc);
 
     // Run the dead counter to its threshold while closes keep being postponed
-    cfg_i.dead_threshold = 8'd80;
+    cfg_next.dead_threshold = 8'd80;
     while (!last_dead_reset) begin
       demand(dead_pc, 1, 0);
     end
@@ -627,8 +721,8 @@ module tb_sample_table;
 
     // A filter report in the demand cycle holds the dead counter at zero
     $display("directed: filter report and demand in the same cycle");
-    cfg_i.dead_threshold = 8'd3;
-    cfg_i.epoch_len = 8'd200;
+    cfg_next.dead_threshold = 8'd3;
+    cfg_next.epoch_len = 8'd200;
     repeat (2) demand(dead_pc, 1, 1);
     s = idle();
     s.demand = 1;
@@ -664,7 +758,7 @@ module tb_sample_table;
     expect_true(last_dead_reset, "the held dead counter did not resume");
 
     // A dead reset in the cycle of an epoch close discards the close
-    cfg_i.epoch_len = 8'd3;
+    cfg_next.epoch_len = 8'd3;
     demand(dead_pc, 1, 1);
     demand(dead_pc, 1, 1);
     demand(dead_pc, 1, 1);
@@ -678,8 +772,8 @@ module tb_sample_table;
     yd_pc_hash_t pc;
     $display("directed: updates for a PC hash that no entry holds");
     pc = 10'h0e7;
-    cfg_i.epoch_len = 8'd16;
-    cfg_i.dead_threshold = 8'd2;
+    cfg_next.epoch_len = 8'd16;
+    cfg_next.dead_threshold = 8'd2;
     demand(pc, 1, 1);
     for (int idx = 0; idx < 40; idx++) begin
       s = idle();
@@ -696,7 +790,7 @@ module tb_sample_table;
     end
     demand(pc, 1, 1);
     expect_true(last_dead_reset, "a filter report for another PC hash cleared the dead counter");
-    cfg_i.dead_threshold = 8'd150;
+    cfg_next.dead_threshold = 8'd150;
     repeat (16) demand(pc, 0, 1);
     step(idle());
     expect_true(last_popped, "the epoch did not close");
@@ -723,15 +817,15 @@ module tb_sample_table;
     pool_size  = saturate ? 4 : 24;
     hold_ready = 0;
     if (saturate) begin
-      cfg_i.epoch_len = 8'd255;
-      cfg_i.dead_threshold = 8'd255;
+      cfg_next.epoch_len = 8'd255;
+      cfg_next.dead_threshold = 8'd255;
     end
     for (int idx = 0; idx < cycles; idx++) begin
       if (!saturate && $urandom_range(499) == 0) begin
-        cfg_i.epoch_len = 8'($urandom_range(1, 40));
+        cfg_next.epoch_len = 8'($urandom_range(1, 40));
       end
       if (!saturate && $urandom_range(499) == 0) begin
-        cfg_i.dead_threshold = 8'($urandom_range(4) == 0 ? 255 : $urandom_range(1, 40));
+        cfg_next.dead_threshold = 8'($urandom_range(4) == 0 ? 255 : $urandom_range(1, 40));
       end
       s = idle();
       s.demand = saturate ? $urandom_range(9) < 2 : $urandom_range(9) < 7;
@@ -740,6 +834,7 @@ module tb_sample_table;
         ia[s.demand_hash] = $urandom_range(2) != 0;
       end
       s.has_ia = ia[s.demand_hash];
+      s.flush = $urandom_range(999) == 0;
       s.filter = $urandom_range(9) < 2;
       s.filter_hash = $urandom_range(9) == 0 ? yd_pc_hash_t'($urandom) :
           pool[$urandom_range(pool_size-1)];
@@ -767,6 +862,140 @@ module tb_sample_table;
     settle();
   endtask
 
+  // Stress: issue and confirmation reports every cycle on a few hot entries,
+  // with allocations, dead resets and epoch closes landing on the same entries
+  task automatic lane_stress(int cycles);
+    yd_pc_hash_t pool[8];
+    yd_pc_hash_t last_issue_hash;
+    yd_pc_hash_t last_demand_hash;
+    int last_issue_engine;
+    bit ia[8];
+    stimulus_t s;
+    int pick;
+    int hold_ready;
+    bit long_phase;
+    longint clears_before[ClearKinds][ReportAges];
+    longint halvings_before;
+    string summary;
+    $display("stress: reports on both lanes every cycle for %0d cycles", cycles);
+
+    // Six PCs share one set of four ways, so demands keep reallocating entries
+    // that still take reports. Two more live in another set.
+    foreach (pool[idx]) begin
+      pool[idx] = idx < 6 ? yd_pc_hash_t'({6'(idx * 7 + 3), 4'h9}) : yd_pc_hash_t'({6'(idx), 4'h2});
+      ia[idx] = idx % 2 == 0;
+    end
+    clears_before = clear_meets_report;
+    halvings_before = total_halvings;
+    last_issue_hash = pool[0];
+    last_demand_hash = pool[0];
+    last_issue_engine = 0;
+    hold_ready = 0;
+    long_phase = 0;
+
+    for (int idx = 0; idx < cycles; idx++) begin
+      // Alternate short epochs and low dead thresholds with long phases that
+      // let pairs saturate and halve
+      if (idx % 1000 == 0) begin
+        long_phase = idx % 3000 == 2000;
+        last_demand_hash = long_phase ? pool[0] : last_demand_hash;
+        last_issue_hash = long_phase ? pool[0] : last_issue_hash;
+        cfg_next.epoch_len = long_phase ? 8'd255 : 8'($urandom_range(2, 12));
+        cfg_next.dead_threshold = long_phase ? 8'd255 : 8'($urandom_range(2, 8));
+      end
+
+      s = idle();
+      pick = long_phase ? 0 : $urandom_range(7);
+      s.demand = long_phase ? $urandom_range(19) == 0 : $urandom_range(9) < 6;
+      s.demand_hash = $urandom_range(2) == 0 || long_phase ? last_demand_hash : pool[pick];
+      if ($urandom_range(31) == 0) begin
+        ia[pick] = !ia[pick];
+      end
+      s.has_ia = ia[pick];
+
+      // Issue on the same pair as last cycle, on the demanded PC, or anywhere.
+      // A long phase keeps most reports on one pair.
+      s.issue  = 1;
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2, 3, 4: s.issue_hash = last_issue_hash;
+        5, 6, 7: s.issue_hash = last_demand_hash;
+        default: s.issue_hash = pool[long_phase?$urandom_range(1) : $urandom_range(7)];
+      endcase
+      if (long_phase) begin
+        s.issue_engine = $urandom_range(4) != 0 ? 0 : $urandom_range(3);
+      end else begin
+        s.issue_engine = $urandom_range(2) != 0 ? last_issue_engine : $urandom_range(3);
+      end
+
+      // Confirm on the issue pair, on the issue entry, or elsewhere
+      s.confirm = 1;
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2, 3: begin
+          s.confirm_hash   = s.issue_hash;
+          s.confirm_engine = s.issue_engine;
+        end
+        4, 5, 6: begin
+          s.confirm_hash   = s.issue_hash;
+          s.confirm_engine = $urandom_range(3);
+        end
+        default: begin
+          s.confirm_hash   = pool[$urandom_range(7)];
+          s.confirm_engine = $urandom_range(3);
+        end
+      endcase
+
+      s.flush = $urandom_range(1999) == 0;
+      s.filter = $urandom_range(7) == 0;
+      s.filter_hash = pool[$urandom_range(7)];
+      if (hold_ready > 0) begin
+        hold_ready--;
+        s.ready = 0;
+      end else begin
+        s.ready = $urandom_range(7) != 0;
+        if ($urandom_range(499) == 0) begin
+          hold_ready = $urandom_range(20, 60);
+        end
+      end
+
+      step(s);
+      last_issue_hash   = s.issue_hash;
+      last_issue_engine = s.issue_engine;
+      if (s.demand) begin
+        last_demand_hash = s.demand_hash;
+      end
+    end
+
+    // Report and require every hazard class
+    for (int kind = 0; kind < ClearKinds; kind++) begin
+      summary = $sformatf(
+          "stress: %s with a report on its entry",
+          kind == 0 ? "allocations" : kind == 1 ? "dead resets" : "closes"
+      );
+      for (int age = 0; age < ReportAges; age++) begin
+        summary = {
+          summary,
+          $sformatf(
+              " %0d cycle(s) before: %0d",
+              age,
+              clear_meets_report[kind][age] - clears_before[kind][age]
+          )
+        };
+        expect_true(clear_meets_report[kind][age] > clears_before[kind][age], $sformatf(
+                    "stress: no clear of kind %0d met a report %0d cycle(s) before", kind, age));
+      end
+      $display("%s", summary);
+    end
+    $display("stress: halvings %0d", total_halvings - halvings_before);
+    expect_true(total_halvings > halvings_before, "stress: no pair halved");
+    cfg_next.epoch_len = 8'd100;
+    cfg_next.dead_threshold = 8'd150;
+    settle();
+  endtask
+
   // Main sequence
   initial begin
     int seed;
@@ -785,16 +1014,20 @@ module tb_sample_table;
     total_discarded = 0;
     total_halvings = 0;
     total_joint_halvings = 0;
+    total_flushes = 0;
     total_unheld_reports = 0;
-    cfg_i = '0;
-    cfg_i.epoch_len = 8'd100;
-    cfg_i.dead_threshold = 8'd150;
-    cfg_i.pb = 9'd192;
-    cfg_i.db = 9'd13;
+    cfg_next = '0;
+    cfg_next.epoch_len = 8'd100;
+    cfg_next.dead_threshold = 8'd150;
+    cfg_next.pb = 9'd192;
+    cfg_next.db = 9'd13;
+    cfg_i = cfg_next;
+    lookup_valid_i = 1'b0;
+    lookup_entry_i = '0;
     tag_valid_i = '0;
     tag_i = '0;
     rst_ni = 1'b0;
-    drive(idle());
+    drive(idle(), -1, 0);
     model_reset();
     repeat (3) @(posedge clk_i);
     #1;
@@ -819,7 +1052,7 @@ module tb_sample_table;
 
     // Reset in the middle of a full queue, then demand at once
     $display("reset: in mid-traffic with a full queue");
-    cfg_i.epoch_len = 8'd16;
+    cfg_next.epoch_len = 8'd16;
     for (int idx = 0; idx < QueueDepth; idx++) begin
       repeat (16) demand(yd_pc_hash_t'(10'h010 + idx), 0, 0);
     end
@@ -831,6 +1064,21 @@ module tb_sample_table;
     expect_true(!snap_valid_o, "the queue kept a snapshot across reset");
     settle();
 
+    reports_same_pair_back_to_back = 0;
+    reports_same_entry_back_to_back = 0;
+    reports_one_pair_one_cycle = 0;
+    foreach (clear_meets_report[kind, age]) clear_meets_report[kind][age] = 0;
+    foreach (report_entry_history[age, port]) report_entry_history[age][port] = -1;
+    lane_stress(10_000);
+    $display(
+        "stress: back-to-back reports on one pair %0d, on one entry %0d, one pair in one cycle %0d",
+        reports_same_pair_back_to_back, reports_same_entry_back_to_back,
+        reports_one_pair_one_cycle);
+    expect_true(
+        reports_same_pair_back_to_back > 0 && reports_same_entry_back_to_back > 0 &&
+                reports_one_pair_one_cycle > 0,
+        "stress: a back-to-back report case did not occur");
+
     random_traffic(60_000, 0, 0);
     random_traffic(40_000, 0, 1);
     random_traffic(120_000, 1, 0);
@@ -839,8 +1087,9 @@ module tb_sample_table;
              total_pops, total_postponed, total_dead_resets, total_discarded);
     $display("halvings %0d (with both increments %0d), reports for unheld hashes %0d",
              total_halvings, total_joint_halvings, total_unheld_reports);
+    $display("flushes %0d", total_flushes);
     all_seen = total_postponed > 0 && total_discarded > 0 && total_joint_halvings > 0 &&
-        total_unheld_reports > 0;
+        total_unheld_reports > 0 && total_flushes > 0;
     expect_true(all_seen, "a scenario did not occur");
     $display("PASS sample_table");
     $finish;

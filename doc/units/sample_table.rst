@@ -1,0 +1,279 @@
+Sample table
+------------
+
+The sample table has one entry per allocation entry, with the same index.
+Each entry counts issued and confirmed prefetches per engine, and for its PC
+holds a demand counter, a dead counter and a filter flag. The table closes
+epochs into an evaluation queue and fires dead resets.
+
+.. list-table:: Ports of ``yd_sample_table`` (besides ``clk_i``, ``rst_ni``)
+   :header-rows: 1
+   :widths: 28 8 28 36
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``cfg_i``
+     - in
+     - ``yd_cfg_t``
+     - ``epoch_len``, ``dead_threshold``
+   * - ``demand_i``
+     - in
+     - ``yd_sample_demand_t``
+     - Demand in *n*\+2
+   * - ``alloc_i``
+     - in
+     - 1
+     - The demand allocated its entry
+   * - ``lookup_valid_i``, ``lookup_entry_i``
+     - in
+     - 1, ``yd_alloc_idx_t``
+     - Demand and its entry (hit or allocated way) in *n*\+1
+   * - ``confirm_i``
+     - in
+     - ``yd_pc_engine_report_t``
+     - Counted confirmation, *n*\+3
+   * - ``filter_report_i``
+     - in
+     - ``yd_pc_report_t``
+     - A candidate of the PC reached the filter, *f*\+1
+   * - ``issue_report_i``
+     - in
+     - ``yd_pc_engine_report_t``
+     - Prefetch accepted on the issue port, *t*
+   * - ``flush_i``
+     - in
+     - 1
+     - ASID flush clear
+   * - ``tag_valid_i``, ``tag_i``
+     - in
+     - [64], [64] x 6
+     - Allocation table valid bits and tags
+   * - ``snap_ready_i``
+     - in
+     - 1
+     - The evaluator takes the snapshot
+   * - ``snap_valid_o``, ``snap_o``
+     - out
+     - 1, ``yd_epoch_snap_t``
+     - Oldest queued snapshot
+   * - ``dead_reset_o``
+     - out
+     - ``yd_dead_reset_t``
+     - Dead reset, combinational in *n*\+2
+   * - ``evt_epoch_close_o``, ``evt_epoch_postponed_o``, ``evt_dead_reset_o``
+     - out
+     - 1, 1, 1
+     - Event strobes (a close pulses with each pushed snapshot)
+
+An entry holds, per engine, an 8-bit issued and an 8-bit confirmed count, and
+for the PC an 8-bit demand counter, an 8-bit dead counter and a filter flag.
+All read as zero after reset. ``lookup_valid_i`` and ``lookup_entry_i`` must
+name, in *n*\+1, exactly the demand that arrives on ``demand_i`` in *n*\+2,
+because the table reads the entry a cycle ahead (see Storage).
+
+Reports
+~~~~~~~
+
+``confirm_i``, ``filter_report_i`` and ``issue_report_i`` carry a PC hash. The
+table finds the entry through the allocation tags as they stand at the start
+of the cycle (set = hash[3:0], the way in that set whose tag is valid and
+equals hash[9:4]) and discards the report if no way holds it. A confirmation
+adds one to the confirmed count of its engine, an issue report adds one to the
+issued count of its engine, and a filter report sets the filter flag.
+
+If an increment would take the issued or the confirmed count of an engine past
+255, both counts of that engine are first halved (shifted right by one) and
+then the increments of the cycle apply. An issued and a confirmed increment of
+one engine in one cycle both apply, with one halving at most.
+
+Within one cycle the work on one entry is done in this order:
+
+1. If ``alloc_i`` is high for the entry, all its counts, counters and the
+   flag clear.
+2. The reports of the cycle apply. A filter report therefore counts as
+   arriving before a demand in the same cycle.
+3. The demand applies to the dead counter and then to the demand counter.
+4. A dead reset, if one fires, clears every count, counter and the flag of
+   the entry. As at an epoch close, the issued and confirmed counts then
+   restart from the same cycle's increments, so an issue or confirmation
+   report in the cycle of the dead reset counts toward the cleared entry.
+
+Epoch
+~~~~~
+
+Each demand adds one to its entry's demand counter (compared without
+wrapping). When the new value is at least ``cfg.epoch_len``, the epoch
+closes. The snapshot of the entry index, PC hash and the issued and confirmed
+counts as they stood at the start of the cycle is pushed into the evaluation
+queue. The counts restart from zero plus the increments of the same cycle, and
+the demand counter restarts at 0. A new, smaller ``epoch_len`` thus takes
+effect at the next demand.
+
+The evaluation queue holds 8 snapshots and hands them to the evaluator in
+arrival order through ``snap_valid_o``, ``snap_o`` and ``snap_ready_i``. It is
+full when it holds 8 snapshots at the start of the cycle, and a snapshot
+leaving or discarded in the same cycle does not make room. A close that finds
+it full is postponed. The demand counter is then set to ``cfg.epoch_len``,
+the counts keep counting, ``evt_epoch_postponed_o`` pulses, and the close is
+tried again at the entry's next demand.
+
+Dead counter
+~~~~~~~~~~~~
+
+The filter flag records that a candidate of the PC reached the filter (passed
+or dropped) since the PC's previous demand. On each demand:
+
+* if ``has_ia`` is set and the flag is set, the dead counter clears to 0;
+* if ``has_ia`` is set and the flag is clear, the dead counter adds one, and
+  when the new value is at least ``cfg.dead_threshold`` the dead reset fires;
+* if ``has_ia`` is clear, the dead counter holds.
+
+Every demand clears the flag. A dead reset drives ``dead_reset_o`` with the
+entry index and PC hash in *n*\+2 and ``evt_dead_reset_o``. It clears the
+entry as given above, discards an epoch close of the same entry in the same
+cycle, and removes every queued snapshot of that entry index at the end of
+the cycle. The allocation table sets the entry's states to UI, and the
+evaluator drops an evaluation of that entry in flight.
+
+A flush (``flush_i``) clears the demand counter, the dead counter and the
+filter flag of every entry, including an entry that a demand updates in the
+same cycle. The counts are not cleared, because every later use of an entry
+follows an allocation, which clears them.
+
+Storage
+~~~~~~~
+
+The counts, the demand and dead counters and the counts of queued snapshots
+are held in eight ``yd_ram_1r1w`` register files of 64 words by 64 bits. None
+of them is reset. The timing at the ports is the same as with flops, so the
+rules above describe the unit completely, and you need the organisation below
+only to read the RTL or its assertions.
+
+.. list-table:: Register files
+   :header-rows: 1
+   :widths: 24 22 26 28
+
+   * - Instance
+     - Written by
+     - Read by
+     - Word
+   * - ``u_counts``, bank 0, three copies
+     - issue lane
+     - issue lane, confirmation lane, snapshot (one copy each)
+     - The four issued and confirmed pairs of an entry
+   * - ``u_counts``, bank 1, three copies
+     - confirmation lane
+     - issue lane, confirmation lane, snapshot (one copy each)
+     - The four issued and confirmed pairs of an entry
+   * - ``u_demand_state``
+     - every demand in *n*\+2
+     - ``lookup_entry_i`` in *n*\+1
+     - Demand and dead counter in bits 15:0
+   * - ``u_slot_counts``
+     - an epoch close, at the free slot
+     - the slot that will be the head in the next cycle
+     - The counts of one queued snapshot (rows 0 to 7)
+
+Each cycle can need two count updates and a snapshot read, and a register
+file has one read and one write port. The count words are therefore split
+into two banks with one writer each, and every reader has its own copy of
+both banks. A latest-bank bit per entry selects the bank that holds the
+newer word.
+
+.. list-table:: Count pipeline
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - *t*
+     - Reports are looked up in the tags. An issue and a confirmation that hit
+       one entry are merged into the issue lane, so the two lanes never write
+       one entry in the same cycle. Each lane reads its entry from both banks.
+   * - *t*\+1
+     - Each lane takes the newest word, halves and increments its pairs, and
+       writes the whole word into its own bank.
+
+The snapshot read is launched in *n*\+1 at ``lookup_entry_i``, so the word
+arrives with the demand in *n*\+2.
+
+Clears
+~~~~~~
+
+Allocation, close and dead-reset clears do not write the register files. They
+set a pending-clear bit of the entry instead, and a word whose entry has the
+bit set reads as zero. Reset sets every bit, so no word is used before it has
+been written. A lane write clears the bit. A clear in the same cycle as a lane
+write to the entry wins, because that write carries increments from before
+the clear. Increments that land in the clear cycle are written in the next
+cycle on top of the zero word, so the pairs restart from them as the rules
+above require.
+
+The demand and dead counters have their own clear bit per entry, set by reset
+and by ``flush_i`` and cleared by a demand write. The filter flags, the
+pending-clear and latest-bank bits, and the entry, PC hash, valid bit and age
+of each queue slot are flops.
+
+Forwarding
+~~~~~~~~~~
+
+A register file returns the old word when one address is read and written in
+one cycle, and a word written in cycle *t* can be read from the file from
+*t*\+1 on. Every read that could miss a write is covered as follows.
+
+.. list-table:: Read after write
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Word used
+   * - Pending clear on the entry
+     - Zero
+   * - A lane read in *t*\+1 of an entry written in *t*
+     - The forward register of the latest bank, which holds every word written
+       in *t*
+   * - The snapshot in *n*\+2 of an entry a lane writes in *n*\+2
+     - That lane's new word, so the snapshot includes every increment reported
+       up to *n*\+1
+   * - A demand in *n*\+2 of an entry that the demand of *n*\+1 wrote
+     - The demand state forward register
+   * - The queue head after a close into a queue that empties in the same
+       cycle
+     - The push register, which holds the counts written in that cycle
+   * - Any other read
+     - The word read from the register file (for counts, from the latest bank)
+
+No close ever writes a valid slot, so the row of a waiting head never changes.
+
+Assertions
+~~~~~~~~~~
+
+The RTL carries concurrent assertions on this organisation. In simulation a
+flop mirror of every count word and of every queued snapshot's counts is kept
+beside the register files.
+
+.. list-table:: Storage assertions
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Assertion
+     - Property
+   * - ``view_matches_mirror``
+     - Every word a lane or the snapshot uses equals the mirror
+   * - ``queue_head_counts``
+     - The head's counts equal the mirror of its slot
+   * - ``forward_matches_bank``
+     - The forward register equals the word in every copy of its bank
+   * - ``state_forward_matches_ram``
+     - The demand state forward register equals the written word
+   * - ``view_matches_snapshot_copy``
+     - A lane and the snapshot that read one entry see the same word
+   * - ``lanes_same_entry``
+     - The two lanes never write one entry in one cycle
+   * - ``write_ends_clear``, ``clear_beats_write``
+     - A lane write clears the pending bit and sets the latest bank, unless a
+       clear of the entry lands in the same cycle
+   * - ``snapshot_read_follows``
+     - Every demand in *n*\+2 had its snapshot read launched in *n*\+1
