@@ -13,6 +13,7 @@ rtl/core/yd_epoch_eval.sv
 rtl/core/yd_stream_engine.sv
 rtl/core/yd_stride_engine.sv
 rtl/core/yd_spatial_engine.sv
+rtl/core/yd_temporal_tracker.sv
 rtl/core/yd_temporal_engine.sv
 rtl/core/yd_cand_merge.sv
 rtl/core/yd_sandbox.sv

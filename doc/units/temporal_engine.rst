@@ -1,24 +1,369 @@
 Temporal engine
 ---------------
 
-The temporal engine trains only on routed demands that missed the L2 or were
-the first use of a prefetched line. A PC-indexed training table keeps each
-PC's previous trigger line and the end of its last successor walk. A trigger
-*A* records the pair (previous line of its PC, *A*) and then follows
-successors up to the degree. When *A* is the successor that the PC's last
-walk predicted, the walk resumes where that walk ended. The walk end advances
-only over successors the engine pushed, in the same way as the stride
-engine's generated count.
+The temporal engine learns, per PC, which miss followed which, and replays
+those chains of physical lines. It keeps the pairs (trigger, successor) in
+the L2's reserved ways in the format given under Metadata port in the
+interface specification, and caches 64 metadata lines in the block. A
+trigger *A* records the pair (previous trigger of its PC, *A*) and then walks
+the recorded successors from *A*, nearest first, up to the routed temporal
+degree.
 
-Metadata lives in the L2's reserved ways as 64-byte lines of eight 64-bit
-(trigger tag, successor) pairs, whose bit layout is fixed with the engine. A
-64-line metadata cache is built from eight ``yd_ram_1r1w`` of 64 x 64, one
-pair slot each, so an insert is one write and a lookup one read of all
-eight. Tags, valid, dirty and pending bits are flops. A miss reserves its
-victim line and a tracker slot before it issues the read, so a response is
-always accepted and is written straight into its reserved line. At most 8
-accesses are in flight, none two to the same metadata line, and a dirty
-victim is written back before its line is reused. Training goes before walks,
-and a walk step that finds no free read slot ends the walk. The metadata port
-limits training to about 8 / (2 x latency) triggers a cycle, and demands
-beyond that are dropped and counted.
+In this section *n* is the cycle of the record, so ``routed_i`` belongs to
+*n*\+2. Every rule below is decided on the state at the start of its cycle,
+so a tracker slot freed in a cycle is free from the next cycle on. The line
+hashes *F*, *T*, the index *F*\[11:0], the slot *F*\[14:12] and the 28-bit
+key {*T*, *F*} of a line are those of the metadata format.
+
+Successors as triggers
+~~~~~~~~~~~~~~~~~~~~~~
+
+A successor is a recorded physical line, not a line formed from the trigger.
+Each candidate carries trigger = the successor line, offset 0, ``huge`` 0,
+engine TEMPORAL, and the PC hash and routed temporal level of the demand
+that started the walk. The merge's page check therefore compares the
+successor with itself and always passes it. You must not clamp successors to
+the trigger's page, because the lines of a pointer chase lie on unrelated
+pages and nearly every successor would be dropped.
+
+Training qualification and drop rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A routed demand qualifies in *n*\+2 when ``routed_i.demand.valid`` and
+``routed_i.route.eng[YD_ENG_TEMPORAL].train`` are set and the demand missed
+the L2 (``l2_hit`` clear) or was the first use of a prefetched line
+(``first_use`` set). Nothing else reads or writes the engine's tables.
+
+A qualifying demand is taken or dropped in its *n*\+2. It is dropped when the
+record stage (see Record stage) holds an earlier trigger at the start of
+*n*\+2 that does not complete in *n*\+2. A dropped demand changes nothing,
+reads nothing and pulses ``train_drop_o`` in *n*\+2. A taken demand becomes
+trigger *A*. In its *n*\+2 it reads the training table, enters the record
+stage for *n*\+3, and starts its walk, which ends any walk still running.
+
+Training table
+~~~~~~~~~~~~~~
+
+The training table has 64 entries at index ``pc_hash``\[5:0], in two
+``yd_ram_1r1w`` of 64 x 64 read together in *n*\+2. The valid bit and the
+walk-valid bit of each entry are flops, cleared at reset and by ``flush_i``.
+
+.. list-table:: Training entry
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Field
+     - Bits
+     - Content
+   * - PC tag
+     - prev word 63:28
+     - ``pc`` field bits 35:0 of the PC that owns the entry
+   * - prev
+     - prev word 27:0
+     - Key of the PC's previous trigger
+   * - (zero)
+     - walk word 63:61
+     - Written as zero
+   * - pred valid
+     - walk word 60
+     - A predicted successor is held
+   * - pred
+     - walk word 59:32
+     - Key of the predicted successor, the first successor found by the
+       entry's last walk
+   * - end
+     - walk word 31:4
+     - Key of the line where the last walk ended
+   * - ahead
+     - walk word 3:0
+     - Number of chain lines from the predicted successor to the end,
+       counting both, that have been pushed
+
+An entry hits when its valid bit is set and its PC tag equals the demand's
+``pc``\[35:0]. In *n*\+3 the trigger writes the prev word (tag, prev = key of
+*A*) and sets the valid bit. If the entry missed, the walk-valid bit is
+cleared in *n*\+3 unless the walk writes the walk word in that cycle. The
+walk word is written when a walk ends (see Walk end), which sets the
+walk-valid bit. A read in *n*\+2 returns every write made before *n*\+3, so
+back-to-back triggers of one PC see each other's writes.
+
+Record stage
+~~~~~~~~~~~~
+
+The record stage holds one trigger from its *n*\+3 until its pair is written
+or abandoned. The pair (*P*, *A*) is recorded when the entry hit and the key
+of *A* differs from prev (*P* below is the line with key prev). Otherwise the
+trigger completes in *n*\+3 without a pair.
+
+The pair is written into slot *F*\(*P*)[14:12] of the cache line of index
+*F*\(*P*)[11:0] as {1, *T*\(*P*), *A*}, which makes the line dirty. In each
+cycle the stage, in state CHECK, does the first of these that applies to
+the cache line *L* = *F*\(*P*)[5:0]:
+
+#. *L* holds *P*'s index and is valid: the pair is written and the trigger
+   completes, unless a read response is written in the cycle.
+#. *L* is pending for *P*'s index (see Metadata cache) in phase WB_WAIT,
+   RD_REQ, RD_WAIT or EMPTY_FILL: the pair is written and its slot is
+   marked in the tracker slot's mask, unless a read response is written in
+   the cycle. The trigger completes.
+#. *L* is pending otherwise: wait.
+#. ``flush_active_i`` is high: the trigger completes with no pair.
+#. No tracker slot is free: wait.
+#. Otherwise the miss unit reads the written-line map for *P*'s index, and
+   the stage moves to state MAP for the next cycle.
+
+In state MAP the stage allocates *L* for *P*'s index (see Allocation) unless
+*L* now holds *P*'s index or is pending, ``flush_active_i`` is high (the
+trigger then completes with no pair) or no slot is free. It returns to CHECK
+for the next cycle in every case except the flush.
+
+Metadata cache
+~~~~~~~~~~~~~~
+
+The cache holds 64 metadata lines, direct mapped, and index *i* lives in line
+*i*\[5:0] with cache tag *i*\[11:6]. Slot *k* of every cached line is word
+*i*\[5:0] of the *k*-th of eight ``yd_ram_1r1w`` of 64 x 64. Per line the
+flops hold valid, dirty, pending and the 6-bit cache tag, all cleared at
+reset. A line is valid when it holds its index's pairs, and pending while an
+allocation for the index in its tag is in progress. A pending line is never
+valid.
+
+A flush leaves the cache, its dirty lines and the written-line map
+untouched, because they are keyed by physical line.
+
+Written-line map
+~~~~~~~~~~~~~~~~
+
+One ``yd_ram_1r1w`` of 64 x 64 holds a bit per metadata index (row
+*i*\[11:6], bit *i*\[5:0]). A row-valid flop per row is cleared at reset and
+an invalid row reads as zeros. A bit is set when index *i* is allocated
+without a read (see Allocation), and never cleared. A map read in a cycle
+returns every earlier map write. Only the record stage writes the map, in
+state MAP, and no map read is made in that cycle. The miss unit reads one row
+a cycle, and the record stage has it before the walk.
+
+Allocation
+~~~~~~~~~~
+
+An allocation of line *L* for index *i* takes the free tracker slot with the
+lowest number. The victim is the index in *L*'s tag when *L* is valid. *L*
+becomes pending for *i*, not valid and not dirty. The slot enters:
+
+* WB_READ, if the victim was dirty (the victim is written back first);
+* RD_REQ, if the map bit of *i* is set;
+* EMPTY_FILL, if it is clear. The map bit of *i* is set in the same cycle.
+
+After the write-back is acknowledged the slot enters RD_REQ or EMPTY_FILL by
+the same map bit. Only the record stage allocates a line whose map bit is
+clear. A walk that finds such an index ends instead.
+
+Tracker and requests
+~~~~~~~~~~~~~~~~~~~~
+
+The tracker has 8 slots, and slot *s* uses tag *s* for every access it
+makes. A slot keeps its phase, index, victim cache tag, map bit and an 8-bit
+mask of slots written by the record stage while the line was pending. One
+request register drives the metadata port, and its payload holds until the
+transfer.
+
+In each cycle in which the request register is empty, or transfers, the
+lowest-numbered slot in WB_READ or RD_REQ is started:
+
+* WB_READ: all eight cache macros are read at *L*. The request register
+  holds {tag *s*, write, index {victim tag, *L*}} from the next cycle, and
+  ``wdata`` is the eight words just read. The slot enters WB_WAIT. A
+  WB_READ is not started in a cycle in which a read response is written.
+* RD_REQ: the request register holds {tag *s*, read, index *i*} from the
+  next cycle, and the slot enters RD_WAIT.
+
+While ``flush_active_i`` is high, no slot in RD_REQ is started. In each such
+cycle the lowest-numbered slot in RD_REQ is cancelled instead: *L* becomes
+not pending and stays not valid, the pairs in its mask are lost, and the slot
+is freed. A read that is already in the request register is issued.
+
+A response is taken in every cycle with ``md_rsp_valid_i`` outside reset.
+Its tag is outstanding when slot *tag* is in WB_WAIT or RD_WAIT and its
+request has left the request register.
+
+* RD_WAIT: the read response is written. Every slot of *L* outside the
+  mask is written with the response's slot, *L* becomes valid and not
+  pending, dirty if the mask is not empty, and the slot is freed.
+* WB_WAIT: the write is acknowledged and the slot enters RD_REQ or
+  EMPTY_FILL.
+* Not outstanding: the response is dropped and ``md_tag_error_o`` is high
+  in the same cycle, which sets STATUS.MD_TAG_ERROR and counts the event.
+
+In a cycle with no read response written, no pair written by the record
+stage and no WB_READ started, the lowest-numbered slot in EMPTY_FILL fills
+*L*: every slot outside the mask is written as zeros, *L* becomes valid,
+dirty and not pending, and the slot is freed.
+
+Because no two allocations can hold one cache line, the outstanding accesses
+always have distinct indexes, and a victim's write is acknowledged before
+its line is filled.
+
+Walk
+~~~~
+
+One walk runs at a time. It starts with the trigger's *n*\+2 and looks up
+the key of *A*. A lookup of key *X* in cache line *L* = *F*\(*X*)[5:0] does
+the first of these that applies in its cycle:
+
+#. *L* holds *X*'s index and is valid: macro *F*\(*X*)[14:12] is read at *L*,
+   and the walk reads the pair in the next cycle. The lookup waits instead
+   while a WB_READ is started in the cycle, while the request register holds
+   a write, or while the record stage holds a pair (*P*, *A*) with
+   *F*\(*P*) = *F*\(*X*), up to and including the cycle in which it writes
+   it. A recorded pair is therefore always seen by the walk's later reads.
+#. *L* is pending for *X*'s index: wait.
+#. *L* is pending for another index: the walk ends.
+#. ``flush_active_i`` is high, or no tracker slot is free: the walk ends.
+#. The record stage uses the miss unit in the cycle, or is in state MAP:
+   wait.
+#. Otherwise the miss unit reads the map. In the next cycle the walk ends if
+   the map bit of *X*'s index is clear. If it is set, the walk allocates *L*
+   as given under Allocation and then looks *X* up again in the following
+   cycle. It looks *X* up again without allocating if *L* now holds *X*'s
+   index or is pending, or if the record stage writes a pair into *L* in the
+   cycle. It ends instead if ``flush_active_i`` is high or no slot is free.
+
+The pair read matches when it is valid and its tag is *T*\(*X*), and then *S*
+is its successor. The first pair read in a walk is that of *A*, and sets the
+walk's new pred to the key of *S* (pred invalid if it does not match). The
+trigger's own record is ordered before its walk. When the trigger records
+(*P*, *A*) and *F*\(*P*) = *F*\(*A*), that pair replaces *A*'s pair, so the
+first read counts as not matching, whatever it returned. The walk then
+starts in one of two ways, using the entry as it stood after
+every walk word written before *n*\+3:
+
+* Resume, when the entry hit, its walk-valid bit and pred valid are set, pred
+  equals the key of *A* and ahead is 2 or more. The lines up to the old end
+  are already pushed. The budget is degree - (ahead - 1), the new ahead is
+  ahead - 1, the end is kept, and the walk next looks up the end. With a
+  budget of zero or less it ends here.
+* Fresh, otherwise. The budget is the degree, ahead is 0, the end is *A*.
+  The walk ends here if the pair did not match, and otherwise continues
+  with *S* as below.
+
+From then on, a matching pair pushes *S* unless the index *F*\(*S*)[11:0]
+equals that of *A*, of the end it resumed from, or of a line already pushed
+in this walk. A push makes *S* a candidate on ``cand_valid_o`` in the next
+cycle, sets end to the key of *S*, and adds one to ahead and subtracts one
+from the budget. The walk then ends if the budget is 0, and looks up *S*
+otherwise. A pair that does not match, or a repeated index, ends the walk.
+
+A walk that finds every line in the cache pushes one candidate every two
+cycles. For a trigger whose first lookup hits and that finds no other work in
+the engine, the first candidate is on ``cand_valid_o`` in *n*\+4.
+
+Walk end
+~~~~~~~~
+
+A walk ends as above, or when the next trigger is taken, in which case it
+does nothing in that cycle. In the cycle it ends, it writes the walk word of
+its entry with pred, end and ahead as they stand, and sets the walk-valid
+bit. A walk that ends before it has read its first pair writes nothing. A
+walk waiting on a line does not cancel the line's allocation, which
+completes as usual.
+
+Sustained training rate
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A trigger holds the record stage for 1 cycle when its pair line is cached
+or it records no pair, 3 cycles when the pair line misses and the victim is
+clean, and 4 cycles when the victim is dirty and the port does not push
+back. Each miss holds a tracker slot for about *M* + 2 cycles with a clean
+victim and 2\ *M* + 4 with a dirty one, where *M* is the metadata latency in
+cycles. With every pair line missing and every victim dirty, the engine
+therefore sustains about min(1/4, 8 / (2\ *M* + 4)) triggers a cycle, one
+every 10.5 cycles at *M* = 40. A walk holds at most one slot at a time.
+Triggers beyond this rate are dropped by the rule above and counted as
+temporal training drops.
+
+Table activity
+~~~~~~~~~~~~~~
+
+``activity_o`` in cycle *t*\+1 is the number of macro read and write enables
+in cycle *t*. The count is registered for timing, so every count arrives one
+cycle after its enables, and ``activity_o`` is zero in reset and in the first
+cycle after it. Each of these counts one:
+
+* the two training-table reads of a taken trigger, the prev-word write in
+  *n*\+3 and a walk-word write;
+* a map read and a map write;
+* a walk's pair read, and the eight reads of a WB_READ start;
+* a pair written by the record stage, and each slot written by a read
+  response or an empty fill.
+
+The largest count in one cycle is 15.
+
+Reset, flush and busy
+~~~~~~~~~~~~~~~~~~~~~
+
+Reset clears every valid, dirty and pending bit of the cache, every
+tracker slot, the map's row-valid flops, the training table's valid bits,
+the record stage, the walk, the request register and the activity count.
+``md_req_valid_o`` is low in reset and in the first cycle after it.
+
+While ``flush_active_i`` is high no read enters the request register, the
+slots in RD_REQ are cancelled one a cycle, the record stage and the walk
+allocate nothing, and accesses already in the request register or
+outstanding complete. ``flush_i`` clears the training table's valid and
+walk-valid bits at the end of its cycle.
+
+``busy_o`` is high while the record stage holds a trigger, a walk runs, a
+candidate is on ``cand_valid_o``, a tracker slot is in use, the request
+register holds a request or ``activity_o`` is not zero. With ``busy_o`` low
+and the clock stopped, nothing in the engine changes.
+
+Cost
+~~~~
+
+Synthesized alone for the ASAP7 slow corner (``YD_TOP=yd_temporal_engine``
+with ``syn/run_synth.sh``), the engine has 13,684 standard cells and 11
+register files of 64 x 64 (eight cache slots, two training-table words and
+the written-line map), and its worst setup slack at 320 MHz is +456.4 ps.
+That is about 2.5 times its share of 5,500 cells. The table gives where
+the cells go. The tracker figure is from synthesizing ``yd_temporal_tracker``
+alone. The others are the drop in a generic-gate synthesis of the engine
+when that structure alone is removed, so they are comparable with each other
+but come out somewhat below ASAP7 cells.
+
+.. list-table:: Where the cells go
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - Structure
+     - Cells
+     - Why it stays
+   * - Cache line tags, 64 x 6 bits, and their two lookups
+     - 2,239
+     - A register file would need two copies, one for the record stage and
+       one for the walk, each a whole 64 x 64 macro for 6 bits a row. Each
+       lookup would then read a macro a cycle ahead, which costs the record
+       stage a cycle per trigger and adds a table read to every lookup in
+       the activity count. Two macros also take more silicon than the 384
+       flops they replace.
+   * - Tracker, 8 slots and the request register
+     - 2,310
+     - Each slot holds its phase, index, victim tag, map bit and mask (30
+       bits), and the port needs the response check, the write-back and
+       fill selection and the index compare of the record stage in one
+       cycle.
+   * - Cache write data
+     - 1,177
+     - Each of the eight macros chooses between the response word and one
+       shared word (a recorded pair or zero), 512 bits in all.
+   * - Write-back data gate
+     - 675
+     - ``wdata`` of a read must be zero, and the write data is the macro
+       output itself, so 512 bits are gated.
+   * - Visited indexes of a walk, 8 of its 10 entries of 12 bits
+     - 459
+     - A walk of degree 9 that resumes compares each successor with up to
+       ten indexes.
+
+The rest is the training table's valid bits, the record and walk
+registers and the cache line valid, dirty and pending bits. Reaching the
+share would take a smaller metadata cache than the 64 lines the
+requirements give, or the line tags in register files at the costs above.

@@ -1,0 +1,5 @@
+rtl/pkg/yd_pkg.sv
+rtl/lib/yd_ram_1r1w.sv
+rtl/core/yd_temporal_tracker.sv
+rtl/core/yd_temporal_engine.sv
+dv/unit/temporal_engine/tb_temporal_engine.sv

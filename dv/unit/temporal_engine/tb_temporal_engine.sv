@@ -1,0 +1,724 @@
+// Temporal engine unit testbench
+// Plusargs: +SEED=<n> seeds the random phases (default 1).
+
+module tb_temporal_engine;
+  import yd_pkg::*;
+
+  timeunit 1ns; timeprecision 100ps;
+
+  localparam int unsigned MaxCycles = 3_000_000;
+  localparam int unsigned MaxErrors = 10;
+  localparam int unsigned Indexes = 4096;
+  localparam int unsigned Entries = 64;
+  localparam int unsigned MaxOutstanding = 8;
+
+  typedef logic [27:0] key_t;
+  typedef logic [YD_MD_DATA_W-1:0] md_line_t;
+
+  typedef struct {
+    int unsigned tag;
+    bit write;
+    int unsigned index;
+    longint due;
+  } access_t;
+
+  typedef struct {
+    bit valid;
+    logic [35:0] pc_tag;
+    key_t prev;
+    bit walk_valid;
+    bit pred_valid;
+    key_t pred;
+    key_t end_key;
+    int ahead;
+  } model_entry_t;
+
+  logic         clk_i;
+  logic         rst_ni;
+  yd_routed_t   routed_i;
+  logic         flush_active_i;
+  logic         flush_i;
+  logic         cand_valid_o;
+  yd_cand_t     cand_o;
+  logic         train_drop_o;
+  yd_activity_t activity_o;
+  logic         busy_o;
+  logic         md_req_valid_o;
+  logic         md_req_ready_i;
+  yd_md_req_t   md_req_o;
+  logic         md_rsp_valid_i;
+  yd_md_rsp_t   md_rsp_i;
+  logic         md_tag_error_o;
+
+  yd_temporal_engine u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .routed_i      (routed_i),
+      .flush_active_i(flush_active_i),
+      .flush_i       (flush_i),
+      .cand_valid_o  (cand_valid_o),
+      .cand_o        (cand_o),
+      .train_drop_o  (train_drop_o),
+      .activity_o    (activity_o),
+      .busy_o        (busy_o),
+      .md_req_valid_o(md_req_valid_o),
+      .md_req_ready_i(md_req_ready_i),
+      .md_req_o      (md_req_o),
+      .md_rsp_valid_i(md_rsp_valid_i),
+      .md_rsp_i      (md_rsp_i),
+      .md_tag_error_o(md_tag_error_o)
+  );
+
+  // L2 model of the reserved ways
+  md_line_t l2_data[Indexes];
+  bit l2_written[Indexes];
+  access_t outstanding[$];
+  int unsigned max_latency;
+  int unsigned min_latency;
+  int unsigned ready_percent;
+  bit inject_bad_tag;
+  bit bad_tag_sent;
+
+  // Scoreboard state
+  longint cycle;
+  int errors;
+  bit trained[yd_line_t];
+  yd_pc_hash_t owner_pc_hash;
+  yd_level_t owner_level;
+  bit walk_seen[yd_line_t];
+  yd_line_t cand_log[$];
+  longint cand_cycle_log[$];
+  longint take_cycle;
+  longint cands_total;
+  longint drops_total;
+  longint takes_total;
+  longint tag_errors_seen;
+  longint requests_total;
+  longint writes_total;
+  longint cut_walks;
+  bit last_take;
+  bit last_idle;
+  bit hold_valid;
+  yd_md_req_t hold_req;
+
+  // Reference model of the engine tables, and the walk of the latest trigger
+  model_entry_t model_table[Entries];
+  bit plan_walks;
+  bit plan_conflict;
+  int plan_entry;
+  bit plan_resume;
+  key_t plan_start_end;
+  int plan_start_ahead;
+  bit plan_pred_valid;
+  key_t plan_pred;
+  logic [63:0] model_meta[int unsigned][8];
+  bit model_written[int unsigned];
+
+  // Free-running clock
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  // Cycle watchdog
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk_i);
+      cycle++;
+      if (cycle > longint'(MaxCycles)) begin
+        $display("FAIL temporal_engine: watchdog expired after %0d cycles", cycle);
+        $fatal(1, "temporal_engine watchdog");
+      end
+    end
+  end
+
+  task automatic error(string msg);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, msg);
+    if (errors >= MaxErrors) begin
+      $display("FAIL temporal_engine: %0d errors, first shown above", errors);
+      $fatal(1, "temporal_engine failed");
+    end
+  endtask
+
+  // Line hashes of the metadata format
+  function automatic logic [14:0] fold15(yd_line_t x);
+    return x[14:0] ^ x[29:15] ^ x[44:30] ^ {10'd0, x[49:45]};
+  endfunction
+
+  function automatic logic [12:0] tag13(yd_line_t x);
+    return x[12:0] ^ x[25:13] ^ x[38:26] ^ {2'd0, x[49:39]};
+  endfunction
+
+  function automatic key_t key_of(yd_line_t x);
+    return {tag13(x), fold15(x)};
+  endfunction
+
+  // Check every request against the L2 model and keep written lines
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (hold_valid) begin
+        if (!md_req_valid_o || md_req_o !== hold_req) begin
+          error("request payload changed errors_before its transfer");
+        end
+      end
+      hold_valid <= md_req_valid_o && !md_req_ready_i;
+      hold_req   <= md_req_o;
+      if (md_req_valid_o && md_req_ready_i) begin
+        access_t acc;
+        requests_total++;
+        if (md_req_o.tag >= MaxOutstanding) begin
+          error($sformatf("request tag %0d out of range", md_req_o.tag));
+        end
+        foreach (outstanding[i]) begin
+          if (outstanding[i].tag == md_req_o.tag) begin
+            error($sformatf("tag %0d reused while outstanding", md_req_o.tag));
+          end
+          if (outstanding[i].index == md_req_o.index) begin
+            error($sformatf("index %0d accessed twice at once", md_req_o.index));
+          end
+        end
+        if (outstanding.size() >= MaxOutstanding) begin
+          error("more than eight accesses outstanding");
+        end
+        if (md_req_o.write) begin
+          writes_total++;
+          for (int k = 0; k < 8; k++) begin
+            logic [63:0] pair;
+            pair = md_req_o.wdata[k*64+:64];
+            if (pair != '0 && !pair[63]) begin
+              error($sformatf(
+                    "slot %0d of write to %0d is neither empty nor valid", k, md_req_o.index));
+            end
+            if (pair[63] && !trained.exists(pair[49:0])) begin
+              error($sformatf("written successor %h was never trained", pair[49:0]));
+            end
+          end
+          l2_data[md_req_o.index] = md_req_o.wdata;
+          l2_written[md_req_o.index] = 1'b1;
+        end else if (!l2_written[md_req_o.index]) begin
+          error($sformatf("read of never-written index %0d", md_req_o.index));
+        end else if (md_req_o.wdata != '0) begin
+          error("read request carries write data");
+        end
+        acc.tag   = md_req_o.tag;
+        acc.write = md_req_o.write;
+        acc.index = md_req_o.index;
+        acc.due   = cycle + longint'($urandom_range(max_latency, min_latency));
+        outstanding.push_back(acc);
+      end
+    end else begin
+      hold_valid <= 1'b0;
+    end
+  end
+
+  // Answer due accesses in random order and push back requests at random
+  always @(negedge clk_i) begin
+    md_rsp_valid_i <= 1'b0;
+    md_rsp_i <= '0;
+    md_req_ready_i <= ($urandom_range(99) < ready_percent);
+    if (rst_ni) begin
+      int due[$];
+      due.delete();
+      foreach (outstanding[i]) begin
+        if (outstanding[i].due <= cycle) begin
+          due.push_back(i);
+        end
+      end
+      if (inject_bad_tag && !bad_tag_sent) begin
+        int unsigned bad;
+        bad = 8 + $urandom_range(7);
+        foreach (outstanding[i]) begin
+          if ($urandom_range(1) == 0) begin
+            bad = outstanding[i].tag ^ 4'h8;
+          end
+        end
+        md_rsp_valid_i <= 1'b1;
+        md_rsp_i.tag   <= 4'(bad);
+        md_rsp_i.rdata <= {16{$urandom()}};
+        bad_tag_sent   <= 1'b1;
+      end else if (due.size() != 0) begin
+        int pick;
+        access_t acc;
+        pick = due[$urandom_range(due.size()-1)];
+        acc  = outstanding[pick];
+        outstanding.delete(pick);
+        md_rsp_valid_i <= 1'b1;
+        md_rsp_i.tag   <= 4'(acc.tag);
+        md_rsp_i.rdata <= acc.write ? {16{$urandom()}} : l2_data[acc.index];
+      end
+    end
+  end
+
+  // Check drops, candidates, activity and tag errors
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      bit qualify;
+      qualify = routed_i.demand.valid && routed_i.route.eng[YD_ENG_TEMPORAL].train &&
+          (!routed_i.demand.l2_hit || routed_i.demand.first_use);
+      if (train_drop_o && !qualify) begin
+        error("training drop without a qualifying demand");
+      end
+      if ($isunknown(activity_o) || $isunknown(busy_o) || $isunknown(cand_valid_o)) begin
+        error("unknown activity, busy or candidate valid");
+      end
+      if (md_tag_error_o) begin
+        tag_errors_seen++;
+        $display("[%0d] tag error on response tag %0d", cycle, md_rsp_i.tag);
+        if (!md_rsp_valid_i) begin
+          error("tag error without a response");
+        end
+      end
+      if (cand_valid_o) begin
+        cands_total++;
+        if (cand_o.offset != '0 || cand_o.huge || cand_o.engine != YD_ENG_TEMPORAL) begin
+          error("candidate is not a temporal trigger with offset 0");
+        end
+        if (!trained.exists(cand_o.trigger)) begin
+          error($sformatf("candidate %h is not a recorded line", cand_o.trigger));
+        end
+        if (cand_o.pc_hash != owner_pc_hash || cand_o.level != owner_level) begin
+          error("candidate carries another demand's PC hash or level");
+        end
+        if (walk_seen.exists(cand_o.trigger)) begin
+          error($sformatf("candidate %h repeated within one walk", cand_o.trigger));
+        end
+        walk_seen[cand_o.trigger] = 1'b1;
+        cand_log.push_back(cand_o.trigger);
+        cand_cycle_log.push_back(cycle);
+      end
+      // Activity counts the enables of the cycle before
+      if (last_take && activity_o < 2) begin
+        error($sformatf("activity %0d after a taken trigger, which reads two table words",
+                        activity_o));
+      end
+      if (last_idle && activity_o != '0) begin
+        error($sformatf("activity %0d after an idle cycle", activity_o));
+      end
+      last_take = qualify && !train_drop_o;
+      last_idle = !busy_o && !qualify;
+      if (qualify && !train_drop_o) begin
+        takes_total++;
+        trained[routed_i.demand.line] = 1'b1;
+        owner_pc_hash <= routed_i.demand.pc_hash;
+        owner_level   <= routed_i.route.eng[YD_ENG_TEMPORAL].level;
+        walk_seen.delete();
+        take_cycle = cycle;
+      end
+      if (train_drop_o) begin
+        drops_total++;
+      end
+    end
+  end
+
+  // Drive one routed demand for a cycle
+  task automatic drive(yd_pc_t pc, yd_line_t line, int degree, bit l2_hit = 1'b0,
+                       bit first_use = 1'b0, bit train = 1'b1, int level = 2);
+    yd_routed_t r;
+    r = '0;
+    r.demand.valid = 1'b1;
+    r.demand.pc = pc;
+    r.demand.pc_hash = pc_fold(pc);
+    r.demand.line = line;
+    r.demand.l2_hit = l2_hit;
+    r.demand.first_use = first_use;
+    r.route.eng[YD_ENG_TEMPORAL].train = train;
+    r.route.eng[YD_ENG_TEMPORAL].degree = yd_degree_t'(degree);
+    r.route.eng[YD_ENG_TEMPORAL].level = yd_level_t'(level);
+    routed_i <= r;
+    @(negedge clk_i);
+    routed_i <= '0;
+  endtask
+
+  task automatic wait_idle(int limit = 20000);
+    int n;
+    n = 0;
+    while ((busy_o || outstanding.size() != 0) && n < limit) begin
+      @(negedge clk_i);
+      n++;
+    end
+    if (n >= limit) begin
+      error("engine did not go idle");
+    end
+    repeat (4) @(negedge clk_i);
+  endtask
+
+  task automatic do_reset();
+    rst_ni <= 1'b0;
+    routed_i <= '0;
+    flush_active_i <= 1'b0;
+    flush_i <= 1'b0;
+    repeat (3) @(negedge clk_i);
+    last_take = 1'b0;
+    last_idle = 1'b0;
+    outstanding.delete();
+    for (int i = 0; i < Indexes; i++) begin
+      l2_written[i] = 1'b0;
+    end
+    trained.delete();
+    for (int e = 0; e < Entries; e++) begin
+      model_table[e] = '{default: '0};
+    end
+    model_meta.delete();
+    model_written.delete();
+    rst_ni <= 1'b1;
+    @(negedge clk_i);
+  endtask
+
+  // Model lookup of one trigger key
+  function automatic bit model_lookup(key_t key, output yd_line_t successor);
+    int unsigned index;
+    logic [63:0] pair;
+    index = key[11:0];
+    successor = '0;
+    if (!model_written.exists(index)) begin
+      return 1'b0;
+    end
+    pair = model_meta[index][key[14:12]];
+    successor = pair[49:0];
+    return pair[63] && pair[62:50] == key[27:15];
+  endfunction
+
+  // Model one taken trigger, untimed, and return its candidates
+  function automatic void model_trigger(yd_pc_t pc, yd_line_t line, int degree,
+                                        ref yd_line_t cands[$]);
+    int e;
+    bit hit;
+    key_t a_key;
+    model_entry_t old;
+    yd_line_t s;
+    bit match;
+    bit pred_valid;
+    key_t pred;
+    key_t end_key;
+    int ahead;
+    int budget;
+    int unsigned visited[$];
+    key_t x;
+    key_t sk;
+    e = int'(pc_fold(pc)) % Entries;
+    a_key = key_of(line);
+    old = model_table[e];
+    plan_walks = 1'b0;
+    plan_conflict = 1'b0;
+    plan_entry = e;
+    hit = old.valid && old.pc_tag == pc[35:0];
+    cands.delete();
+
+    // Record the pair into the metadata store
+    if (hit && old.prev != a_key) begin
+      int unsigned index;
+      index = old.prev[11:0];
+      if (!model_written.exists(index)) begin
+        model_written[index] = 1'b1;
+        for (int k = 0; k < 8; k++) begin
+          model_meta[index][k] = '0;
+        end
+      end
+      model_meta[index][old.prev[14:12]] = {1'b1, old.prev[27:15], line};
+    end
+    model_table[e].valid  = 1'b1;
+    model_table[e].pc_tag = pc[35:0];
+    model_table[e].prev   = a_key;
+    if (!hit) begin
+      model_table[e].walk_valid = 1'b0;
+    end
+
+    // Walk, ending errors_before the first pair on a never-written index
+    if (!model_written.exists(int'(a_key[11:0]))) begin
+      return;
+    end
+    match = model_lookup(a_key, s);
+    pred_valid = match;
+    pred = key_of(s);
+    visited.push_back(a_key[11:0]);
+    if (hit && old.walk_valid && old.pred_valid && old.pred == a_key && old.ahead >= 2) begin
+      budget  = degree - (old.ahead - 1);
+      ahead   = old.ahead - 1;
+      end_key = old.end_key;
+      plan_resume = 1'b1;
+      plan_start_end = end_key;
+      plan_start_ahead = ahead;
+      visited.push_back(end_key[11:0]);
+      x = end_key;
+      if (budget > 0) begin
+        while (1) begin
+          match = model_lookup(x, s);
+          if (!match) break;
+          sk = key_of(s);
+          if (int'(sk[11:0]) inside {visited}) break;
+          cands.push_back(s);
+          end_key = key_of(s);
+          ahead++;
+          budget--;
+          visited.push_back(end_key[11:0]);
+          if (budget == 0) break;
+          x = end_key;
+        end
+      end
+    end else begin
+      budget  = degree;
+      ahead   = 0;
+      end_key = a_key;
+      plan_resume = 1'b0;
+      plan_start_end = end_key;
+      plan_start_ahead = 0;
+      while (match) begin
+        sk = key_of(s);
+        if (int'(sk[11:0]) inside {visited}) break;
+        cands.push_back(s);
+        end_key = key_of(s);
+        ahead++;
+        budget--;
+        visited.push_back(end_key[11:0]);
+        if (budget == 0) break;
+        match = model_lookup(end_key, s);
+      end
+    end
+    plan_walks = 1'b1;
+    plan_pred_valid = pred_valid;
+    plan_pred = pred;
+
+    // A record that allocates a line of a later lookup can cut the walk short
+    if (hit && old.prev != a_key) begin
+      if (plan_resume && old.end_key[5:0] == old.prev[5:0] && old.end_key[11:0] != old.prev[11:0]) begin
+        plan_conflict = 1'b1;
+      end
+      foreach (cands[i]) begin
+        sk = key_of(cands[i]);
+        if (sk[5:0] == old.prev[5:0] && sk[11:0] != old.prev[11:0]) begin
+          plan_conflict = 1'b1;
+        end
+      end
+    end
+    model_commit(cands.size(), cands);
+  endfunction
+
+  // Write the walk word as the walk leaves it after a number of pushes
+  function automatic void model_commit(int pushed, yd_line_t cands[$]);
+    int e;
+    if (!plan_walks) return;
+    e = plan_entry;
+    model_table[e].walk_valid = 1'b1;
+    model_table[e].pred_valid = plan_pred_valid;
+    model_table[e].pred = plan_pred;
+    model_table[e].end_key = (pushed > 0) ? key_of(cands[pushed-1]) : plan_start_end;
+    model_table[e].ahead = plan_start_ahead + pushed;
+  endfunction
+
+  // Train one trigger far apart from the others and compare its walk
+  task automatic exact_trigger(yd_pc_t pc, yd_line_t line, int degree, string name,
+                               output int pushed);
+    yd_line_t expect_cands[$];
+    int first;
+    model_trigger(pc, line, degree, expect_cands);
+    first = cand_log.size();
+    drive(pc, line, degree);
+    wait_idle();
+    pushed = cand_log.size() - first;
+    if (pushed < expect_cands.size() && plan_conflict) begin
+      cut_walks++;
+      $display("[%0d] %s: walk cut after %0d of %0d candidates by the record stage's allocation",
+               cycle, name, pushed, expect_cands.size());
+    end else if (pushed != expect_cands.size()) begin
+      error($sformatf("%s: %0d candidates, model expects %0d", name, pushed, expect_cands.size()));
+    end
+    if (pushed <= expect_cands.size()) begin
+      model_commit(pushed, expect_cands);
+      for (int i = 0; i < pushed; i++) begin
+        if (cand_log[first+i] != expect_cands[i]) begin
+          error($sformatf(
+                "%s: candidate %0d is %h, model expects %h",
+                name,
+                i,
+                cand_log[first+i],
+                expect_cands[i]
+                ));
+        end
+      end
+    end
+  endtask
+
+  // Walk a linked list of random lines for several passes
+  task automatic test_chain(int length, int passes, int degree, yd_pc_t pc);
+    yd_line_t chain[$];
+    int pushed;
+    longint total;
+    for (int i = 0; i < length; i++) begin
+      chain.push_back({$urandom(), $urandom()} & {YD_LINE_W{1'b1}});
+    end
+    total = 0;
+    for (int p = 0; p < passes; p++) begin
+      foreach (chain[i]) begin
+        exact_trigger(pc, chain[i], degree, $sformatf("chain pass %0d node %0d", p, i), pushed);
+        total += pushed;
+      end
+      $display("[%0d] chain degree %0d pass %0d: %0d candidates so far", cycle, degree, p, total);
+    end
+  endtask
+
+  // Measure the first candidate of a trigger whose line is cached
+  task automatic test_first_candidate();
+    yd_line_t a;
+    yd_line_t b;
+    yd_line_t c;
+    int pushed;
+    longint routed_cycle;
+    a = 50'h1_2345_6789_abcd;
+    b = 50'h2_0000_0040_0001;
+    c = 50'h0_7777_1234_0042;
+    exact_trigger(64'h100, a, 4, "latency setup a", pushed);
+    exact_trigger(64'h100, b, 4, "latency setup b", pushed);
+    exact_trigger(64'h100, c, 4, "latency setup c", pushed);
+    exact_trigger(64'h200, a, 4, "latency warm a", pushed);
+    begin
+      yd_line_t expect_cands[$];
+      int first;
+      model_trigger(64'h300, a, 4, expect_cands);
+      first = cand_log.size();
+      drive(64'h300, a, 4);
+      routed_cycle = take_cycle;
+      wait_idle();
+      if (cand_log.size() == first || expect_cands.size() == 0) begin
+        error("latency trigger produced no candidate");
+      end else begin
+        $display("[%0d] first candidate %0d cycles after n+2", cycle,
+                 cand_cycle_log[first] - routed_cycle);
+        if (cand_cycle_log[first] - routed_cycle != 2) begin
+          error($sformatf(
+                "first candidate in n+%0d, expected n+4", cand_cycle_log[first] - routed_cycle + 2
+                ));
+        end
+        if (cand_log[first] != expect_cands[0]) begin
+          error("latency trigger's first candidate differs from the model");
+        end
+      end
+    end
+  endtask
+
+  // Random traffic with back-to-back demands, flushes and a mid-traffic reset
+  task automatic test_random(int cycles_total);
+    yd_line_t pool[$];
+    yd_pc_t pcs[8];
+    int cursor[8];
+    for (int i = 0; i < 200; i++) begin
+      pool.push_back({$urandom(), $urandom()} & {YD_LINE_W{1'b1}});
+    end
+    foreach (pcs[i]) begin
+      pcs[i] = yd_pc_t'({$urandom(), $urandom()});
+      cursor[i] = $urandom_range(199);
+    end
+    for (int n = 0; n < cycles_total; n++) begin
+      int r;
+      r = $urandom_range(99);
+      if (n == cycles_total / 2) begin
+        $display("[%0d] reset in mid-traffic with %0d accesses outstanding", cycle,
+                 outstanding.size());
+        do_reset();
+      end else if (r < 2 && n % 500 == 7) begin
+        flush_active_i <= 1'b1;
+        @(negedge clk_i);
+        wait_idle();
+        flush_i <= 1'b1;
+        @(negedge clk_i);
+        flush_i <= 1'b0;
+        flush_active_i <= 1'b0;
+        @(negedge clk_i);
+      end else if (r < 60) begin
+        int p;
+        p = $urandom_range(7);
+        cursor[p] = (cursor[p] + (($urandom_range(9) == 0) ? $urandom_range(5) : 1)) % 200;
+        drive(pcs[p], pool[cursor[p]], $urandom_range(9, 1), $urandom_range(9) == 0, $urandom_range(
+              3) == 0, $urandom_range(9) != 0, $urandom_range(5));
+      end else begin
+        @(negedge clk_i);
+      end
+    end
+    wait_idle();
+  endtask
+
+  initial begin
+    int seed;
+    seed = 1;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    errors = 0;
+    cands_total = 0;
+    drops_total = 0;
+    takes_total = 0;
+    tag_errors_seen = 0;
+    requests_total = 0;
+    writes_total = 0;
+    cut_walks = 0;
+    hold_valid = 1'b0;
+    inject_bad_tag = 1'b0;
+    bad_tag_sent = 1'b0;
+    routed_i = '0;
+    md_rsp_valid_i = 1'b0;
+    md_rsp_i = '0;
+    md_req_ready_i = 1'b1;
+    rst_ni = 1'b0;
+    flush_active_i = 1'b0;
+    flush_i = 1'b0;
+
+    // Fill the reserved ways with random data, as the L2 leaves them
+    for (int i = 0; i < Indexes; i++) begin
+      for (int w = 0; w < 16; w++) begin
+        l2_data[i][w*32+:32] = $urandom();
+      end
+    end
+    @(negedge clk_i);
+    do_reset();
+
+    $display("[%0d] chain tests at fixed latency without backpressure", cycle);
+    min_latency   = 12;
+    max_latency   = 12;
+    ready_percent = 100;
+    test_chain(40, 3, 4, 64'h4000_1000);
+    test_chain(30, 3, 9, 64'h4000_2044);
+    test_first_candidate();
+    if (errors == 0) $display("PASS temporal_chain_exact");
+
+    $display("[%0d] chain tests at random latency with backpressure", cycle);
+    min_latency   = 1;
+    max_latency   = 40;
+    ready_percent = 60;
+    test_chain(50, 3, 6, 64'h4000_3088);
+    $display("[%0d] %0d walks cut by a record allocation of a later lookup's line", cycle, cut_walks);
+    if (errors == 0) $display("PASS temporal_chain_random_latency");
+
+    $display("[%0d] unexpected response tags", cycle);
+    begin
+      longint errors_before;
+      errors_before  = tag_errors_seen;
+      inject_bad_tag = 1'b1;
+      bad_tag_sent   = 1'b0;
+      drive(64'h5000_0000, 50'h3_0303_0303_0303, 4);
+      repeat (20) @(negedge clk_i);
+      inject_bad_tag = 1'b0;
+      wait_idle();
+      if (tag_errors_seen != errors_before + 1) begin
+        error($sformatf(
+              "%0d tag errors for one unexpected response", tag_errors_seen - errors_before));
+      end
+    end
+    if (errors == 0) $display("PASS temporal_tag_error");
+
+    $display("[%0d] random traffic", cycle);
+    test_random(60000);
+    $display("[%0d] %0d takes, %0d drops, %0d candidates, %0d requests, %0d writes", cycle,
+             takes_total, drops_total, cands_total, requests_total, writes_total);
+    if (drops_total == 0) error("random traffic made no training drop");
+    if (writes_total == 0) error("random traffic made no write-back");
+    if (errors == 0) $display("PASS temporal_random");
+
+    if (errors == 0) begin
+      $display("PASS temporal_engine");
+    end else begin
+      $display("FAIL temporal_engine: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,296 @@
+// Temporal metadata tracker
+
+`include "yd_assert.svh"
+
+module yd_temporal_tracker
+  import yd_pkg::*;
+#(
+    parameter int unsigned LineW = 6,
+    parameter int unsigned PairSlots = 8,
+    parameter int unsigned Trackers = 8
+) (
+    input logic clk_i,
+    // The response check and the assertion macros sample the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic flush_active_i,
+
+    input  logic                           alloc_i,
+    input  logic [      YD_MD_INDEX_W-1:0] alloc_index_i,
+    input  logic [YD_MD_INDEX_W-LineW-1:0] alloc_victim_tag_i,
+    input  logic                           alloc_victim_dirty_i,
+    input  logic                           alloc_written_i,
+    output logic                           free_any_o,
+
+    input  logic [    YD_MD_INDEX_W-1:0] rec_index_i,
+    output logic                         rec_mask_ok_o,
+    input  logic                         mask_set_i,
+    input  logic [$clog2(PairSlots)-1:0] mask_bit_i,
+
+    input  logic                 rec_write_i,
+    output logic                 wb_start_o,
+    output logic [    LineW-1:0] wb_line_o,
+    output logic                 rsp_fill_o,
+    output logic                 fill_o,
+    output logic [    LineW-1:0] fill_line_o,
+    output logic [PairSlots-1:0] fill_mask_o,
+    output logic                 fill_dirty_o,
+    output logic                 cancel_o,
+    output logic [    LineW-1:0] cancel_line_o,
+
+    output logic                     md_req_valid_o,
+    input  logic                     md_req_ready_i,
+    output logic [  YD_MD_TAG_W-1:0] req_tag_o,
+    output logic                     req_write_o,
+    output logic [YD_MD_INDEX_W-1:0] req_index_o,
+    input  logic                     md_rsp_valid_i,
+    input  logic [  YD_MD_TAG_W-1:0] md_rsp_tag_i,
+    output logic                     md_tag_error_o,
+    output logic                     busy_o,
+    output logic [     Trackers-1:0] slot_busy_o,
+    output logic [YD_MD_INDEX_W-1:0] slot_index_o  [Trackers]
+);
+
+  localparam int unsigned TrackerW = $clog2(Trackers);
+  localparam int unsigned CacheTagW = YD_MD_INDEX_W - LineW;
+
+  typedef logic [TrackerW-1:0] tracker_t;
+
+  typedef enum logic [2:0] {
+    SlotFree,
+    SlotWbRead,
+    SlotWbWait,
+    SlotRdReq,
+    SlotRdWait,
+    SlotEmptyFill
+  } slot_phase_e;
+
+  typedef struct packed {
+    slot_phase_e              phase;
+    logic [YD_MD_INDEX_W-1:0] index;
+    logic [CacheTagW-1:0]     victim_tag;
+    logic                     written;
+    logic [PairSlots-1:0]     mask;
+  } slot_t;
+
+  slot_t                        slot_q        [Trackers];
+  slot_t                        slot_d        [Trackers];
+  logic     [     Trackers-1:0] is_free;
+  logic     [     Trackers-1:0] is_startable;
+  logic     [     Trackers-1:0] is_empty_fill;
+  logic     [     Trackers-1:0] is_cancel;
+  logic     [     Trackers-1:0] is_rec_match;
+  tracker_t                     free_slot;
+  logic                         start;
+  tracker_t                     start_slot;
+  logic                         empty_any;
+  tracker_t                     empty_slot;
+  logic                         empty_fill;
+  tracker_t                     cancel_slot;
+  tracker_t                     rec_slot;
+  logic                         req_valid_q;
+  logic                         req_write_q;
+  tracker_t                     req_slot_q;
+  logic     [YD_MD_INDEX_W-1:0] req_index_q;
+  logic                         req_free;
+  tracker_t                     rsp_slot;
+  logic                         rsp_in_range;
+  logic                         rsp_expected;
+  logic                         rsp_ack;
+
+  // Classify every slot
+  always_comb begin
+    for (int unsigned s = 0; s < Trackers; s++) begin
+      is_free[s] = slot_q[s].phase == SlotFree;
+      is_startable[s] = (slot_q[s].phase == SlotWbRead && !rsp_fill_o) ||
+          (slot_q[s].phase == SlotRdReq && !flush_active_i);
+      is_empty_fill[s] = slot_q[s].phase == SlotEmptyFill;
+      is_cancel[s] = flush_active_i && slot_q[s].phase == SlotRdReq;
+      is_rec_match[s] = !is_free[s] && slot_q[s].index == rec_index_i;
+    end
+  end
+
+  // Pick the lowest slot of each kind
+  always_comb begin
+    free_slot   = '0;
+    start_slot  = '0;
+    empty_slot  = '0;
+    cancel_slot = '0;
+    rec_slot    = '0;
+    for (int s = Trackers - 1; s >= 0; s--) begin
+      if (is_free[s]) free_slot = tracker_t'(s);
+      if (is_startable[s]) start_slot = tracker_t'(s);
+      if (is_empty_fill[s]) empty_slot = tracker_t'(s);
+      if (is_cancel[s]) cancel_slot = tracker_t'(s);
+      if (is_rec_match[s]) rec_slot = tracker_t'(s);
+    end
+  end
+
+  assign free_any_o = |is_free;
+  assign req_free = !req_valid_q || md_req_ready_i;
+  assign start = req_free && |is_startable;
+  assign wb_start_o = start && slot_q[start_slot].phase == SlotWbRead;
+  assign wb_line_o = slot_q[start_slot].index[LineW-1:0];
+  assign cancel_o = |is_cancel;
+  assign cancel_line_o = slot_q[cancel_slot].index[LineW-1:0];
+  assign rec_mask_ok_o = |is_rec_match && slot_q[rec_slot].phase != SlotWbRead;
+
+  // Check the response tag against the outstanding accesses
+  assign rsp_slot = md_rsp_tag_i[TrackerW-1:0];
+  assign rsp_in_range = md_rsp_tag_i < YD_MD_TAG_W'(Trackers);
+  assign rsp_expected = rsp_in_range &&
+      (slot_q[rsp_slot].phase == SlotWbWait || slot_q[rsp_slot].phase == SlotRdWait) &&
+      !(req_valid_q && req_slot_q == rsp_slot);
+  assign rsp_fill_o = rst_ni && md_rsp_valid_i && rsp_expected &&
+      slot_q[rsp_slot].phase == SlotRdWait;
+  assign rsp_ack = rst_ni && md_rsp_valid_i && rsp_expected && slot_q[rsp_slot].phase == SlotWbWait;
+  assign md_tag_error_o = rst_ni && md_rsp_valid_i && !rsp_expected;
+
+  // Fill from the response, or an empty line when the macros are free
+  assign empty_any = |is_empty_fill;
+  assign empty_fill = empty_any && !rsp_fill_o && !rec_write_i && !wb_start_o;
+  assign fill_o = rsp_fill_o || empty_fill;
+  assign fill_line_o = rsp_fill_o ? slot_q[rsp_slot].index[LineW-1:0] :
+      slot_q[empty_slot].index[LineW-1:0];
+  assign fill_mask_o = rsp_fill_o ? slot_q[rsp_slot].mask : slot_q[empty_slot].mask;
+  assign fill_dirty_o = !rsp_fill_o || slot_q[rsp_slot].mask != '0;
+
+  // Step every slot
+  always_comb begin
+    for (int unsigned s = 0; s < Trackers; s++) begin
+      slot_d[s] = slot_q[s];
+      if (alloc_i && free_slot == tracker_t'(s)) begin
+        slot_d[s].index = alloc_index_i;
+        slot_d[s].victim_tag = alloc_victim_tag_i;
+        slot_d[s].written = alloc_written_i;
+        slot_d[s].mask = '0;
+        if (alloc_victim_dirty_i) begin
+          slot_d[s].phase = SlotWbRead;
+        end else if (alloc_written_i) begin
+          slot_d[s].phase = SlotRdReq;
+        end else begin
+          slot_d[s].phase = SlotEmptyFill;
+        end
+      end
+      if (start && start_slot == tracker_t'(s)) begin
+        slot_d[s].phase = (slot_q[s].phase == SlotWbRead) ? SlotWbWait : SlotRdWait;
+      end
+      if (rsp_ack && rsp_slot == tracker_t'(s)) begin
+        slot_d[s].phase = slot_q[s].written ? SlotRdReq : SlotEmptyFill;
+      end
+      if ((rsp_fill_o && rsp_slot == tracker_t'(s)) ||
+          (empty_fill && empty_slot == tracker_t'(s))) begin
+        slot_d[s].phase = SlotFree;
+      end
+      if (mask_set_i && rec_slot == tracker_t'(s)) begin
+        for (int unsigned k = 0; k < PairSlots; k++) begin
+          if (mask_bit_i == k[$clog2(PairSlots)-1:0]) begin
+            slot_d[s].mask[k] = 1'b1;
+          end
+        end
+      end
+      if (cancel_o && cancel_slot == tracker_t'(s)) begin
+        slot_d[s].phase = SlotFree;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < Trackers; s++) begin
+        slot_q[s] <= '{phase: SlotFree, default: '0};
+      end
+    end else begin
+      for (int unsigned s = 0; s < Trackers; s++) begin
+        slot_q[s] <= slot_d[s];
+      end
+    end
+  end
+
+  // Hold the request register until the transfer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (start) begin
+      req_valid_q <= 1'b1;
+    end else if (md_req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      req_slot_q <= start_slot;
+      req_write_q <= wb_start_o;
+      req_index_q <= wb_start_o ? {slot_q[start_slot].victim_tag, wb_line_o} :
+          slot_q[start_slot].index;
+    end
+  end
+
+  assign md_req_valid_o = req_valid_q;
+  assign req_tag_o = YD_MD_TAG_W'(req_slot_q);
+  assign req_write_o = req_write_q;
+  assign req_index_o = req_index_q;
+  assign busy_o = req_valid_q || !(&is_free);
+
+  always_comb begin
+    for (int unsigned s = 0; s < Trackers; s++) begin
+      slot_busy_o[s]  = !is_free[s];
+      slot_index_o[s] = slot_q[s].index;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Outstanding tags, kept for the assertions only
+  logic [Trackers-1:0] outstanding_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < Trackers; s++) begin
+        if (md_req_valid_o && md_req_ready_i && req_slot_q == tracker_t'(s)) begin
+          outstanding_q[s] <= 1'b1;
+        end else if ((rsp_fill_o || rsp_ack) && rsp_slot == tracker_t'(s)) begin
+          outstanding_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  `YD_ASSERT_NEVER(TagReused, md_req_valid_o && md_req_ready_i && outstanding_q[req_slot_q])
+  `YD_ASSERT(AnswerOutstanding, rsp_fill_o || rsp_ack |-> outstanding_q[rsp_slot])
+  for (genvar a = 0; a < Trackers; a++) begin : g_outstanding
+    `YD_ASSERT(OutstandingOwnsSlot,
+               outstanding_q[a] |-> slot_q[a].phase inside {SlotWbWait, SlotRdWait})
+  end
+`endif
+
+  // Outstanding accesses have distinct indexes
+  for (genvar a = 0; a < Trackers; a++) begin : g_distinct
+    for (genvar b = a + 1; b < Trackers; b++) begin : g_pair
+      `YD_ASSERT(IndexDistinct,
+                 slot_q[a].phase != SlotFree && slot_q[b].phase != SlotFree |->
+                 slot_q[a].index != slot_q[b].index)
+    end
+  end
+
+  // Slots, requests and responses
+  `YD_ASSERT_NEVER(AllocWithoutSlot, alloc_i && !free_any_o)
+  `YD_ASSERT_NEVER(FillAndRecordWrite, fill_o && rec_write_i)
+  `YD_ASSERT(RspAlwaysTaken, md_rsp_valid_i |-> rsp_fill_o || rsp_ack || md_tag_error_o)
+  `YD_ASSERT_ONEHOT0(RecMatchOne, is_rec_match)
+  `YD_ASSERT(ReqHold, md_req_valid_o && !md_req_ready_i |=> md_req_valid_o && $stable
+                      ({req_tag_o, req_write_o, req_index_o}))
+  `YD_ASSERT_KNOWN(ReqValidKnown, md_req_valid_o)
+  `YD_ASSERT(ReqNoReadInFlush, start && !wb_start_o |-> !flush_active_i)
+  `YD_ASSERT(TagOfSlot, md_req_valid_o |-> slot_q[req_slot_q].phase inside {SlotWbWait, SlotRdWait})
+
+  `YD_COVER(CoverWriteBack, wb_start_o)
+  `YD_COVER(CoverEmptyFill, empty_fill)
+  `YD_COVER(CoverTagError, md_tag_error_o)
+  `YD_COVER(CoverCancel, cancel_o)
+  `YD_COVER(CoverAllBusy, &(~is_free))
+
+endmodule
