@@ -2,16 +2,22 @@
 
 `include "yd_assert.svh"
 
-// PLACEHOLDER: port list only, to be replaced by the engine
 module yd_stream_engine
   import yd_pkg::*;
 (
     input logic clk_i,
+    // The assertion macros also sample the reset for their disable condition
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
+    // The lookup in n+1 needs only the line and page size, and n+2 has no
+    // use for the PC, the access fields or the allocation entry index
+    /* verilator lint_off UNUSEDSIGNAL */
     input yd_demand_t demand_i,
     input logic       lookup_train_i,
     input yd_routed_t routed_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       flush_i,
 
     output logic         cand_valid_o,
@@ -20,9 +26,597 @@ module yd_stream_engine
     output yd_activity_t activity_o,
     output logic         busy_o
 );
-  assign cand_valid_o = 1'b0;
-  assign cand_o = '0;
-  assign train_drop_o = 1'b0;
-  assign activity_o = '0;
-  assign busy_o = 1'b0;
+
+  // Tracker table geometry and word fields
+  localparam int unsigned Trackers = 32;
+  localparam int unsigned IndexW = $clog2(Trackers);
+  localparam int unsigned TagW = 16;
+  localparam int unsigned WordW = 46;
+  localparam int unsigned PosW = YD_PAGE_2M_LINE_BITS;
+  localparam int unsigned DeltaW = PosW + 1;
+  localparam int unsigned RunW = 2;
+  localparam int unsigned AheadW = YD_DEGREE_W;
+  localparam int unsigned PadW = WordW - PosW - RunW - 1 - AheadW;
+  localparam int unsigned RegionW = YD_LINE_W - YD_PAGE_4K_LINE_BITS;
+  localparam int unsigned FoldW = 3 * TagW;
+  localparam logic [RunW-1:0] RunTrained = 2'd2;
+  localparam logic [PosW-1:0] SmallEdge = PosW'(2 ** YD_PAGE_4K_LINE_BITS - 1);
+  localparam logic [PosW-1:0] HugeEdge = PosW'(2 ** YD_PAGE_2M_LINE_BITS - 1);
+  localparam yd_degree_t MaxDegree = yd_degree_t'(YD_MAX_DEGREE);
+
+  // Generation buffer: one job being pushed plus the waiting jobs
+  localparam int unsigned WaitDepth = 3;
+  localparam int unsigned WaitPtrW = $clog2(WaitDepth);
+  localparam int unsigned WaitCountW = $clog2(WaitDepth + 1);
+
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic [TagW-1:0] tag_t;
+  typedef logic [PosW-1:0] pos_t;
+
+  typedef struct packed {
+    logic [PadW-1:0]   pad;
+    pos_t              last;
+    logic [RunW-1:0]   run;
+    logic              down;
+    logic [AheadW-1:0] ahead;
+  } word_t;
+
+  // A job's next is the distance of the candidate it pushes next, and its
+  // last that of its final candidate.
+  typedef struct packed {
+    yd_line_t    trigger;
+    logic        huge_page;
+    yd_pc_hash_t pc_hash;
+    yd_level_t   level;
+    logic        down;
+    yd_degree_t  next;
+    yd_degree_t  last;
+  } job_t;
+
+  // Tracker flops
+  logic          [  Trackers-1:0] valid_q;
+  logic          [  Trackers-1:0] valid_d;
+  logic          [  Trackers-1:0] huge_q;
+  tag_t          [  Trackers-1:0] tag_q;
+  index_t        [  Trackers-1:0] order_q;
+  index_t        [  Trackers-1:0] order_d;
+  logic          [  Trackers-1:0] order_match;
+  logic          [  Trackers-1:0] order_shift;
+
+  // Lookup stage (n+1)
+  logic                           read_en;
+  tag_t                           lookup_tag;
+  logic          [  Trackers-1:0] lookup_match;
+  logic                           lookup_hit;
+  index_t                         lookup_index;
+  logic                           read_q;
+  logic                           lookup_hit_q;
+  index_t                         lookup_index_q;
+  logic          [     WordW-1:0] read_data;
+
+  // Train stage (n+2)
+  yd_eng_route_t                  route;
+  logic                           train;
+  yd_line_t                       line;
+  logic                           huge_page;
+  tag_t                           tag;
+  pos_t                           pos;
+  logic                           alloc_same;
+  logic                           alloc_moved;
+  logic                           hit;
+  index_t                         hit_index;
+  logic                           forward_new;
+  logic                           forward_old;
+  // The pad bits of a word are written as zero and never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t                          word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           any_invalid;
+  index_t                         first_invalid;
+  index_t                         victim;
+  index_t                         select;
+
+  // Move and frontier
+  logic          [    DeltaW-1:0] delta;
+  logic                           move;
+  logic                           move_down;
+  pos_t                           distance;
+  logic                           continuing;
+  logic          [      RunW-1:0] run_new;
+  logic                           generate_ok;
+  yd_degree_t                     base;
+  pos_t                           room;
+  yd_degree_t                     far_end;
+  word_t                          word_new;
+
+  // New job
+  logic                           job_valid;
+  job_t                           job;
+  logic                           drop;
+  logic                           take;
+  logic                           launch;
+  logic                           allocate;
+
+  // Allocation seen by the next lookup
+  logic                           alloc_valid_q;
+  index_t                         alloc_index_q;
+  logic                           same_region;
+  logic                           same_region_q;
+
+  // Word write and forwarding
+  logic                           write_valid_q;
+  index_t                         write_index_q;
+  word_t                          write_word_q;
+  logic                           retire_valid_q;
+  index_t                         retire_index_q;
+  word_t                          retire_word_q;
+
+  // Generator
+  logic                           cur_valid_q;
+  logic                           cur_valid_d;
+  job_t                           cur_q;
+  job_t                           cur_d;
+  logic                           cur_last;
+  job_t          [ WaitDepth-1:0] wait_q;
+  logic          [  WaitPtrW-1:0] wait_head_q;
+  logic          [  WaitPtrW-1:0] wait_tail_q;
+  logic          [WaitCountW-1:0] wait_count_q;
+  logic                           wait_empty;
+  logic                           wait_full;
+  logic                           wait_push;
+  logic                           wait_pop;
+
+  // Fold the region number of a line into its tag. The position bits are not
+  // part of the region.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tag_t region_tag(yd_line_t addr, logic huge);
+    logic [RegionW-1:0] region;
+    logic [  FoldW-1:0] padded;
+    region = huge ? RegionW'(addr[YD_LINE_W-1:YD_PAGE_2M_LINE_BITS]) :
+        addr[YD_LINE_W-1:YD_PAGE_4K_LINE_BITS];
+    padded = FoldW'(region);
+    return padded[TagW-1:0] ^ padded[2*TagW-1:TagW] ^ padded[3*TagW-1:2*TagW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Compare every tag in n+1
+  assign read_en = demand_i.valid && lookup_train_i;
+  assign lookup_tag = region_tag(demand_i.line, demand_i.huge);
+
+  always_comb begin
+    for (int unsigned i = 0; i < Trackers; i++) begin
+      lookup_match[i] = valid_q[i] && (huge_q[i] == demand_i.huge) && (tag_q[i] == lookup_tag);
+    end
+  end
+
+  always_comb begin
+    lookup_index = '0;
+    for (int unsigned i = 0; i < Trackers; i++) begin
+      lookup_index |= lookup_match[i] ? index_t'(i) : '0;
+    end
+  end
+
+  assign lookup_hit  = |lookup_match;
+
+  // Compare the region with the one that may be allocated in this cycle
+  assign same_region = (lookup_tag == tag) && (demand_i.huge == huge_page);
+
+  // Register the lookup, which a flush in the same cycle turns into a miss
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+      lookup_hit_q <= 1'b0;
+      same_region_q <= 1'b0;
+      lookup_index_q <= '0;
+    end else begin
+      read_q <= read_en;
+      lookup_hit_q <= read_en && lookup_hit && !flush_i;
+      lookup_index_q <= lookup_index;
+      same_region_q <= same_region;
+    end
+  end
+
+  yd_ram_1r1w #(
+      .DEPTH(Trackers),
+      .WIDTH(WordW)
+  ) u_words (
+      .clk_i    (clk_i),
+      .rd_en_i  (read_en),
+      .rd_addr_i(lookup_index),
+      .rd_data_o(read_data),
+      .wr_en_i  (write_valid_q),
+      .wr_addr_i(write_index_q),
+      .wr_data_i(write_word_q)
+  );
+
+  // Decode the routed demand in n+2
+  assign route = routed_i.route.eng[YD_ENG_STREAM];
+  assign train = routed_i.demand.valid && route.train;
+  assign line = routed_i.demand.line;
+  assign huge_page = routed_i.demand.huge;
+  assign tag = region_tag(line, huge_page);
+  assign pos = huge_page ? line[PosW-1:0] : PosW'(line[YD_PAGE_4K_LINE_BITS-1:0]);
+
+  // Correct the hit for the allocation the n+1 compare missed
+  assign alloc_same = alloc_valid_q && same_region_q;
+  assign alloc_moved = alloc_valid_q && (alloc_index_q == lookup_index_q);
+  assign hit = alloc_same || (lookup_hit_q && !alloc_moved);
+  assign hit_index = alloc_same ? alloc_index_q : lookup_index_q;
+
+  // Forward the two writes the RAM read could not see, the newer first
+  assign forward_new = write_valid_q && (write_index_q == hit_index);
+  assign forward_old = retire_valid_q && (retire_index_q == hit_index);
+
+  always_comb begin
+    if (forward_new) begin
+      word = write_word_q;
+    end else if (forward_old) begin
+      word = retire_word_q;
+    end else begin
+      word = word_t'(read_data);
+    end
+  end
+
+  // Pick the victim, the lowest invalid tracker ahead of the LRU one
+  assign any_invalid = !(&valid_q);
+
+  always_comb begin
+    first_invalid = '0;
+    for (int i = Trackers - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        first_invalid = index_t'(i);
+      end
+    end
+  end
+
+  assign victim = any_invalid ? first_invalid : order_q[Trackers-1];
+  assign select = hit ? hit_index : victim;
+
+  // Measure the move against the last line
+  assign delta = {1'b0, pos} - {1'b0, word.last};
+  assign move = (delta != '0);
+  assign move_down = delta[DeltaW-1];
+  assign distance = move_down ? PosW'(-delta) : PosW'(delta);
+  assign continuing = (word.run == RunTrained) && (word.down == move_down);
+
+  always_comb begin
+    if (word.run == '0) begin
+      run_new = 2'd1;
+    end else if (word.down == move_down) begin
+      run_new = RunTrained;
+    end else begin
+      run_new = 2'd1;
+    end
+  end
+
+  assign generate_ok = hit && move && (run_new == RunTrained);
+  assign base = (continuing && (pos_t'(word.ahead) > distance)) ?
+      word.ahead - yd_degree_t'(distance) : '0;
+
+  // Stop the frontier at the region edge
+  always_comb begin
+    if (move_down) begin
+      room = pos;
+    end else if (huge_page) begin
+      room = HugeEdge - pos;
+    end else begin
+      room = SmallEdge - pos;
+    end
+  end
+
+  assign far_end = (room < pos_t'(route.degree)) ? yd_degree_t'(room) : route.degree;
+
+  // Build the trained word
+  always_comb begin
+    word_new = '0;
+    word_new.last = pos;
+    if (hit) begin
+      word_new.run  = run_new;
+      word_new.down = move_down;
+      if (generate_ok) begin
+        word_new.ahead = (far_end > base) ? far_end : base;
+      end
+    end
+  end
+
+  // Size the new job
+  assign job_valid = train && generate_ok && (far_end > base);
+
+  always_comb begin
+    job.trigger = line;
+    job.huge_page = huge_page;
+    job.pc_hash = routed_i.demand.pc_hash;
+    job.level = route.level;
+    job.down = move_down;
+    job.next = base + 1'b1;
+    job.last = far_end;
+  end
+
+  // Drop a training whose job finds every buffer slot taken
+  assign cur_last = cur_valid_q && (cur_q.next == cur_q.last);
+  assign wait_empty = (wait_count_q == '0);
+  assign wait_full = (wait_count_q == WaitCountW'(WaitDepth));
+  assign drop = job_valid && cur_valid_q && !cur_last && wait_full;
+  assign take = train && !drop;
+  assign launch = job_valid && take;
+  assign allocate = take && !hit;
+
+  assign train_drop_o = train && drop;
+
+  // Update valid bits on allocation and flush
+  always_comb begin
+    valid_d = valid_q;
+    if (allocate) begin
+      valid_d[select] = 1'b1;
+    end
+    if (flush_i) begin
+      valid_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (allocate) begin
+      huge_q[select] <= huge_page;
+      tag_q[select]  <= tag;
+    end
+  end
+
+  // Find the used tracker in the recency order
+  always_comb begin
+    for (int unsigned k = 0; k < Trackers; k++) begin
+      order_match[k] = (order_q[k] == select);
+    end
+  end
+
+  // Move the trackers ahead of it back one place
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    for (int unsigned k = 0; k < Trackers; k++) begin
+      order_shift[k] = !found;
+      found = found || order_match[k];
+    end
+  end
+
+  always_comb begin
+    order_d = order_q;
+    if (take) begin
+      order_d[0] = select;
+      for (int unsigned k = 1; k < Trackers; k++) begin
+        if (order_shift[k]) begin
+          order_d[k] = order_q[k-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < Trackers; k++) begin
+        order_q[k] <= index_t'(k);
+      end
+    end else begin
+      order_q <= order_d;
+    end
+  end
+
+  // Keep the allocation for the next lookup's correction
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+    end else begin
+      alloc_valid_q <= allocate && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    alloc_index_q <= select;
+  end
+
+  // Register the word write for n+3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q  <= 1'b0;
+      retire_valid_q <= 1'b0;
+    end else begin
+      write_valid_q  <= take && (!hit || move);
+      retire_valid_q <= write_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_index_q  <= select;
+    write_word_q   <= word_new;
+    retire_index_q <= write_index_q;
+    retire_word_q  <= write_word_q;
+  end
+
+  // Push one candidate a cycle, the current job ahead of a new one
+  assign wait_pop  = cur_last && !wait_empty;
+  assign wait_push = launch && cur_valid_q && !(cur_last && wait_empty);
+
+  always_comb begin
+    cur_valid_d = cur_valid_q;
+    cur_d = cur_q;
+    if (cur_valid_q) begin
+      if (!cur_last) begin
+        cur_d.next = cur_q.next + 1'b1;
+      end else if (!wait_empty) begin
+        cur_d = wait_q[wait_head_q];
+      end else if (launch) begin
+        cur_d = job;
+      end else begin
+        cur_valid_d = 1'b0;
+      end
+    end else if (launch) begin
+      cur_valid_d = 1'b1;
+      cur_d = job;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+    end else begin
+      cur_valid_q <= cur_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cur_q <= cur_d;
+  end
+
+  // Queue waiting jobs in arrival order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_head_q  <= '0;
+      wait_tail_q  <= '0;
+      wait_count_q <= '0;
+    end else begin
+      if (wait_push) begin
+        wait_tail_q <= (wait_tail_q == WaitPtrW'(WaitDepth - 1)) ? '0 : wait_tail_q + 1'b1;
+      end
+      if (wait_pop) begin
+        wait_head_q <= (wait_head_q == WaitPtrW'(WaitDepth - 1)) ? '0 : wait_head_q + 1'b1;
+      end
+      wait_count_q <= wait_count_q + WaitCountW'(wait_push) - WaitCountW'(wait_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wait_push) begin
+      wait_q[wait_tail_q] <= job;
+    end
+  end
+
+  // Drive the candidate from the current job
+  always_comb begin
+    yd_offset_t distance_out;
+    distance_out = yd_offset_t'(cur_q.next);
+    cand_o.trigger = cur_q.trigger;
+    cand_o.offset = cur_q.down ? -distance_out : distance_out;
+    cand_o.huge = cur_q.huge_page;
+    cand_o.engine = YD_ENG_STREAM;
+    cand_o.pc_hash = cur_q.pc_hash;
+    cand_o.level = cur_q.level;
+  end
+
+  assign cand_valid_o = cur_valid_q;
+
+  // Count the lookup of n+1 and the word write of n+3
+  assign activity_o = yd_activity_t'(read_en) + yd_activity_t'(write_valid_q);
+
+  assign busy_o = read_q || alloc_valid_q || write_valid_q || retire_valid_q || cur_valid_q;
+
+`ifndef SYNTHESIS
+
+  // Only the trigger, offset and page size matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic cand_in_page(yd_cand_t cand);
+    yd_line_t target;
+    target = cand.trigger + yd_line_t'($signed(cand.offset));
+    if (cand.huge) begin
+      return target[YD_LINE_W-1:YD_PAGE_2M_LINE_BITS] ==
+          cand.trigger[YD_LINE_W-1:YD_PAGE_2M_LINE_BITS];
+    end
+    return target[YD_LINE_W-1:YD_PAGE_4K_LINE_BITS] ==
+        cand.trigger[YD_LINE_W-1:YD_PAGE_4K_LINE_BITS];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Check that the order stays a permutation and valid regions stay distinct
+  logic order_unique;
+  logic tags_unique;
+
+  always_comb begin
+    logic [Trackers-1:0] seen;
+    seen = '0;
+    for (int unsigned i = 0; i < Trackers; i++) begin
+      seen[order_q[i]] = 1'b1;
+    end
+    order_unique = &seen;
+  end
+
+  always_comb begin
+    tags_unique = 1'b1;
+    for (int unsigned i = 0; i < Trackers; i++) begin
+      for (int unsigned j = i + 1; j < Trackers; j++) begin
+        if (valid_q[i] && valid_q[j] && (huge_q[i] == huge_q[j]) && (tag_q[i] == tag_q[j])) begin
+          tags_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Tag waiting jobs to check their order
+  int unsigned wait_serial_q [WaitDepth];
+  int unsigned push_serial_q;
+  int unsigned pop_serial_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_serial_q <= 0;
+      pop_serial_q  <= 0;
+    end else begin
+      if (wait_push) begin
+        wait_serial_q[wait_tail_q] <= push_serial_q;
+        push_serial_q <= push_serial_q + 1;
+      end
+      if (wait_pop) begin
+        pop_serial_q <= pop_serial_q + 1;
+      end
+    end
+  end
+
+`endif
+
+  // Lookup and training order
+  `YD_ASSERT_ONEHOT0(OneMatch, lookup_match)
+  `YD_ASSERT(TrainAfterRead, train |-> read_q)
+  `YD_ASSERT(DegreeInRange, train |-> route.degree <= MaxDegree)
+  `YD_ASSERT_NEVER(DropWithoutTrain, train_drop_o && !train)
+  `YD_ASSERT(ForwardedHitValid, train && hit |-> valid_q[hit_index])
+
+  // Table invariants
+  `YD_ASSERT(OrderUnique, order_unique)
+  `YD_ASSERT(SelectInOrder, take |-> $onehot(order_match))
+  `YD_ASSERT(TagsUnique, tags_unique)
+  `YD_ASSERT(AheadInRange, train && hit |-> word.ahead <= MaxDegree)
+  `YD_ASSERT(RunInRange, train && hit |-> word.run <= RunTrained)
+  `YD_ASSERT(WrittenAheadInRange, write_valid_q |-> write_word_q.ahead <= MaxDegree)
+  `YD_ASSERT(BaseWithinRoom, train && generate_ok |-> pos_t'(base) <= room)
+
+  // Generation buffer
+  `YD_ASSERT_NEVER(WaitOverflow, wait_push && wait_full && !wait_pop)
+  `YD_ASSERT_NEVER(WaitUnderflow, wait_pop && wait_empty)
+  `YD_ASSERT(WaitOrder, wait_pop |-> wait_serial_q[wait_head_q] == pop_serial_q)
+  `YD_ASSERT(WaitBehindCurrent, !wait_empty |-> cur_valid_q)
+  `YD_ASSERT(
+      CurrentInOrder,
+      cur_valid_q |-> cur_q.next != '0 && cur_q.next <= cur_q.last && cur_q.last <= MaxDegree)
+  `YD_ASSERT(JobSize, launch |-> job.next <= job.last && job.last <= MaxDegree)
+
+  // Candidate output
+  `YD_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
+  `YD_ASSERT(CandKnown, cand_valid_o |-> !$isunknown(cand_o))
+  `YD_ASSERT(CandOffsetNonZero, cand_valid_o |-> cand_o.offset != '0)
+  `YD_ASSERT(CandInPage, cand_valid_o |-> cand_in_page(cand_o))
+  `YD_ASSERT_KNOWN(ActivityKnown, activity_o)
+  `YD_ASSERT_KNOWN(BusyKnown, busy_o)
+
+  `YD_COVER(CoverDrop, train_drop_o)
+  `YD_COVER(CoverWaitFull, wait_full)
+  `YD_COVER(CoverAllocSame, train && alloc_same)
+  `YD_COVER(CoverAllocMoved, train && alloc_moved && lookup_hit_q && !alloc_same)
+  `YD_COVER(CoverForwardNew, train && hit && forward_new)
+  `YD_COVER(CoverForwardOld, train && hit && forward_old && !forward_new)
+
 endmodule
