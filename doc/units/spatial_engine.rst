@@ -1,15 +1,266 @@
 Spatial engine
 --------------
 
-The spatial engine works on regions of 2 KB (32 lines). A 32-entry
-accumulation table holds the region, the trigger PC hash, the trigger offset
-and a 32-bit footprint. The first access to a region allocates an entry and
-reads the pattern history at a 9-bit index hashed from PC hash and trigger
-offset. Lines whose 2-bit counter is 2 or more are prefetched, nearest the
-trigger first, up to the degree. An evicted entry rewrites its whole pattern
-row, +1 for each touched line and -1 for each untouched line, saturating. The
-pattern history is 512 x 64 bits in four ``yd_ram_1r1w`` banks of 128 x 64, so
-an update's write never takes a read slot. Each row has a valid flop cleared
-at reset, and an invalid row reads as all counters zero. Two reads that meet
-in one bank are resolved by a small buffer, and an update that overflows it is
-dropped and counted.
+The spatial engine learns which lines of a 2 KB region (32 lines) a program
+touches after its first access there, and replays that footprint the next
+time the same instruction opens a region at the same offset. An accumulation
+table of 32 entries records the footprint of each open region. When an entry
+is evicted, its footprint trains a pattern history of 512 rows, and the first
+access to a new region reads one row to predict the lines that follow.
+
+In this section *n* is the cycle of the record, so ``demand_i`` and
+``lookup_train_i`` belong to *n*\+1 and ``routed_i`` to *n*\+2. A demand
+trains the engine when ``routed_i.demand.valid`` and
+``routed_i.route.eng[YD_ENG_SPATIAL].train`` are set. Its lookup is made in
+*n*\+1, for every demand with ``demand_i.valid`` and ``lookup_train_i`` set.
+Every routed training must have had its lookup one cycle earlier, with the
+same line and PC hash, because the training takes its region tag, trigger
+offset and pattern bank from that lookup.
+
+.. list-table:: Spatial engine ports
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Gated engine clock and the block reset
+   * - ``demand_i``, ``lookup_train_i``
+     - in
+     - Demand of *n*\+1 and its spatial train bit, for the lookup
+   * - ``routed_i``
+     - in
+     - Routed demand of *n*\+2 with the spatial train bit, degree and level
+   * - ``flush_i``
+     - in
+     - Flush-clear pulse of the ASID flush
+   * - ``cand_valid_o``, ``cand_o``
+     - out
+     - One candidate a cycle into the spatial merge FIFO
+   * - ``train_drop_o``
+     - out
+     - Pulse for a routed training that is dropped
+   * - ``update_drop_o``
+     - out
+     - Pulse for a pattern update that is dropped
+   * - ``activity_o``
+     - out
+     - Table reads and writes in the cycle, 0 to 5
+   * - ``busy_o``
+     - out
+     - Work pending, which holds the engine clock gate open
+
+Accumulation table
+~~~~~~~~~~~~~~~~~~
+
+Tags, valid bits and ages are flops, so a lookup compares all 32 tags in one
+cycle. The other fields of an entry are one 46-bit word of a ``yd_ram_1r1w``
+of 32 x 46, at the address of the entry.
+
+.. list-table:: Accumulation entry
+   :header-rows: 1
+   :widths: 16 10 14 60
+
+   * - Field
+     - Bits
+     - Held in
+     - Content
+   * - valid
+     - 1
+     - flop
+     - Cleared at reset and by a flush, set by an allocation
+   * - tag
+     - 16
+     - flop
+     - Region tag of the region (see Hashes)
+   * - age
+     - 5
+     - flop
+     - LRU age, 0 for the most recently used entry and 31 for the least
+   * - pc_hash
+     - 45:36
+     - word
+     - PC hash of the trigger
+   * - trigger
+     - 35:31
+     - word
+     - Trigger offset, line[4:0] of the trigger
+   * - footprint
+     - 30:0
+     - word
+     - Touched lines other than the trigger. Bit *j* holds line *j* of the
+       region for *j* < trigger and line *j*\+1 otherwise
+
+The trigger's own line counts as touched and has no bit of its own. Where
+this section speaks of the footprint it means all 32 lines, with the
+trigger's line set.
+
+The ages of the 32 entries always hold each value from 0 to 31 once. Reset
+sets the age of entry *i* to 31 - *i*, so the first allocations after reset
+take entries 0, 1, 2 and so on. Touching entry *e* sets its age to 0 and adds
+one to the age of every entry whose age was below that of *e*. A flush does
+not change the ages.
+
+Hashes
+~~~~~~
+
+With *L* the demand's line and *h* the demand's 10-bit PC hash:
+
+* Region tag: *L*\[20:5] ^ *L*\[36:21] ^ {3'b000, *L*\[49:37]}.
+* Trigger offset *t*: *L*\[4:0].
+* Pattern index *P* (9 bits): *h*\[8:0] ^ {*h*\[9], 3'b000, *t*}. The bank is
+  *P*\[1:0] and the row within the bank is *P*\[8:2].
+
+Two regions with equal tags are one region to the engine. This costs at most
+a wrong footprint bit, because candidates are formed from the demand's own
+line.
+
+Training
+~~~~~~~~
+
+Trainings are applied one at a time in the order of their *n*\+2 cycles.
+Each finds the table as the trainings before it and every earlier flush
+left it, including a flush in its own *n*\+1. A training that is dropped
+(see Generation buffer and drop rule) changes nothing in the table.
+
+* Hit: a valid entry's tag equals the demand's region tag. The entry is
+  touched. If the demand's line is not yet set in the footprint, its bit is
+  set and the word is written. An access to the trigger line itself, or to a
+  line already set, writes nothing. A hit generates no candidate.
+* Miss: the entry of age 31 is the victim. If the victim is valid, its
+  footprint updates its pattern row (see Pattern update). The victim is then
+  allocated for the demand: valid set, tag, PC hash *h*, trigger *t*, an
+  empty footprint, and it is touched. The pattern row at *P* gives the
+  candidates (see Generation).
+
+A region's demands that arrive back to back, in consecutive cycles or in one
+burst, train exactly as if they came far apart. The second demand of a new
+region hits the entry that the first allocated the cycle before, and sets
+its bit in that entry's footprint. The prediction of an allocation is read
+and used within its own *n*\+2, so no read is in flight when the next demand
+of the region trains. A hit never cancels a candidate, even one for the line
+it touches. The sandbox removes such duplicates.
+
+Pattern history
+~~~~~~~~~~~~~~~
+
+The pattern history has 512 rows of 32 two-bit counters, one counter per
+line of a region (counter *i* in row bits 2\ *i*\+1:2\ *i*). Row *P* is
+address *P*\[8:2] of bank *P*\[1:0], each bank one ``yd_ram_1r1w`` of 128 x
+64. A valid flop per row is cleared at reset and by a flush and set by each
+update write. An invalid row reads as all counters zero.
+
+Each bank makes at most one read and one write a cycle. A read returns the
+row as written by the end of the cycle before the read, and the valid flop as
+it stood at the start of that cycle. There are two kinds of read:
+
+* Prediction read: made in *n*\+1 for every lookup that misses, including
+  one whose training is later dropped. It always gets its bank. A lookup in
+  the cycle of a flush sees no valid entry and reads its row as invalid.
+* Update read: made for the one pattern update that wins its cycle (see
+  Pattern update). It never uses the bank of the prediction read.
+
+Pattern update
+~~~~~~~~~~~~~~
+
+An eviction in *n*\+2 creates an update of row *P*\ :sub:`v`, computed from
+the victim's PC hash and trigger, with the victim's footprint *F*. The update
+reads its row in a cycle *r* and writes it in *r*\+1. With *c* the old
+counter (0 if the row was invalid), counter *i* becomes min(*c* + 1, 3) if
+*F*\[*i*] is set and max(*c* - 1, 0) if not, for all 32 counters including
+the trigger's. The write sets the row's valid flop.
+
+The conflict buffer holds up to 2 updates in arrival order. In each cycle
+the updates in the buffer and the update arriving in that cycle contend for
+one update read, and the oldest of them that is not blocked reads, with the
+arriving update counted as the youngest. An update is blocked in a cycle
+when either of these holds:
+
+* A prediction read uses its bank in the cycle.
+* An update of its row is written in the cycle.
+
+Updates of one row share a bank, so they are blocked together and read in
+arrival order. An update that reads leaves the buffer, and the younger one
+moves up. An arriving update that does not read enters the buffer behind
+the updates still in it. It is dropped instead, and ``update_drop_o`` pulses
+in that cycle, if the buffer held 2 updates at the start of the cycle and no
+update reads in the cycle. A dropped update is never retried.
+
+For example, a column walk of one PC that opens a region on every record
+at one trigger offset puts every update in the bank of every prediction
+read, so nearly all its updates are dropped. Four such PCs taking turns,
+with their rows in the four banks, give three contenders in three banks
+whenever the buffer is full. At most two of them are blocked, so the walk
+drops no update once its own updates fill the buffer.
+
+Generation
+~~~~~~~~~~
+
+An allocation prefetches each line of the region, other than the trigger,
+whose counter in the prediction read is 2 or more. The lines are taken
+nearest the trigger first, and for equal distance the line above the trigger
+before the line below (offsets +1, -1, +2, -2 and so on, skipping lines
+outside the region). At most the routed spatial degree of them are taken.
+Each candidate (``yd_cand_t``) carries trigger = *L*, the signed offset of
+the line from *L*, the demand's ``huge``, engine SPATIAL, the demand's PC
+hash and the routed spatial level. A candidate counts as pushed when it is
+on ``cand_valid_o``, whether or not the merge keeps it.
+
+The candidates that one allocation takes form a job, and an allocation that
+takes no line makes no job. Jobs are pushed in order of their *n*\+2, one
+candidate a cycle. The first candidate of a job that finds the engine with
+no other job is on ``cand_valid_o`` in cycle *n*\+3.
+
+Generation buffer and drop rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The generation buffer holds two jobs, the job being pushed and one waiting
+job. A routed training is dropped in its *n*\+2 only if all three of these
+hold at the start of that cycle:
+
+* Taken, it would allocate and make a job.
+* The job being pushed has two or more candidates left, counting the one
+  pushed in that cycle.
+* A job is waiting.
+
+A dropped training changes nothing. No entry is allocated or touched, no word
+is written, no update is made and no candidate is generated.
+``train_drop_o`` pulses in *n*\+2. The lookup, the word read and the
+prediction read of *n*\+1 have still been made. A dropped training is never
+retried, and a training that would make no job is never dropped.
+
+Flush
+~~~~~
+
+A flush (``flush_i``) in cycle *f* takes effect at the end of *f*. It clears
+the valid bit of every entry, including one allocated in *f*, and the valid
+flop of every row, including one written in *f*. Every update that has not
+been written by the end of *f* is discarded, including updates in the
+buffer, one arriving in *f* and one whose read is made in *f*. The reads of
+*f* are still made and counted, and the drop rule for an update arriving in
+*f* still applies. Discarded updates are not counted. Jobs and their
+candidates are not affected, and the ages are kept. A lookup made in *f*
+sees the flushed table, as described above.
+
+Table activity
+~~~~~~~~~~~~~~
+
+``activity_o`` is the number of these events in the cycle:
+
+* A lookup (one read of the tags and of the word of the hit or victim entry).
+* A word write, made by an allocation or by a hit that sets a new footprint
+  bit.
+* Each prediction read and each update read of a bank.
+* Each update write of a bank.
+
+Age updates are not counted. The largest count in one cycle is 5.
+
+Clock gate and busy
+~~~~~~~~~~~~~~~~~~~
+
+``busy_o`` is high while the engine holds a lookup whose training is still
+due, the forwarding copy of the last word write, a job, an update in the
+buffer, or an update read whose write is due in the next cycle. With the
+clock stopped and ``busy_o`` low, nothing in the engine changes.

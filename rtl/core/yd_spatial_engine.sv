@@ -2,16 +2,22 @@
 
 `include "yd_assert.svh"
 
-// PLACEHOLDER: port list only, to be replaced by the engine
 module yd_spatial_engine
   import yd_pkg::*;
 (
     input logic clk_i,
+    // The assertion macros also sample the reset for their disable condition
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
+    // The lookup needs only the valid bit, PC hash and line of the demand, and
+    // the training only the spatial route
+    /* verilator lint_off UNUSEDSIGNAL */
     input yd_demand_t demand_i,
     input logic       lookup_train_i,
     input yd_routed_t routed_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       flush_i,
 
     output logic         cand_valid_o,
@@ -21,10 +27,702 @@ module yd_spatial_engine
     output yd_activity_t activity_o,
     output logic         busy_o
 );
-  assign cand_valid_o = 1'b0;
-  assign cand_o = '0;
-  assign train_drop_o = 1'b0;
-  assign update_drop_o = 1'b0;
-  assign activity_o = '0;
-  assign busy_o = 1'b0;
+
+  // Accumulation table
+  localparam int unsigned Entries = 32;
+  localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned TagW = 16;
+  localparam int unsigned RegionLines = 32;
+  localparam int unsigned LineW = $clog2(RegionLines);
+  localparam int unsigned FootW = RegionLines - 1;
+  localparam int unsigned WordW = 46;
+  localparam logic [EntryW-1:0] AgeOldest = EntryW'(Entries - 1);
+  localparam logic [EntryW-1:0] AgeNextOldest = EntryW'(Entries - 2);
+
+  // Pattern history
+  localparam int unsigned Rows = 512;
+  localparam int unsigned RowW = $clog2(Rows);
+  localparam int unsigned Banks = 4;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned BankRows = Rows / Banks;
+  localparam int unsigned BankRowW = $clog2(BankRows);
+  localparam int unsigned PatternW = 2 * RegionLines;
+
+  // Generation order, +1, -1, +2, -2 and so on
+  localparam int unsigned OrderW = 2 * FootW;
+  localparam int unsigned OrderIdxW = $clog2(OrderW);
+
+  // Conflict buffer
+  localparam int unsigned UpdateDepth = 2;
+  localparam int unsigned UpdateCountW = $clog2(UpdateDepth + 1);
+
+  typedef logic [EntryW-1:0] entry_idx_t;
+  typedef logic [TagW-1:0] tag_t;
+  typedef logic [LineW-1:0] line_pos_t;
+  typedef logic [RowW-1:0] row_t;
+
+  typedef struct packed {
+    yd_pc_hash_t      pc_hash;
+    line_pos_t        trigger;
+    logic [FootW-1:0] footprint;
+  } word_t;
+
+  typedef struct packed {
+    row_t                   row;
+    logic [RegionLines-1:0] footprint;
+  } update_t;
+
+  typedef struct packed {
+    yd_line_t          trigger;
+    logic              huge_page;
+    yd_pc_hash_t       pc_hash;
+    yd_level_t         level;
+    yd_degree_t        left;
+    logic [OrderW-1:0] order;
+  } job_t;
+
+  // Region tag of a line
+  function automatic tag_t region_tag(logic [YD_LINE_W-1:LineW] region);
+    return region[20:5] ^ region[36:21] ^ {3'b000, region[49:37]};
+  endfunction
+
+  // Pattern row of a PC hash and trigger offset
+  function automatic row_t pattern_row(yd_pc_hash_t pc_hash, line_pos_t offset);
+    return pc_hash[RowW-1:0] ^ {pc_hash[YD_PC_HASH_W-1], 3'b000, offset};
+  endfunction
+
+  // Footprint of all 32 lines from a word
+  function automatic logic [RegionLines-1:0] expand_footprint(logic [FootW-1:0] footprint,
+                                                              line_pos_t trigger);
+    logic [RegionLines-1:0] below;
+    logic [RegionLines-1:0] above;
+    logic [RegionLines-1:0] full;
+    below = {1'b0, footprint};
+    above = {footprint, 1'b0};
+    for (int unsigned i = 0; i < RegionLines; i++) begin
+      if (i < 32'(trigger)) begin
+        full[i] = below[i];
+      end else if (i == 32'(trigger)) begin
+        full[i] = 1'b1;
+      end else begin
+        full[i] = above[i];
+      end
+    end
+    return full;
+  endfunction
+
+  // Accumulation table state
+  logic          [      Entries-1:0]               entry_valid_q;
+  logic          [      Entries-1:0]               entry_valid_d;
+  tag_t          [      Entries-1:0]               entry_tag_q;
+  entry_idx_t    [      Entries-1:0]               entry_age_q;
+  entry_idx_t    [      Entries-1:0]               entry_age_d;
+
+  // Lookup stage (n+1)
+  logic                                            lookup;
+  tag_t                                            lookup_tag;
+  row_t                                            lookup_row;
+  logic          [      Entries-1:0]               lookup_match;
+  logic                                            lookup_hit;
+  entry_idx_t                                      lookup_hit_entry;
+  logic          [      Entries-1:0]               oldest;
+  logic          [      Entries-1:0]               next_oldest;
+  entry_idx_t                                      oldest_entry;
+  entry_idx_t                                      next_oldest_entry;
+  logic                                            touch_oldest;
+  entry_idx_t                                      lookup_entry;
+  logic                                            predict_read;
+  logic                                            lookup_q;
+  logic                                            hit_q;
+  entry_idx_t                                      entry_q;
+  tag_t                                            lookup_tag_q;
+  line_pos_t                                       lookup_offset_q;
+  logic          [        BankW-1:0]               lookup_bank_q;
+
+  // Accumulation words
+  logic          [        WordW-1:0]               word_read_data;
+  word_t                                           word;
+  logic                                            word_write;
+  word_t                                           word_write_data;
+  logic                                            word_write_q;
+  entry_idx_t                                      word_entry_q;
+  word_t                                           word_q;
+
+  // Training stage (n+2)
+  yd_eng_route_t                                   route;
+  logic                                            train;
+  yd_line_t                                        line;
+  line_pos_t                                       offset;
+  logic          [        BankW-1:0]               train_bank;
+  tag_t                                            train_tag;
+  logic                                            take;
+  logic                                            allocate;
+  logic                                            evict;
+  logic          [  RegionLines-1:0]               offset_onehot;
+  logic          [        FootW-1:0]               footprint_bit;
+  logic          [  RegionLines-1:0]               footprint_full;
+  logic                                            footprint_set;
+  entry_idx_t                                      touch_age;
+
+  // Pattern banks
+  logic          [        Banks-1:0]               bank_read;
+  logic          [        Banks-1:0][BankRowW-1:0] bank_read_row;
+  logic          [        Banks-1:0][PatternW-1:0] bank_read_data;
+  logic          [        Banks-1:0]               bank_write;
+  logic          [        Banks-1:0]               bank_row_valid_q;
+  logic          [        Banks-1:0][BankRows-1:0] row_valid_q;
+  logic          [        Banks-1:0][BankRows-1:0] row_valid_d;
+
+  // Prediction
+  logic          [     PatternW-1:0]               predict_data;
+  logic          [  RegionLines-1:0]               predict_mask;
+  logic          [2*RegionLines-1:0]               predict_shift;
+  logic          [       OrderW-1:0]               predict_order;
+  logic                                            makes_job;
+  job_t                                            job;
+  logic                                            launch;
+  logic                                            drop;
+
+  // Pattern update
+  logic                                            arrive;
+  update_t                                         arrive_update;
+  update_t       [  UpdateDepth-1:0]               update_q;
+  logic          [ UpdateCountW-1:0]               update_count_q;
+  update_t       [    UpdateDepth:0]               contender;
+  logic          [    UpdateDepth:0]               contender_valid;
+  logic          [    UpdateDepth:0]               contender_blocked;
+  logic          [    UpdateDepth:0]               pick;
+  update_t                                         head;
+  logic                                            issue;
+  logic                                            issue_from_buffer;
+  logic          [ UpdateCountW-1:0]               tail;
+  logic                                            arrive_enters;
+  logic                                            update_drop;
+  logic                                            write_pending_q;
+  update_t                                         write_update_q;
+  logic          [     PatternW-1:0]               write_old;
+  logic          [     PatternW-1:0]               write_new;
+
+  // Generator
+  logic                                            cur_valid_q;
+  logic                                            cur_valid_d;
+  job_t                                            cur_q;
+  job_t                                            cur_d;
+  logic                                            wait_valid_q;
+  logic                                            wait_valid_d;
+  job_t                                            wait_q;
+  job_t                                            wait_d;
+  logic          [       OrderW-1:0]               cur_rest;
+  logic          [       OrderW-1:0]               cur_lowest;
+  logic          [    OrderIdxW-1:0]               cur_index;
+  logic                                            cur_last;
+  yd_offset_t                                      cur_offset;
+
+  // Find the oldest entry and the one behind it
+  always_comb begin
+    oldest = '0;
+    next_oldest = '0;
+    oldest_entry = '0;
+    next_oldest_entry = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      oldest[i] = (entry_age_q[i] == AgeOldest);
+      next_oldest[i] = (entry_age_q[i] == AgeNextOldest);
+      if (oldest[i]) begin
+        oldest_entry = entry_idx_t'(i);
+      end
+      if (next_oldest[i]) begin
+        next_oldest_entry = entry_idx_t'(i);
+      end
+    end
+  end
+
+  // Decode the routed demand in n+2
+  assign route = routed_i.route.eng[YD_ENG_SPATIAL];
+  assign train = routed_i.demand.valid && route.train;
+  assign line = routed_i.demand.line;
+
+  // Take the tag, offset and bank of the training from its lookup, to keep the
+  // routed inputs off the path into the drop decision
+  assign offset = lookup_offset_q;
+  assign train_bank = lookup_bank_q;
+  assign train_tag = lookup_tag_q;
+
+  // Look up the region in n+1 against the table as this cycle's training
+  // leaves it. A flush in this cycle empties the table first.
+  assign lookup = demand_i.valid && lookup_train_i;
+  assign lookup_tag = region_tag(demand_i.line[YD_LINE_W-1:LineW]);
+  assign lookup_row = pattern_row(demand_i.pc_hash, demand_i.line[LineW-1:0]);
+
+  always_comb begin
+    lookup_hit_entry = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      lookup_match[i] = entry_valid_q[i] && (entry_tag_q[i] == lookup_tag);
+      if (allocate && (entry_q == entry_idx_t'(i))) begin
+        lookup_match[i] = (train_tag == lookup_tag);
+      end
+      if (flush_i) begin
+        lookup_match[i] = 1'b0;
+      end
+      if (lookup_match[i]) begin
+        lookup_hit_entry = entry_idx_t'(i);
+      end
+    end
+  end
+
+  assign lookup_hit = |lookup_match;
+
+  // Pick the victim the ages will name after this cycle's touch
+  assign touch_age = entry_age_q[entry_q];
+  assign touch_oldest = take && (touch_age == AgeOldest);
+  assign lookup_entry = lookup_hit ? lookup_hit_entry :
+      (touch_oldest ? next_oldest_entry : oldest_entry);
+  assign predict_read = lookup && !lookup_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_q <= 1'b0;
+    end else begin
+      lookup_q <= lookup;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hit_q <= lookup_hit;
+    entry_q <= lookup_entry;
+    lookup_tag_q <= lookup_tag;
+    lookup_offset_q <= demand_i.line[LineW-1:0];
+    lookup_bank_q <= lookup_row[BankW-1:0];
+  end
+
+  // Read the hit or victim word in n+1
+  yd_ram_1r1w #(
+      .DEPTH(Entries),
+      .WIDTH(WordW)
+  ) u_words (
+      .clk_i    (clk_i),
+      .rd_en_i  (lookup),
+      .rd_addr_i(lookup_entry),
+      .rd_data_o(word_read_data),
+      .wr_en_i  (word_write),
+      .wr_addr_i(entry_q),
+      .wr_data_i(word_write_data)
+  );
+
+  // Forward the word written in the cycle of the read
+  assign word = (word_write_q && (word_entry_q == entry_q)) ? word_q : word_t'(word_read_data);
+
+  // Train in n+2 unless the generation buffer is full
+  assign allocate = take && !hit_q;
+  assign evict = allocate && entry_valid_q[entry_q];
+  assign launch = take && makes_job;
+  assign drop = makes_job && cur_valid_q && !cur_last && wait_valid_q;
+  assign take = train && !drop;
+
+  // Locate the demand's line in the footprint
+  always_comb begin
+    offset_onehot = '0;
+    offset_onehot[offset] = 1'b1;
+    for (int unsigned j = 0; j < FootW; j++) begin
+      footprint_bit[j] = (j < 32'(word.trigger)) ? offset_onehot[j] : offset_onehot[j+1];
+    end
+  end
+
+  assign footprint_full = expand_footprint(word.footprint, word.trigger);
+  assign footprint_set  = |(footprint_full & offset_onehot);
+
+  // Write a new footprint bit on a hit, a fresh word on an allocation
+  always_comb begin
+    word_write = 1'b0;
+    word_write_data = word;
+    if (allocate) begin
+      word_write = 1'b1;
+      word_write_data.pc_hash = routed_i.demand.pc_hash;
+      word_write_data.trigger = offset;
+      word_write_data.footprint = '0;
+    end else if (take && !footprint_set) begin
+      word_write = 1'b1;
+      word_write_data.footprint = word.footprint | footprint_bit;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_write_q <= 1'b0;
+    end else begin
+      word_write_q <= word_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    word_entry_q <= entry_q;
+    word_q <= word_write_data;
+  end
+
+  // Allocate entries, clear all on a flush
+  always_comb begin
+    entry_valid_d = entry_valid_q;
+    if (allocate) begin
+      entry_valid_d[entry_q] = 1'b1;
+    end
+    if (flush_i) begin
+      entry_valid_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+    end else begin
+      entry_valid_q <= entry_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (allocate) begin
+      entry_tag_q[entry_q] <= train_tag;
+    end
+  end
+
+  // Age every entry younger than the touched one
+  always_comb begin
+    entry_age_d = entry_age_q;
+    if (take) begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        if (entry_q == entry_idx_t'(i)) begin
+          entry_age_d[i] = '0;
+        end else if (entry_age_q[i] < touch_age) begin
+          entry_age_d[i] = entry_age_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        entry_age_q[i] <= AgeOldest - entry_idx_t'(i);
+      end
+    end else begin
+      entry_age_q <= entry_age_d;
+    end
+  end
+
+  // Let the oldest update that is free read, the arrival counting as the
+  // youngest. Updates of one row share a bank and block together, so they
+  // still read in arrival order.
+  always_comb begin
+    for (int unsigned u = 0; u < UpdateDepth; u++) begin
+      contender[u] = update_q[u];
+      contender_valid[u] = update_count_q > UpdateCountW'(u);
+    end
+    contender[UpdateDepth] = arrive_update;
+    contender_valid[UpdateDepth] = arrive;
+    for (int unsigned u = 0; u <= UpdateDepth; u++) begin
+      contender_blocked[u] = (predict_read &&
+                              (lookup_row[BankW-1:0] == contender[u].row[BankW-1:0])) ||
+          (write_pending_q && (write_update_q.row == contender[u].row));
+    end
+  end
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    pick  = '0;
+    head  = contender[UpdateDepth];
+    for (int unsigned u = 0; u <= UpdateDepth; u++) begin
+      if (!found && contender_valid[u] && !contender_blocked[u]) begin
+        found = 1'b1;
+        pick[u] = 1'b1;
+        head = contender[u];
+      end
+    end
+  end
+
+  assign issue = |pick;
+  assign issue_from_buffer = |pick[UpdateDepth-1:0];
+
+  // Route the prediction read and the update read to their banks
+
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      if (predict_read && (lookup_row[BankW-1:0] == BankW'(b))) begin
+        bank_read[b] = 1'b1;
+        bank_read_row[b] = lookup_row[RowW-1:BankW];
+      end else begin
+        bank_read[b] = issue && (head.row[BankW-1:0] == BankW'(b));
+        bank_read_row[b] = head.row[RowW-1:BankW];
+      end
+      bank_write[b] = write_pending_q && (write_update_q.row[BankW-1:0] == BankW'(b));
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    yd_ram_1r1w #(
+        .DEPTH(BankRows),
+        .WIDTH(PatternW)
+    ) u_pattern (
+        .clk_i    (clk_i),
+        .rd_en_i  (bank_read[b]),
+        .rd_addr_i(bank_read_row[b]),
+        .rd_data_o(bank_read_data[b]),
+        .wr_en_i  (bank_write[b]),
+        .wr_addr_i(write_update_q.row[RowW-1:BankW]),
+        .wr_data_i(write_new)
+    );
+
+    // Sample the row valid flop with the read. A read in a flush cycle sees
+    // the row invalid.
+    always_ff @(posedge clk_i) begin
+      bank_row_valid_q[b] <= row_valid_q[b][bank_read_row[b]] && !flush_i;
+    end
+  end
+
+  // Set a row valid flop on each update write, clear all on a flush
+  always_comb begin
+    row_valid_d = row_valid_q;
+    if (write_pending_q) begin
+      row_valid_d[write_update_q.row[BankW-1:0]][write_update_q.row[RowW-1:BankW]] = 1'b1;
+    end
+    if (flush_i) begin
+      row_valid_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= '0;
+    end else begin
+      row_valid_q <= row_valid_d;
+    end
+  end
+
+  // Take the lines whose counter is 2 or more, leaving out the trigger
+  assign predict_data = bank_row_valid_q[train_bank] ? bank_read_data[train_bank] : '0;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RegionLines; i++) begin
+      predict_mask[i] = predict_data[2*i+1] && !offset_onehot[i];
+    end
+  end
+
+  // Interleave the lines above and below the trigger, nearest first
+  assign predict_shift = {predict_mask, {RegionLines{1'b0}}} >> offset;
+
+  always_comb begin
+    for (int unsigned k = 1; k <= FootW; k++) begin
+      predict_order[2*(k-1)]   = predict_shift[RegionLines+k];
+      predict_order[2*(k-1)+1] = predict_shift[RegionLines-k];
+    end
+  end
+
+  // The order holds the same lines as the mask, so test the mask, which is
+  // ready before the shift
+  assign makes_job = train && !hit_q && (predict_mask != '0);
+
+  always_comb begin
+    job.trigger = line;
+    job.huge_page = routed_i.demand.huge;
+    job.pc_hash = routed_i.demand.pc_hash;
+    job.level = route.level;
+    job.left = route.degree;
+    job.order = predict_order;
+  end
+
+  assign train_drop_o = train && drop;
+
+  // Form the update of an evicted entry
+  assign arrive = evict;
+  assign arrive_update.row = pattern_row(word.pc_hash, word.trigger);
+  assign arrive_update.footprint = footprint_full;
+
+  // Queue updates that cannot read at once, drop one that finds no room
+  assign update_drop = arrive && (update_count_q == UpdateCountW'(UpdateDepth)) && !issue;
+  assign arrive_enters = arrive && !pick[UpdateDepth] && !update_drop;
+  assign tail = update_count_q - UpdateCountW'(issue_from_buffer);
+  assign update_drop_o = update_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_count_q <= '0;
+    end else if (flush_i) begin
+      update_count_q <= '0;
+    end else begin
+      update_count_q <= update_count_q - UpdateCountW'(issue_from_buffer) +
+          UpdateCountW'(arrive_enters);
+    end
+  end
+
+  // Close the gap left by a read, then append the arrival
+  always_ff @(posedge clk_i) begin
+    if (pick[0]) begin
+      update_q[0] <= update_q[1];
+    end
+    if (arrive_enters) begin
+      update_q[tail[0]] <= arrive_update;
+    end
+  end
+
+  // Write the updated row the cycle after its read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_pending_q <= 1'b0;
+    end else begin
+      write_pending_q <= issue && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_update_q <= head;
+  end
+
+  assign write_old = bank_row_valid_q[write_update_q.row[BankW-1:0]] ?
+      bank_read_data[write_update_q.row[BankW-1:0]] : '0;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RegionLines; i++) begin
+      logic [1:0] counter;
+      counter = write_old[2*i+:2];
+      if (write_update_q.footprint[i]) begin
+        write_new[2*i+:2] = (counter == 2'd3) ? counter : counter + 2'd1;
+      end else begin
+        write_new[2*i+:2] = (counter == 2'd0) ? counter : counter - 2'd1;
+      end
+    end
+  end
+
+  // Push the lowest set bit of the current job's order each cycle
+  assign cur_rest   = cur_q.order & (cur_q.order - 1'b1);
+  assign cur_lowest = cur_q.order ^ cur_rest;
+  assign cur_last   = cur_valid_q && ((cur_q.left == 1) || (cur_rest == '0));
+
+  always_comb begin
+    cur_index = '0;
+    for (int unsigned j = 0; j < OrderW; j++) begin
+      if (cur_lowest[j]) begin
+        cur_index = OrderIdxW'(j);
+      end
+    end
+  end
+
+  always_comb begin
+    yd_offset_t distance;
+    distance   = yd_offset_t'(cur_index[OrderIdxW-1:1]) + 1'b1;
+    cur_offset = cur_index[0] ? -distance : distance;
+  end
+
+  // Advance the current job, then the waiting one, then a new one
+  always_comb begin
+    cur_valid_d = cur_valid_q;
+    cur_d = cur_q;
+    wait_valid_d = wait_valid_q;
+    wait_d = wait_q;
+    if (cur_valid_q && !cur_last) begin
+      cur_d.order = cur_rest;
+      cur_d.left  = cur_q.left - 1'b1;
+      if (launch) begin
+        wait_valid_d = 1'b1;
+        wait_d = job;
+      end
+    end else if (cur_valid_q && wait_valid_q) begin
+      cur_d = wait_q;
+      wait_valid_d = launch;
+      wait_d = job;
+    end else begin
+      cur_valid_d = launch;
+      cur_d = job;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q  <= 1'b0;
+      wait_valid_q <= 1'b0;
+    end else begin
+      cur_valid_q  <= cur_valid_d;
+      wait_valid_q <= wait_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cur_q  <= cur_d;
+    wait_q <= wait_d;
+  end
+
+  // Drive the candidate from the current job
+  assign cand_valid_o = cur_valid_q;
+
+  always_comb begin
+    cand_o.trigger = cur_q.trigger;
+    cand_o.offset = cur_offset;
+    cand_o.huge = cur_q.huge_page;
+    cand_o.engine = YD_ENG_SPATIAL;
+    cand_o.pc_hash = cur_q.pc_hash;
+    cand_o.level = cur_q.level;
+  end
+
+  // Count table reads and writes. A prediction read and an update read never
+  // share a bank, so the two read enables stand for the four bank reads.
+  assign activity_o = yd_activity_t'(lookup) + yd_activity_t'(predict_read) +
+      yd_activity_t'(issue) + yd_activity_t'(word_write) + yd_activity_t'(write_pending_q);
+
+  assign busy_o = lookup_q || word_write_q || cur_valid_q || wait_valid_q ||
+      (update_count_q != '0) || write_pending_q;
+
+  // Lookup and training order
+  `YD_ASSERT(TrainAfterLookup, train |-> lookup_q)
+  `YD_ASSERT(TrainSameLine, train |-> line == $past(demand_i.line))
+  `YD_ASSERT(TrainSameHash, train |-> routed_i.demand.pc_hash == $past(demand_i.pc_hash))
+  `YD_ASSERT(DegreeInRange,
+             train |-> (route.degree != '0) && (route.degree <= yd_degree_t'(YD_MAX_DEGREE)))
+  `YD_ASSERT_NEVER(DropWithoutTrain, train_drop_o && !train)
+  `YD_ASSERT_NEVER(UpdateDropWithoutEvict, update_drop_o && !arrive)
+
+  // Table invariants
+  `YD_ASSERT_ONEHOT0(MatchOneHot, lookup_match)
+  `YD_ASSERT(OldestOneHot, $onehot(oldest))
+  `YD_ASSERT(NextOldestOneHot, $onehot(next_oldest))
+  `YD_ASSERT(HitValid, train && hit_q |-> entry_valid_q[entry_q])
+  `YD_ASSERT(VictimOldest, allocate |-> touch_age == AgeOldest)
+  `YD_ASSERT(HitWordKnown, take && hit_q |-> !$isunknown(word))
+  `YD_ASSERT(EvictWordKnown, evict |-> !$isunknown(word))
+
+  // Pattern banks and conflict buffer
+  `YD_ASSERT_NEVER(
+      UpdateOverflow,
+      arrive_enters && (update_count_q == UpdateCountW'(UpdateDepth)) && !issue_from_buffer)
+  `YD_ASSERT(UpdateCountInRange, update_count_q <= UpdateCountW'(UpdateDepth))
+  `YD_ASSERT_NEVER(UpdateSameRowInFlight,
+                   issue && write_pending_q && (write_update_q.row == head.row))
+  `YD_ASSERT_ONEHOT0(PickOneHot, pick)
+  `YD_ASSERT(TailInRange, arrive_enters |-> tail < UpdateCountW'(UpdateDepth))
+  `YD_ASSERT_NEVER(RowOrderKept01,
+                   pick[1] && contender_valid[0] && contender[0].row == contender[1].row)
+  `YD_ASSERT_NEVER(RowOrderKept02,
+                   pick[2] && contender_valid[0] && contender[0].row == contender[2].row)
+  `YD_ASSERT_NEVER(RowOrderKept12,
+                   pick[2] && contender_valid[1] && contender[1].row == contender[2].row)
+  `YD_ASSERT(WriteDataKnown, write_pending_q |-> !$isunknown(write_new))
+
+  // Generation buffer
+  `YD_ASSERT(WaitBehindCurrent, wait_valid_q |-> cur_valid_q)
+  `YD_ASSERT(CurrentNotEmpty, cur_valid_q |-> (cur_q.order != '0) && (cur_q.left != '0))
+  `YD_ASSERT(WaitNotEmpty, wait_valid_q |-> (wait_q.order != '0) && (wait_q.left != '0))
+  `YD_ASSERT_NEVER(WaitOverwrite, launch && wait_valid_q && cur_valid_q && !cur_last)
+
+  // Candidate output
+  `YD_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
+  `YD_ASSERT(CandKnown, cand_valid_o |-> !$isunknown(cand_o))
+  `YD_ASSERT(
+      CandInRegion,
+      cand_valid_o |-> (yd_offset_t'(cand_o.trigger[LineW-1:0]) + cand_o.offset) inside {[0 : RegionLines - 1]})
+  `YD_ASSERT(CandOffsetNonZero, cand_valid_o |-> cand_o.offset != '0)
+  `YD_ASSERT(ActivityInRange, activity_o <= yd_activity_t'(5))
+  `YD_ASSERT(BankReadsCounted, $countones(bank_read) == 32'(predict_read) + 32'(issue))
+
+  `YD_COVER(CoverDrop, train_drop_o)
+  `YD_COVER(CoverUpdateDrop, update_drop_o)
+  `YD_COVER(CoverBankConflict, contender_valid[0] && contender_blocked[0])
+  `YD_COVER(CoverPassBlocked, issue && !pick[0] && contender_valid[0])
+  `YD_COVER(CoverWordForward, take && word_write_q && (word_entry_q == entry_q))
+
 endmodule
