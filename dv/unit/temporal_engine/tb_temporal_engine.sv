@@ -160,7 +160,7 @@ module tb_temporal_engine;
     if (rst_ni) begin
       if (hold_valid) begin
         if (!md_req_valid_o || md_req_o !== hold_req) begin
-          error("request payload changed errors_before its transfer");
+          error("request payload changed before its transfer");
         end
       end
       hold_valid <= md_req_valid_o && !md_req_ready_i;
@@ -425,7 +425,7 @@ module tb_temporal_engine;
       model_table[e].walk_valid = 1'b0;
     end
 
-    // Walk, ending errors_before the first pair on a never-written index
+    // Walk, ending before the first pair on a never-written index
     if (!model_written.exists(int'(a_key[11:0]))) begin
       return;
     end
@@ -717,6 +717,7 @@ module tb_temporal_engine;
       $display("PASS temporal_engine");
     end else begin
       $display("FAIL temporal_engine: %0d errors", errors);
+      $fatal(1, "temporal_engine failed");
     end
     $finish;
   end
