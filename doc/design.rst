@@ -646,6 +646,42 @@ hierarchical reference from the top. Each is sampled at the rising clock edge.
      - 1
      - In *n*\+2, the stride training of the routed demand shown on
        ``routed_o`` in the same cycle was dropped.
+   * - ``u_stream_engine``, ``u_spatial_engine``, ``u_temporal_engine``:
+       ``cand_valid_o``, ``cand_o``
+     - 1, ``yd_cand_t``
+     - Each candidate of that engine pushed into its merge FIFO, in the order
+       its unit page gives.
+   * - ``u_stream_engine``, ``u_spatial_engine``, ``u_temporal_engine``:
+       ``train_drop_o``
+     - 1
+     - The engine dropped the training of a routed demand, at the cycle its
+       unit page gives.
+   * - ``u_spatial_engine.update_drop_o``
+     - 1
+     - A pattern update was dropped by the conflict buffer.
+   * - ``activity_o`` of each engine (``table_read_o`` and ``table_write_o``
+       of the stride engine), and ``events``
+     - ``yd_activity_t``, ``yd_events_t``
+     - Table reads plus writes of the cycle, as the event counters count
+       them, and every event strobe of the cycle.
+   * - ``u_temporal_engine.busy_o``, ``flush_active_i``, ``flush_i``
+     - 1
+     - Pending work of the temporal engine, and the flush sequence as the
+       engines see it.
+   * - ``u_intake.flush_active_i``, ``u_intake.flush_req_o``,
+       ``u_sample_table.flush_i``, ``u_stride_engine.flush_i``
+     - 1
+     - The flush request, the drain and the clear. The model takes the flush
+       timing from these, as it takes the timing of state changes from
+       ``update_o``.
+   * - ``u_alloc_table.degree_cap_i``
+     - ``yd_degree_t`` [4]
+     - The throttle's degree caps that the routing applies.
+   * - ``u_cand_merge.filter_valid_o``, ``filter_o``, ``evt_fifo_drop_o``,
+       ``evt_page_drop_o``, ``u_sandbox.filter_report_o``
+     - 1, ``yd_filter_req_t``, 4, 4, ``yd_pc_report_t``
+     - The merge's pick into the filter, its drops per engine, and the
+       filter's report per PC.
 
 A snapshot taken in cycle *s* gives at most one EPOCH change, no later than
 *s*\+6. It gives none if a dead reset of its entry index fires from *s* up to

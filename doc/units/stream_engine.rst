@@ -187,7 +187,8 @@ A routed training is dropped in its *n*\+2 only if all three of these hold at
 the start of that cycle:
 
 * Trained as if it were taken, it would generate at least one line.
-* The job being pushed has two or more candidates left.
+* The job being pushed has two or more candidates left, counting the one on
+  ``cand_valid_o`` in that cycle.
 * Three jobs are waiting.
 
 A dropped training changes nothing. No tracker is allocated, trained or

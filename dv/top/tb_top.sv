@@ -6,7 +6,8 @@
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off UNUSEDSIGNAL */
 
-// Plusargs: +TEST=<name> selects the test, +SEED=<n> seeds $urandom (default 1)
+// Plusargs: +TEST=<name> selects the test, +SEED=<n> seeds $urandom (default 1), +ENGINES=<hex>
+// sets CTRL.ENGINE_EN after the reset of begin_test
 module tb_top;
   import yd_pkg::*;
   import yd_reg_pkg::*;
@@ -230,6 +231,7 @@ module tb_top;
     longint     cycle;
     yd_routed_t routed;
     logic       train_drop;
+    logic [YD_NUM_ENGINES-1:0] drops;
   } routed_log_t;
 
   typedef struct {
@@ -256,6 +258,9 @@ module tb_top;
   yd_pf_log_t pf_first_log[$];
   longint postponed_log[$];
   longint train_drop_log[$];
+  cand_log_t engine_cand_log[YD_NUM_ENGINES][$];
+  longint unsigned engine_drops[YD_NUM_ENGINES];
+  longint unsigned spatial_update_drops;
   longint md_rsp_taken[$];
   typedef struct {
     longint      cycle;
@@ -263,6 +268,8 @@ module tb_top;
   } report_log_t;
   report_log_t filter_report_log[$];
   longint unsigned page_drops;
+  longint flush_req_log[$];
+  longint flush_clear_log[$];
 
   // States per allocation entry as reported on update_o
   yd_pc_hash_t entry_hash[YD_ALLOC_ENTRIES];
@@ -288,9 +295,16 @@ module tb_top;
     pf_first_log.delete();
     postponed_log.delete();
     train_drop_log.delete();
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      engine_cand_log[e].delete();
+      engine_drops[e] = 0;
+    end
+    spatial_update_drops = 0;
     md_rsp_taken.delete();
     filter_report_log.delete();
     page_drops = 0;
+    flush_req_log.delete();
+    flush_clear_log.delete();
   endfunction
 
   function automatic void clear_entry_states();
@@ -309,6 +323,8 @@ module tb_top;
   endfunction
 
   // Sample the ports and observation points at every rising edge
+  logic [YD_NUM_ENGINES-1:0] drops_now;
+
   always @(posedge clk) begin
     if (in_reset) begin
       if (pready !== 1'b0 || pf_valid !== 1'b0 || md_req_valid !== 1'b0 ||
@@ -334,11 +350,11 @@ module tb_top;
       // Port rules that hold in every cycle outside reset
       if (pready !== 1'b1) port_error("pready_o low outside reset");
       if (md_rsp_ready !== 1'b1) port_error("md_rsp_ready_o low outside reset");
-      if (md_req_valid !== 1'b0) port_error("md_req_valid_o high, but this build holds it low");
+      if ($isunknown(md_req_valid)) port_error("md_req_valid_o unknown");
       if ($isunknown(pf_valid) || (pf_valid && $isunknown(pf))) port_error("issue port unknown");
       if (pslverr === 1'b1 && !(psel && penable))
         port_error("pslverr_o high outside an access phase");
-      if (prdata !== '0 && !(psel && !pwrite && {paddr[11:2], 2'b00} <= 12'h020)) begin
+      if (prdata !== '0 && !(psel && !pwrite && reg_mapped(paddr))) begin
         port_error($sformatf("prdata_o %h outside a read of a mapped register", prdata));
       end
 
@@ -365,10 +381,17 @@ module tb_top;
       pf_waiting = pf_valid === 1'b1 && pf_ready !== 1'b1;
 
       // Observation points
+      drops_now = engine_drop_now();
       if (u_dut.u_alloc_table.routed_o.demand.valid === 1'b1) begin
         routed_log.push_back('{cycle: cycle, routed: u_dut.u_alloc_table.routed_o,
-                             train_drop: u_dut.u_stride_engine.train_drop_o});
+                             train_drop: u_dut.u_stride_engine.train_drop_o,
+                             drops: drops_now});
       end
+      for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+        if (drops_now[e]) engine_drops[e]++;
+        if (engine_push_now(e)) engine_cand_log[e].push_back('{cycle: cycle, cand: engine_cand_now(e)});
+      end
+      if (u_dut.u_spatial_engine.update_drop_o === 1'b1) spatial_update_drops++;
       if (u_dut.u_stride_engine.train_drop_o === 1'b1) train_drop_log.push_back(cycle);
       for (int x = 0; x < 3; x++) begin
         yd_state_update_t update;
@@ -389,12 +412,54 @@ module tb_top;
         cand_log.push_back('{cycle: cycle, cand: u_dut.u_stride_engine.cand_o});
       end
       page_drops += $countones(u_dut.u_cand_merge.evt_page_drop_o);
+      if (u_dut.u_intake.flush_req_o === 1'b1) flush_req_log.push_back(cycle);
+      if (u_dut.u_stride_engine.flush_i === 1'b1) flush_clear_log.push_back(cycle);
       if (u_dut.u_sandbox.filter_report_o.valid === 1'b1) begin
         filter_report_log.push_back('{cycle: cycle,
                                     pc_hash: u_dut.u_sandbox.filter_report_o.pc_hash});
       end
     end
   end
+
+  // Engine ports by engine ID
+  function automatic logic [YD_NUM_ENGINES-1:0] engine_drop_now();
+    logic [YD_NUM_ENGINES-1:0] drops;
+    drops[YD_ENG_STREAM] = u_dut.u_stream_engine.train_drop_o === 1'b1;
+    drops[YD_ENG_STRIDE] = u_dut.u_stride_engine.train_drop_o === 1'b1;
+    drops[YD_ENG_SPATIAL] = u_dut.u_spatial_engine.train_drop_o === 1'b1;
+    drops[YD_ENG_TEMPORAL] = u_dut.u_temporal_engine.train_drop_o === 1'b1;
+    return drops;
+  endfunction
+
+  function automatic bit engine_push_now(int engine);
+    case (engine)
+      YD_ENG_STREAM: return u_dut.u_stream_engine.cand_valid_o === 1'b1;
+      YD_ENG_STRIDE: return u_dut.u_stride_engine.cand_valid_o === 1'b1;
+      YD_ENG_SPATIAL: return u_dut.u_spatial_engine.cand_valid_o === 1'b1;
+      default: return u_dut.u_temporal_engine.cand_valid_o === 1'b1;
+    endcase
+  endfunction
+
+  function automatic yd_cand_t engine_cand_now(int engine);
+    case (engine)
+      YD_ENG_STREAM: return u_dut.u_stream_engine.cand_o;
+      YD_ENG_STRIDE: return u_dut.u_stride_engine.cand_o;
+      YD_ENG_SPATIAL: return u_dut.u_spatial_engine.cand_o;
+      default: return u_dut.u_temporal_engine.cand_o;
+    endcase
+  endfunction
+
+  // Training drops per engine beside a record count
+  function automatic string drops_text();
+    return $sformatf(
+        "training drops: stream %0d, stride %0d, spatial %0d (pattern updates %0d), temporal %0d",
+        engine_drops[YD_ENG_STREAM],
+        engine_drops[YD_ENG_STRIDE],
+        engine_drops[YD_ENG_SPATIAL],
+        spatial_update_drops,
+        engine_drops[YD_ENG_TEMPORAL]
+    );
+  endfunction
 
   // Assert reset away from a clock edge and release it; returns at the falling edge inside
   // the last cycle before R, so a caller can queue work for cycle R
@@ -572,6 +637,7 @@ module tb_top;
 
   // Start a test from reset with every model at its default
   task automatic begin_test(longint budget);
+    seed_process(0);
     watchdog_limit   = budget;
     test_start_cycle = cycle;
     u_scoreboard.set_no_backpressure(1'b0);
@@ -584,6 +650,16 @@ module tb_top;
     asid_now = 16'h0001;
     reset_block();
     u_scoreboard.set_no_backpressure(1'b1);
+    apply_engine_plusarg();
+  endtask
+
+  // Restrict the enabled engines with +ENGINES=<hex mask>, for tests whose hand-worked
+  // expectations follow one engine
+  task automatic apply_engine_plusarg();
+    logic [YD_NUM_ENGINES-1:0] enables;
+    if (!$value$plusargs("ENGINES=%h", enables)) return;
+    reg_write(YD_REG_CTRL, {25'd0, 1'b0, 1'b1, 1'b0, enables});
+    note($sformatf("engines enabled %b by plusarg", enables));
   endtask
 
   // Walk a stride with one PC in groups of one epoch until its stride state is IA of the
@@ -625,9 +701,18 @@ module tb_top;
     yd_stride_ref stride_table[128];
     yd_cand_t expected[$];
     longint offsets[$];
+    int flushes_applied;
+    flushes_applied = 0;
     foreach (routed_log[i]) begin
       yd_routed_t  routed;
       int unsigned index;
+
+      // A flush clears every entry at the end of its cycle
+      while (flushes_applied < flush_clear_log.size() &&
+             flush_clear_log[flushes_applied] < routed_log[i].cycle) begin
+        foreach (stride_table[s]) stride_table[s] = null;
+        flushes_applied++;
+      end
       routed = routed_log[i].routed;
       if (!routed.route.eng[YD_ENG_STRIDE].train || routed_log[i].train_drop) continue;
       index = routed.demand.pc_hash[6:0];
@@ -685,11 +770,14 @@ module tb_top;
     return expected.size();
   endfunction
 
-  // Every issued line must be a stride candidate's line
+  // Every issued line must be a candidate's line
   function automatic void check_issued_from_candidates(string what);
     bit lines[yd_line_t];
-    foreach (cand_log[i]) begin
-      lines[line_add(cand_log[i].cand.trigger, longint'(cand_log[i].cand.offset))] = 1'b1;
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      foreach (engine_cand_log[e][i]) begin
+        lines[line_add(engine_cand_log[e][i].cand.trigger,
+                       longint'(engine_cand_log[e][i].cand.offset))] = 1'b1;
+      end
     end
     foreach (pf_log[i]) begin
       if (!lines.exists(pf_log[i].req.line)) begin
@@ -719,6 +807,10 @@ module tb_top;
     if (u_apb.timeouts != 0) fail("an APB transfer never saw PREADY");
     if (u_scoreboard.error_count() != 0) begin
       fail($sformatf("scoreboard reported %0d errors", u_scoreboard.error_count()));
+    end
+    if (u_temporal_checker.errors != 0) begin
+      u_temporal_checker.report();
+      fail($sformatf("temporal checker reported %0d errors", u_temporal_checker.errors));
     end
     $display("PASS %s", test_name);
     $finish;

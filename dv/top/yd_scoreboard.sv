@@ -13,6 +13,11 @@
 //   finish()                 ends the run: counts candidates still expected, evaluations
 //                            without a result and an uncaught self-test, then prints report()
 //   error_count()            calls finish() and returns the errors
+//   check_engine(engine, on) switches the candidate, training drop and activity checks of
+//                            one engine (on for stream, stride and spatial at time 0);
+//                            temporal candidates are checked by the temporal checker, and
+//                            the pushes of every engine feed the merge model in both modes
+//   engine_checked(engine)   whether the checks of an engine are on
 //   errors, checks           totals
 // Plusargs: +SB_INJECT=<kind> calls inject(kind) at time 0, +SB_VERBOSE prints every check,
 // +SB_TRACE=<hash> prints the model's events of one PC hash
@@ -49,6 +54,15 @@ module yd_scoreboard
       "SNAP_READY",
       "CAND",
       "TRAIN_DROP",
+      "STREAM_CAND",
+      "STREAM_DROP",
+      "SPATIAL_CAND",
+      "SPATIAL_DROP",
+      "SPATIAL_UPD_DROP",
+      "ACTIVITY",
+      "CAP",
+      "MERGE_DROP",
+      "PICK",
       "ISSUE",
       "FILL",
       "DUP",
@@ -69,6 +83,7 @@ module yd_scoreboard
   bit enabled = 1'b1;
   bit resume_at_reset = 1'b0;
   bit no_backpressure = 1'b0;
+  bit engine_on[NumEng] = '{1'b1, 1'b1, 1'b1, 1'b0};
 
   /* verilator lint_on PROCASSINIT */
 
@@ -91,6 +106,9 @@ module yd_scoreboard
 
   eval_t evals[$];
   int unsigned events[string];
+  longint unsigned activity_seen[NumEng];
+  longint unsigned activity_expected[NumEng];
+  longint unsigned drops_seen[NumEng];
   longint last_pop_cycle;
   int unsigned last_pop_entry;
   bit issued_alive[bit [39:0]];
@@ -128,6 +146,19 @@ module yd_scoreboard
     no_backpressure = on;
   endfunction
 
+  function automatic void check_engine(yd_engine_e engine, bit on);
+    if (engine == YD_ENG_TEMPORAL && on) begin
+      $display("scoreboard: temporal candidates are checked by the temporal checker");
+      return;
+    end
+    engine_on[engine] = on;
+    $display("scoreboard: %s checks %s", engine.name(), on ? "on" : "off");
+  endfunction
+
+  function automatic bit engine_checked(yd_engine_e engine);
+    return engine_on[engine];
+  endfunction
+
   function automatic void set_cfg(yd_cfg_t value);
     model.cfg = value;
   endfunction
@@ -162,6 +193,11 @@ module yd_scoreboard
     issued_alive.delete();
     counts_exact = 1'b1;
     snap_sync = 1'b1;
+    for (int e = 0; e < NumEng; e++) begin
+      activity_seen[e] = 0;
+      activity_expected[e] = 0;
+      drops_seen[e] = 0;
+    end
   endfunction
 
   function automatic int kind_count(int counts[string], string kind);
@@ -179,6 +215,11 @@ module yd_scoreboard
     if (model.stride.outstanding() != 0) begin
       $display("  %0d expected stride candidates never seen", model.stride.outstanding());
     end
+    for (int e = 0; e < NumEng; e++) begin
+      $display("  engine %-18s checks %-3s training drops %0d, table activity %0d (model %0d)",
+               engine_name(e), engine_on[e] ? "on" : "off", drops_seen[e], activity_seen[e],
+               activity_expected[e]);
+    end
     if (inject_kind != "") begin
       if (inject_caught) $display("  self-test %s: injected fault caught", inject_kind);
       else $display("  self-test %s: injected fault NOT caught", inject_kind);
@@ -187,7 +228,7 @@ module yd_scoreboard
 
   // Count leftovers and an uncaught injection as errors at the end of the run
   function automatic void final_checks();
-    if (active && enabled && model.stride.outstanding() != 0) begin
+    if (active && enabled && engine_on[YD_ENG_STRIDE] && model.stride.outstanding() != 0) begin
       error("CAND", $sformatf(
             "%0d candidates outstanding at the end, next trigger %h offset %0d",
             model.stride.outstanding(),
@@ -195,6 +236,22 @@ module yd_scoreboard
             model.stride.out_valid ? int'(model.stride.out_cand.offset) :
                 int'(model.stride.pending[0].offset)
             ));
+    end
+    if (active && enabled && engine_on[YD_ENG_STREAM] && model.stream.outstanding() != 0) begin
+      error("STREAM_CAND", $sformatf(
+            "%0d stream candidates outstanding at the end", model.stream.outstanding()));
+    end
+    if (active && enabled && engine_on[YD_ENG_SPATIAL] && model.spatial.outstanding() != 0) begin
+      error("SPATIAL_CAND", $sformatf(
+            "%0d spatial candidates outstanding at the end", model.spatial.outstanding()));
+    end
+    for (int e = 0; e < NumEng; e++) begin
+      if (!active || !enabled || !engine_on[e] || e == int'(YD_ENG_STRIDE)) continue;
+      void'(check("ACTIVITY", activity_seen[e] == activity_expected[e], 1'b0, $sformatf(
+                  "%s table activity %0d, model %0d",
+                  engine_name(e),
+                  activity_seen[e],
+                  activity_expected[e])));
     end
     foreach (evals[i]) begin
       if (active && enabled && !evals[i].killed && cycle > evals[i].cycle + EvalDeadline &&
@@ -295,6 +352,12 @@ module yd_scoreboard
       };
     end
     return text;
+  endfunction
+
+  function automatic string engine_name(int engine);
+    yd_engine_e value;
+    value = yd_engine_e'(engine);
+    return value.name();
   endfunction
 
   function automatic string demand_text(yd_demand_t demand);
@@ -895,6 +958,7 @@ module yd_scoreboard
     end
 
     // Training drop predicted from the generation buffer
+    if (!engine_on[YD_ENG_STRIDE]) return;
     training = routed.demand.valid && routed.route.eng[YD_ENG_STRIDE].train;
     if (training) begin
       bit predicted;
@@ -932,35 +996,190 @@ module yd_scoreboard
     foreach (cands[i]) trace(cands[i].pc_hash, {"expect candidate ", cand_text(cands[i])});
   endfunction
 
-  // Stride candidate of cycle t into the merge
-  function automatic void cand_cycle(bit cand_valid, yd_cand_t cand);
-    yd_merge_kind_e kind;
+  // Training drop of one engine against its drop rule
+  function automatic void drop_check(string kind, yd_engine_e engine, yd_routed_t routed,
+                                     bit train_drop, bit predicted, int unsigned pushes);
+    bit injected;
+    if (!(routed.demand.valid && routed.route.eng[engine].train)) begin
+      if (train_drop) begin
+        void'(check(kind, 1'b0, 1'b0, "train_drop_o high without a routed training demand"));
+      end
+      return;
+    end
+    if (predicted) events[{engine.name(), " training drop predicted"}]++;
+    injected = take_injection(kind);
+    void'(check(kind, train_drop == (predicted ^ injected), injected, $sformatf(
+                "%s: drop expected %0d seen %0d (%0d candidates)",
+                demand_text(routed.demand),
+                predicted ^ injected,
+                train_drop,
+                pushes)));
+  endfunction
+
+  // Stream and spatial trainings of the routed demand of cycle t, and the
+  // spatial pattern history of the cycle
+  function automatic void engines_routed(yd_routed_t routed, bit stream_drop, bit spatial_drop,
+                                         bit spatial_update_drop, bit flush);
+    yd_cand_t cands[$];
+    yd_spatial_update_t update;
+    bit evicted;
+    bit training;
+    int unsigned pushes;
+    bit injected;
+
+    // Stream
+    if (engine_on[YD_ENG_STREAM]) begin
+      training = routed.demand.valid && routed.route.eng[YD_ENG_STREAM].train;
+      pushes = training ? model.stream.trial(
+          routed.demand,
+          32'(routed.route.eng[YD_ENG_STREAM].degree),
+          routed.route.eng[YD_ENG_STREAM].level
+      ) : 0;
+      drop_check("STREAM_DROP", YD_ENG_STREAM, routed, stream_drop,
+                 training && model.stream.drop_rule(pushes), pushes);
+      model.stream.last_kind = STREAM_NONE;
+      model.stream_train(routed, stream_drop, cands);
+      foreach (cands[i]) trace(cands[i].pc_hash, {"expect stream candidate ", cand_text(cands[i])});
+      if (model.lookup_d.valid && model.lookup_d.route.eng[YD_ENG_STREAM].train) begin
+        activity_expected[YD_ENG_STREAM]++;
+      end
+      if (model.stream.last_kind inside {STREAM_ALLOC, STREAM_MOVE}) begin
+        activity_expected[YD_ENG_STREAM]++;
+      end
+      if (flush) model.stream.clear_trackers();
+    end
+
+    // Spatial
+    if (engine_on[YD_ENG_SPATIAL]) begin
+      training = routed.demand.valid && routed.route.eng[YD_ENG_SPATIAL].train;
+      pushes = training ? model.spatial.trial(
+          routed.demand,
+          32'(routed.route.eng[YD_ENG_SPATIAL].degree),
+          routed.route.eng[YD_ENG_SPATIAL].level
+      ) : 0;
+      drop_check("SPATIAL_DROP", YD_ENG_SPATIAL, routed, spatial_drop,
+                 training && model.spatial.drop_rule(pushes), pushes);
+      evicted = 1'b0;
+      update.row = 0;
+      update.footprint = '0;
+      if (training && !spatial_drop) begin
+        evicted = model.spatial.take(
+            routed.demand,
+            32'(routed.route.eng[YD_ENG_SPATIAL].degree),
+            routed.route.eng[YD_ENG_SPATIAL].level,
+            cands,
+            update
+        );
+        foreach (cands[i]) begin
+          trace(cands[i].pc_hash, {"expect spatial candidate ", cand_text(cands[i])});
+        end
+      end
+      model.spatial.history_cycle(
+          model.lookup_d.valid && model.lookup_d.route.eng[YD_ENG_SPATIAL].train,
+          model.lookup_d.demand.line, model.lookup_d.demand.pc_hash, evicted, update, flush);
+      activity_expected[YD_ENG_SPATIAL] += 64'(model.spatial.activity);
+      if (model.spatial.update_drop || spatial_update_drop) begin
+        injected = take_injection("SPATIAL_UPD_DROP");
+        void'(check("SPATIAL_UPD_DROP", spatial_update_drop == (model.spatial.update_drop ^ injected),
+                    injected, $sformatf(
+                    "update drop expected %0d seen %0d (%0d updates buffered)",
+                    model.spatial.update_drop ^ injected,
+                    spatial_update_drop,
+                    model.spatial.buffer.size())));
+      end
+      if (spatial_update_drop) events["spatial update drop seen"]++;
+    end
+  endfunction
+
+  // One engine's push against its model
+  function automatic void cand_check(string kind, bit cand_valid, yd_cand_t cand,
+                                     bit expected_valid, yd_cand_t expected_cand);
     bit injected;
     yd_cand_t expected;
-    if (cand_valid || model.stride.out_valid) begin
-      if (check(
-              "CAND",
-              cand_valid == model.stride.out_valid,
-              1'b0,
-              cand_valid ? $sformatf(
-                  "unexpected candidate %s", cand_text(cand)
-              ) : $sformatf(
-                  "missing candidate %s", cand_text(model.stride.out_cand))
-          ) && cand_valid) begin
-        injected = take_injection("CAND");
-        expected = model.stride.out_cand;
-        if (injected) expected.offset += 10'sd1;
-        void'(check(
-            "CAND",
-            cand == expected,
-            injected,
-            $sformatf(
-                "expected %s seen %s", cand_text(expected), cand_text(cand))
-        ));
+    if (!cand_valid && !expected_valid) return;
+    if (check(kind, cand_valid == expected_valid, 1'b0,
+              cand_valid ? $sformatf("unexpected candidate %s", cand_text(cand)) :
+                  $sformatf("missing candidate %s", cand_text(expected_cand))) && cand_valid) begin
+      injected = take_injection(kind);
+      expected = expected_cand;
+      if (injected) expected.offset += 10'sd1;
+      void'(check(kind, cand == expected, injected, $sformatf(
+                  "expected %s seen %s", cand_text(expected), cand_text(cand))));
+    end
+  endfunction
+
+  // Pushes of cycle t into the merge, the merge's drops and its pick
+  function automatic void cand_cycle(bit cand_valid[NumEng], yd_cand_t cand[NumEng],
+                                     logic [NumEng-1:0] fifo_drop, logic [NumEng-1:0] page_drop,
+                                     bit filter_valid, yd_filter_req_t filter);
+    yd_merge_kind_e kind[NumEng];
+    bit injected;
+    if (engine_on[YD_ENG_STREAM]) begin
+      cand_check("STREAM_CAND", cand_valid[YD_ENG_STREAM], cand[YD_ENG_STREAM],
+                 model.stream.out_valid, model.stream.out_cand);
+    end
+    if (engine_on[YD_ENG_STRIDE]) begin
+      cand_check("CAND", cand_valid[YD_ENG_STRIDE], cand[YD_ENG_STRIDE], model.stride.out_valid,
+                 model.stride.out_cand);
+    end
+    if (engine_on[YD_ENG_SPATIAL]) begin
+      cand_check("SPATIAL_CAND", cand_valid[YD_ENG_SPATIAL], cand[YD_ENG_SPATIAL],
+                 model.spatial.out_valid, model.spatial.out_cand);
+    end
+    for (int e = 0; e < NumEng; e++) begin
+      if (cand_valid[e]) events[{engine_name(e), " candidate pushed"}]++;
+    end
+
+    // Every engine's push goes into the merge model, checked or not
+    model.merge_step_all(cand_valid, cand, kind);
+    for (int e = 0; e < NumEng; e++) begin
+      if (kind[e] == MERGE_FIFO_DROP || kind[e] == MERGE_PAGE_DROP) begin
+        events[{"merge ", kind[e].name(), " ", engine_name(e)}]++;
+      end
+      void'(check("MERGE_DROP", fifo_drop[e] == (kind[e] == MERGE_FIFO_DROP) &&
+                  page_drop[e] == (kind[e] == MERGE_PAGE_DROP), 1'b0, $sformatf(
+                  "%s: FIFO drop %0d page drop %0d seen, model %s",
+                  engine_name(e),
+                  fifo_drop[e],
+                  page_drop[e],
+                  kind[e].name())));
+    end
+    injected = take_injection("PICK");
+    void'(check("PICK", filter_valid == model.pick_valid_q && (!filter_valid ||
+                filter == (model.pick_q ^ yd_filter_req_t'(injected))), injected, $sformatf(
+                "pick expected %0d line %h engine %0d level %0d, seen %0d line %h engine %0d level %0d",
+                model.pick_valid_q,
+                model.pick_q.line,
+                model.pick_q.engine,
+                model.pick_q.level,
+                filter_valid,
+                filter.line,
+                filter.engine,
+                filter.level)));
+  endfunction
+
+  // Degree caps of cycle t, used by the lookups of t. A disagreement turns the
+  // model over to the design's caps for the rest of the run, so the routing
+  // checks go on with the caps the design used.
+  function automatic void caps_cycle(yd_degree_t [NumEng-1:0] caps);
+    for (int e = 0; e < NumEng; e++) model.caps_in[e] = 32'(caps[e]);
+    if (model.follow_caps) begin
+      skip("CAP");
+      return;
+    end
+    for (int e = 0; e < NumEng; e++) begin
+      if (!check("CAP", 32'(caps[e]) == model.throttle.cap[e], 1'b0, $sformatf(
+                 "%s degree cap expected %0d seen %0d (window %0d issued, %0d unused)",
+                 engine_name(e),
+                 model.throttle.cap[e],
+                 caps[e],
+                 model.throttle.issued[e],
+                 model.throttle.unused[e]))) begin
+        model.follow_caps = 1'b1;
+        $display("SB cycle %0d: routing follows the design's degree caps from here", cycle);
+        return;
       end
     end
-    kind = model.merge_step(cand_valid, cand);
-    if (kind == MERGE_FIFO_DROP || kind == MERGE_PAGE_DROP) events[{"merge ", kind.name()}]++;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -988,6 +1207,8 @@ module yd_scoreboard
         yd_sample_out_t sample_out;
         yd_lookup_t lookup;
         yd_state_update_t updates[3];
+        bit cand_valid[NumEng];
+        yd_cand_t cand[NumEng];
         active = 1'b1;
         for (int x = 0; x < 3; x++) updates[x] = tb_top.u_dut.u_alloc_table.update_o[x];
 
@@ -999,13 +1220,48 @@ module yd_scoreboard
           tb_top.u_dut.u_sample_table.snap_ready_i,
           tb_top.u_dut.u_sample_table.snap_o
         );
+        caps_cycle(tb_top.u_dut.u_alloc_table.degree_cap_i);
+        model.flush_active = tb_top.u_dut.u_intake.flush_active_i === 1'b1;
         lookup = model.lookup();
         update_cycle(lookup, sample_out, updates);
         routed_cycle(tb_top.u_dut.u_alloc_table.routed_o,
                      tb_top.u_dut.u_stride_engine.train_drop_o);
-        cand_cycle(tb_top.u_dut.u_stride_engine.cand_valid_o, tb_top.u_dut.u_stride_engine.cand_o);
+        engines_routed(tb_top.u_dut.u_alloc_table.routed_o,
+                       tb_top.u_dut.u_stream_engine.train_drop_o,
+                       tb_top.u_dut.u_spatial_engine.train_drop_o,
+                       tb_top.u_dut.u_spatial_engine.update_drop_o,
+                       tb_top.u_dut.u_sample_table.flush_i === 1'b1);
+        cand_valid[YD_ENG_STREAM] = tb_top.u_dut.u_stream_engine.cand_valid_o === 1'b1;
+        cand_valid[YD_ENG_STRIDE] = tb_top.u_dut.u_stride_engine.cand_valid_o === 1'b1;
+        cand_valid[YD_ENG_SPATIAL] = tb_top.u_dut.u_spatial_engine.cand_valid_o === 1'b1;
+        cand_valid[YD_ENG_TEMPORAL] = tb_top.u_dut.u_temporal_engine.cand_valid_o === 1'b1;
+        cand[YD_ENG_STREAM] = tb_top.u_dut.u_stream_engine.cand_o;
+        cand[YD_ENG_STRIDE] = tb_top.u_dut.u_stride_engine.cand_o;
+        cand[YD_ENG_SPATIAL] = tb_top.u_dut.u_spatial_engine.cand_o;
+        cand[YD_ENG_TEMPORAL] = tb_top.u_dut.u_temporal_engine.cand_o;
+        activity_seen[YD_ENG_STREAM] += 64'(tb_top.u_dut.u_stream_engine.activity_o);
+        activity_seen[YD_ENG_SPATIAL] += 64'(tb_top.u_dut.u_spatial_engine.activity_o);
+        activity_seen[YD_ENG_TEMPORAL] += 64'(tb_top.u_dut.u_temporal_engine.activity_o);
+        activity_seen[YD_ENG_STRIDE] += 64'(tb_top.u_dut.u_stride_engine.table_read_o) +
+            64'(tb_top.u_dut.u_stride_engine.table_write_o);
+        drops_seen[YD_ENG_STREAM] += 64'(tb_top.u_dut.u_stream_engine.train_drop_o === 1'b1);
+        drops_seen[YD_ENG_STRIDE] += 64'(tb_top.u_dut.u_stride_engine.train_drop_o === 1'b1);
+        drops_seen[YD_ENG_SPATIAL] += 64'(tb_top.u_dut.u_spatial_engine.train_drop_o === 1'b1);
+        drops_seen[YD_ENG_TEMPORAL] += 64'(tb_top.u_dut.u_temporal_engine.train_drop_o === 1'b1);
+        cand_cycle(cand_valid, cand, tb_top.u_dut.u_cand_merge.evt_fifo_drop_o,
+                   tb_top.u_dut.u_cand_merge.evt_page_drop_o,
+                   tb_top.u_dut.u_cand_merge.filter_valid_o === 1'b1,
+                   tb_top.u_dut.u_cand_merge.filter_o);
 
-        // Registers for the next cycle
+        // Flush clear of the PC-keyed tables at the end of the cycle
+        if (tb_top.u_dut.u_sample_table.flush_i === 1'b1) begin
+          model.flush_clear();
+          events["flush clear"]++;
+        end
+
+        // Throttle counts, then the registers for the next cycle
+        model.throttle.step(model.cfg, model.now.accepted, model.now.issued.engine,
+                            tb_top.u_dut.fb_unused_i, tb_top.u_dut.fb_late_i);
         model.end_cycle(tb_top.u_dut.obs_i, tb_top.u_dut.congestion_i);
         if (tb_top.u_dut.psel_i && tb_top.u_dut.penable_i && tb_top.u_dut.pwrite_i &&
             tb_top.u_dut.pready_o) begin

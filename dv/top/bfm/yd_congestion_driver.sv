@@ -42,7 +42,13 @@ module yd_congestion_driver
     random_mode = 1'b1;
   endfunction
 
+  bit seeded = 1'b0;
+
   always @(posedge clk_i) begin
+    if (!seeded) begin
+      yd_tb_pkg::seed_process(2);
+      seeded = 1'b1;
+    end
     if (random_mode) begin
       if (hold_left == 0) begin
         level = YD_CONGESTION_W'($urandom);

@@ -47,7 +47,13 @@ module yd_issue_sink
   endfunction
 
   // Check that a presented prefetch holds until accepted, then draw ready for the next cycle
+  bit seeded = 1'b0;
+
   always @(posedge clk_i) begin
+    if (!seeded) begin
+      yd_tb_pkg::seed_process(3);
+      seeded = 1'b1;
+    end
     if (rst_ni !== 1'b1) begin
       waiting <= 1'b0;
     end else begin

@@ -203,8 +203,14 @@ module yd_l2_model
   end
 
   // Take in issued prefetches, complete due fills, drive one event per port and cycle
+  bit seeded = 1'b0;
+
   always @(posedge clk_i) begin
     automatic yd_line_t done[$];
+    if (!seeded) begin
+      yd_tb_pkg::seed_process(4);
+      seeded = 1'b1;
+    end
     now++;
     if (pf_valid_i === 1'b1 && pf_ready_i === 1'b1 && pf_i.fill == YD_FILL_L2) begin
       if (!present(pf_i.line) && !flight.exists(pf_i.line)) begin

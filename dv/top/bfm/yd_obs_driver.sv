@@ -159,8 +159,14 @@ module yd_obs_driver
   endfunction
 
   // Drive one record or an idle cycle per clock; idle payload carries noise
+  bit seeded = 1'b0;
+
   always @(posedge clk_i) begin
     yd_obs_t noise;
+    if (!seeded) begin
+      seed_process(1);
+      seeded = 1'b1;
+    end
     noise = yd_obs_t'({$urandom, $urandom, $urandom, $urandom});
     noise.valid = 1'b0;
     if (hold) begin

@@ -54,6 +54,14 @@ package yd_tb_pkg;
     return cfg;
   endfunction
 
+  // Seed the calling process from +SEED. Every process draws from its own generator, so
+  // each one that calls $urandom seeds itself once, with its own salt.
+  function automatic void seed_process(int unsigned salt);
+    int unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed * 32'd7919 + salt));
+  endfunction
+
   // Build a PC whose folded hash is the given value; variants differ in PC[32:1]
   function automatic yd_pc_t pc_for_hash(yd_pc_hash_t pc_hash, int unsigned variant);
     yd_pc_t pc;

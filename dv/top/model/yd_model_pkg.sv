@@ -393,6 +393,11 @@ package yd_model_pkg;
       asid = '0;
     endfunction
 
+    // Flush clear: the history goes, the current ASID stays
+    function void flush();
+      foreach (history_valid[i]) history_valid[i] = 1'b0;
+    endfunction
+
     function void shift_in(yd_line_t line);
       for (int i = YD_HISTORY_DEPTH - 1; i > 0; i--) begin
         history[i] = history[i-1];
@@ -534,6 +539,14 @@ package yd_model_pkg;
       touch(set, way);
     endfunction
 
+    // Flush clear: every entry invalid with its states UI, ages kept
+    function void flush();
+      for (int i = 0; i < NumEntries; i++) begin
+        valid[i] = 1'b0;
+        for (int e = 0; e < NumEng; e++) state[i][e] = YD_ST_UI;
+      end
+    endfunction
+
     function void set_states(int unsigned entry, yd_states_t new_states);
       for (int e = 0; e < NumEng; e++) state[entry][e] = new_states[e];
     endfunction
@@ -626,6 +639,18 @@ package yd_model_pkg;
       demand_count[undo_entry] = undo_demand_count;
       dead_count[undo_entry] = undo_dead_count;
       exact[undo_entry] = undo_exact;
+    endfunction
+
+    // Flush clear: demand and dead counters, filter flags and the evaluation
+    // queue; the counts stay, because every later use follows an allocation
+    function void flush();
+      for (int i = 0; i < NumEntries; i++) begin
+        demand_count[i] = 0;
+        dead_count[i] = 0;
+        filter_flag[i] = 1'b0;
+      end
+      queue.delete();
+      undo_valid = 1'b0;
     endfunction
 
     function void drop_queued(int unsigned entry);
@@ -807,6 +832,10 @@ package yd_model_pkg;
       pending.delete();
       out_valid = 1'b0;
       out_cand  = '0;
+    endfunction
+
+    function void flush();
+      foreach (valid[i]) valid[i] = 1'b0;
     endfunction
 
     // Candidates a demand would push if it trained now; the table is left alone
@@ -1007,6 +1036,40 @@ package yd_model_pkg;
           kind = MERGE_PUSHED;
         end else begin
           kind = MERGE_FIFO_DROP;
+        end
+      end
+      return picked;
+    endfunction
+
+    // One cycle with a push from every engine: arrivals, the pick, then the
+    // arrivals that found their FIFO full and got in behind a picked head
+    function bit step_all(bit cand_valid[NumEng], yd_cand_t cand[NumEng],
+                          output yd_merge_kind_e kind[NumEng], output yd_filter_req_t req);
+      yd_filter_req_t arriving[NumEng];
+      bit held[NumEng];
+      bit picked;
+      for (int e = 0; e < NumEng; e++) begin
+        kind[e] = MERGE_IDLE;
+        held[e] = 1'b0;
+        arriving[e] = request(cand[e]);
+        if (!cand_valid[e]) continue;
+        if (!same_page(arriving[e].line, cand[e].trigger, cand[e].huge)) begin
+          kind[e] = MERGE_PAGE_DROP;
+        end else if (fifo[e].size() < YD_CAND_FIFO_DEPTH) begin
+          fifo[e].push_back(arriving[e]);
+          kind[e] = MERGE_PUSHED;
+        end else begin
+          held[e] = 1'b1;
+        end
+      end
+      picked = pick(req);
+      for (int e = 0; e < NumEng; e++) begin
+        if (!held[e]) continue;
+        if (picked && int'(last_grant) == e) begin
+          fifo[e].push_back(arriving[e]);
+          kind[e] = MERGE_PUSHED;
+        end else begin
+          kind[e] = MERGE_FIFO_DROP;
         end
       end
       return picked;
@@ -1294,6 +1357,58 @@ package yd_model_pkg;
   `include "yd_model_spatial.svh"
   `include "yd_model_temporal.svh"
 
+  // ---------------------------------------------------------------------
+  // Throttle
+  // ---------------------------------------------------------------------
+
+  // The cap moves at the end of the cycle whose issue closes a window, after
+  // the feedback of that cycle is counted
+  class yd_throttle_model;
+    int unsigned cap[NumEng];
+    int unsigned issued[NumEng];
+    int unsigned unused[NumEng];
+    int unsigned late[NumEng];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int e = 0; e < NumEng; e++) begin
+        cap[e] = YD_MAX_DEGREE;
+        issued[e] = 0;
+        unused[e] = 0;
+        late[e] = 0;
+      end
+    endfunction
+
+    function void step(yd_cfg_t cfg, bit issue_valid, yd_engine_e issue_engine,
+                       yd_feedback_t fb_unused, yd_feedback_t fb_late);
+      int unsigned limit;
+
+      // A window of zero turns the throttle off
+      if (cfg.throttle_window == 0) begin
+        reset();
+        return;
+      end
+      if (fb_unused.valid && unused[fb_unused.engine] < 255) unused[fb_unused.engine]++;
+      if (fb_late.valid && late[fb_late.engine] < 255) late[fb_late.engine]++;
+      if (!issue_valid) return;
+      issued[issue_engine]++;
+      if (issued[issue_engine] < 32'(cfg.throttle_window)) return;
+      // Compare with the window setting, which can be below the count after a write
+      limit = 32'(cfg.throttle_unused) * 32'(cfg.throttle_window);
+      if (256 * unused[issue_engine] > limit) begin
+        if (cap[issue_engine] > 1) cap[issue_engine]--;
+      end else if (512 * unused[issue_engine] < limit) begin
+        if (cap[issue_engine] < YD_MAX_DEGREE) cap[issue_engine]++;
+      end
+      issued[issue_engine] = 0;
+      unused[issue_engine] = 0;
+      late[issue_engine] = 0;
+    endfunction
+  endclass
+
   // A cycle is stepped in this order: sandbox_compare, issue (after the
   // caller has checked the issue port), sample, lookup, the state updates,
   // stride, merge, end_cycle. The caller passes in what it observed where a
@@ -1304,9 +1419,20 @@ package yd_model_pkg;
     yd_alloc_model alloc;
     yd_sample_model sample;
     yd_stride_model stride;
+    yd_stream_model stream;
+    yd_spatial_model spatial;
     yd_merge_model merge;
     yd_sandbox_model sandbox;
     yd_queue_model queue;
+    yd_throttle_model throttle;
+
+    // Degree caps the routing uses: the throttle model's, or the design's
+    // when follow_caps is set
+    bit follow_caps;
+    int unsigned caps_in[NumEng];
+
+    // Flush state as the design's controller drives it
+    bit flush_active;
 
     longint cycle;
     yd_obs_t obs_q;
@@ -1328,9 +1454,13 @@ package yd_model_pkg;
       alloc   = new();
       sample  = new(alloc);
       stride  = new();
+      stream  = new();
+      spatial = new();
       merge   = new();
       sandbox = new();
       queue   = new();
+      throttle = new();
+      follow_caps = 1'b0;
       reset();
     endfunction
 
@@ -1340,10 +1470,15 @@ package yd_model_pkg;
       alloc.reset();
       sample.reset();
       stride.reset();
+      stream.reset();
+      spatial.reset();
       merge.reset();
       sandbox.reset();
       queue.reset();
+      throttle.reset();
+      for (int e = 0; e < NumEng; e++) caps_in[e] = YD_MAX_DEGREE;
       cycle = 0;
+      flush_active = 1'b0;
       obs_q = '0;
       congestion_q = '0;
       lookup_q = no_lookup();
@@ -1443,8 +1578,8 @@ package yd_model_pkg;
       yd_states_t route_states;
       int unsigned caps[NumEng];
       lookup_d = no_lookup();
-      if (intake.record(obs_q, cfg, 1'b0, demand) != INTAKE_DEMAND) return lookup_d;
-      for (int e = 0; e < NumEng; e++) caps[e] = YD_MAX_DEGREE;
+      if (intake.record(obs_q, cfg, flush_active, demand) != INTAKE_DEMAND) return lookup_d;
+      for (int e = 0; e < NumEng; e++) caps[e] = follow_caps ? caps_in[e] : throttle.cap[e];
       lookup_d.valid  = 1'b1;
       lookup_d.demand = demand;
       alloc.lookup(demand.pc_hash, lookup_d.entry, lookup_d.allocated, route_states,
@@ -1479,6 +1614,30 @@ package yd_model_pkg;
       return kind;
     endfunction
 
+    // Pushes of all four engines in one cycle
+    function void merge_step_all(bit cand_valid[NumEng], yd_cand_t cand[NumEng],
+                                 output yd_merge_kind_e kind[NumEng]);
+      pick_valid_q = merge.step_all(cand_valid, cand, kind, pick_q);
+    endfunction
+
+    // Routed demand of n+2 trained by the stream engine, unless dropped
+    function void stream_train(yd_routed_t routed, bit dropped, ref yd_cand_t cands[$]);
+      cands.delete();
+      if (!routed.demand.valid || !routed.route.eng[YD_ENG_STREAM].train || dropped) return;
+      stream.take(routed.demand, 32'(routed.route.eng[YD_ENG_STREAM].degree),
+                  routed.route.eng[YD_ENG_STREAM].level, cands);
+    endfunction
+
+    // Flush clear at the end of the cycle: the PC-keyed tables of intake,
+    // allocation, sample table and stride engine. The stream and spatial
+    // models take the flush in their own cycle step.
+    function void flush_clear();
+      intake.flush();
+      alloc.flush();
+      sample.flush();
+      stride.flush();
+    endfunction
+
     // Registers at the clock edge
     function void end_cycle(yd_obs_t obs, logic [YD_CONGESTION_W-1:0] congestion);
       lookup_q = lookup_d;
@@ -1487,6 +1646,8 @@ package yd_model_pkg;
       obs_q = obs;
       congestion_q = congestion;
       stride.end_cycle();
+      stream.end_cycle();
+      spatial.end_cycle();
       cycle++;
     endfunction
   endclass

@@ -748,6 +748,9 @@ task automatic test_l3_pinning_backpressure();
     if (pf_log.size() - first < 30) fail("queue was not filled by the backpressure round");
   end
 
+  // Run the stride engine alone, so only its lines compete for the two sets
+  reg_write(YD_REG_CTRL, 32'h32);
+
   // Stride 32 walks on 2 MB pages put every line into two sandbox sets, which fill with
   // pinned entries
   begin

@@ -17,12 +17,25 @@ function automatic logic [31:0] reg_reset_value(yd_reg_addr_t addr);
     12'h014: return 32'h0000_0096;
     12'h018: return 32'h0002_3699;
     12'h01C: return 32'h0000_4040;
+    12'h040, 12'h044, 12'h048, 12'h04C: return 32'h0900_0000;
     default: return 32'h0000_0000;
   endcase
 endfunction
 
+// Named registers of the map, and the read-write ones among them
+localparam int unsigned SpecRegs = 14;
+localparam yd_reg_addr_t SpecRegAddr[SpecRegs] = '{
+    12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024,
+    12'h040, 12'h044, 12'h048, 12'h04C
+};
+localparam int unsigned FirstWritable = 1;
+localparam int unsigned LastWritable = 7;
+
 function automatic bit reg_mapped(yd_reg_addr_t addr);
-  return {addr[11:2], 2'b00} <= 12'h020;
+  yd_reg_addr_t word;
+  word = {addr[11:2], 2'b00};
+  foreach (SpecRegAddr[r]) if (SpecRegAddr[r] == word) return 1'b1;
+  return word >= 12'h100 && word <= 12'h1FC;
 endfunction
 
 function automatic logic [8:0] at_most_256(logic [8:0] value);
@@ -85,9 +98,28 @@ task automatic test_smoke();
   expected = check_stride_replay("smoke");
   check_issued_from_candidates("smoke");
 
-  // Every candidate of this trace is a new line, so each one is issued once
-  if (expected < 20 || pf_log.size() != expected) begin
-    fail($sformatf("%0d prefetches issued for %0d candidates", pf_log.size(), expected));
+  // Every distinct candidate line of this short trace is issued exactly once, whichever
+  // engine pushed it first
+  begin
+    bit lines[yd_line_t];
+    bit issued[yd_line_t];
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      foreach (engine_cand_log[e][i]) begin
+        yd_cand_t cand;
+        cand = engine_cand_log[e][i].cand;
+        lines[line_add(cand.trigger, longint'(cand.offset))] = 1'b1;
+      end
+    end
+    foreach (pf_log[i]) begin
+      if (issued.exists(pf_log[i].req.line)) begin
+        fail($sformatf("line %h issued twice", pf_log[i].req.line));
+      end
+      issued[pf_log[i].req.line] = 1'b1;
+    end
+    if (expected < 20 || pf_log.size() != lines.num()) begin
+      fail($sformatf("%0d prefetches issued for %0d distinct candidate lines (%0d from stride)",
+                     pf_log.size(), lines.num(), expected));
+    end
   end
   note($sformatf(
        "%0d demands, %0d candidates, %0d prefetches",
@@ -244,28 +276,35 @@ endfunction
 task automatic check_reset_registers(string what, logic [31:0] epoch = 32'h64);
   logic [31:0] data;
   logic [31:0] expected;
-  for (int r = 0; r < YD_REG_NUM; r++) begin
-    reg_read(YD_REG_OFFSET_TABLE[r], data);
-    expected = YD_REG_OFFSET_TABLE[r] == YD_REG_EPOCH ? epoch :
-        reg_reset_value(YD_REG_OFFSET_TABLE[r]);
+  for (int unsigned addr = 0; addr <= 12'h020; addr += 4) begin
+    reg_read(yd_reg_addr_t'(addr), data);
+    expected = addr == YD_REG_EPOCH ? epoch : reg_reset_value(yd_reg_addr_t'(addr));
     if (data != expected) begin
-      fail($sformatf(
-           "%s: register %h reads %h after reset, expected %h",
-           what,
-           YD_REG_OFFSET_TABLE[r],
-           data,
-           expected
-           ));
+      fail($sformatf("%s: register %h reads %h after reset, expected %h", what, addr, data,
+                     expected));
     end
   end
 endtask
 
-// Watch that no metadata response arrives for a number of cycles
+// Watch that every metadata response answers a request made after the reset
 task automatic expect_no_md_response(int unsigned cycles);
+  bit outstanding[int unsigned];
+  int unsigned answered;
+  answered = 0;
   repeat (cycles) begin
     @(negedge clk);
-    if (md_rsp_valid) fail("a metadata response from before the reset arrived after it");
+    if (md_rsp_valid && md_rsp_ready) begin
+      if (!outstanding.exists(md_rsp.tag)) begin
+        fail($sformatf("a metadata response with tag %0d from before the reset arrived after it",
+                       md_rsp.tag));
+      end
+      outstanding.delete(md_rsp.tag);
+      answered++;
+    end
+    if (md_req_valid && md_req_ready) outstanding[md_req.tag] = 1'b1;
   end
+  note($sformatf("%0d metadata responses after the reset, each to a request made after it",
+                 answered));
 endtask
 
 bit held_done;
@@ -408,7 +447,6 @@ task automatic first_cycle_round(int unsigned round);
       u_obs.push(make_obs(pc_p, line_add(base, 1), 16'h0001), 0);
       u_obs.push(make_obs(pc_p, line_add(base, 2), 16'h0001), 0);
       u_obs.push(make_obs(pc_q, line_add(base, 4096), 16'h0002), 0);
-      u_obs.push(make_obs(pc_q, line_add(base, 8192), 16'h0002), 0);
       u_l2.inject_unused(YD_ENG_STRIDE, line_add(base, 7));
       u_l2.inject_late(YD_ENG_STRIDE, line_add(base, 8));
       if (u_md.inject_unexpected(0) < 0) fail("no free tag to inject");
@@ -451,9 +489,13 @@ task automatic first_cycle_round(int unsigned round);
          ));
   end
 
-  // Records: taken from R, the one at E1 ignored, the new ASID dropped once
-  if (routed_log.size() != 4) begin
-    fail($sformatf("round %0d: %0d demands, expected 4", round, routed_log.size()));
+  // Records: taken from R, the one at E1 ignored, the new ASID dropped with a flush request
+  if (routed_log.size() != 3) begin
+    fail($sformatf("round %0d: %0d demands, expected 3", round, routed_log.size()));
+  end
+  if (flush_req_log.size() != 1 || flush_req_log[0] != r + 4) begin
+    fail($sformatf("round %0d: %0d flush requests, expected one in R+4", round,
+                   flush_req_log.size()));
   end
   for (int i = 0; i < 3; i++) begin
     if (routed_log[i].cycle != r + 2 + i || routed_log[i].routed.demand.line != line_add(
@@ -467,11 +509,6 @@ task automatic first_cycle_round(int unsigned round);
            routed_log[i].cycle - r
            ));
     end
-  end
-  if (routed_log[3].cycle != r + 6 || routed_log[3].routed.demand.line != line_add(
-          base, 8192
-      )) begin
-    fail($sformatf("round %0d: record with the new ASID not handled as the first change", round));
   end
 
   // First prefetch in R+8
@@ -487,6 +524,14 @@ task automatic first_cycle_round(int unsigned round);
          )
          ));
   end
+
+  // After the flush the new ASID is current, so its next record is a demand
+  while (u_dut.u_intake.flush_active_i === 1'b1) @(negedge clk);
+  u_obs.push(make_obs(pc_q, line_add(base, 8192), 16'h0002), 0);
+  wait_cycles(10);
+  if (routed_log.size() != 4 || routed_log[3].routed.demand.line != line_add(base, 8192)) begin
+    fail($sformatf("round %0d: record with the new ASID after the flush is not a demand", round));
+  end
   note($sformatf("round %0d: every port used in cycle R behaved as specified", round));
 endtask
 
@@ -497,7 +542,7 @@ endtask
 
 // Registers: reset values, writes with strobes and clamps, errors, first cycle, reset
 task automatic test_regs();
-  logic [31:0] image[YD_REG_NUM];
+  logic [31:0] image[SpecRegs];
   logic [31:0] data;
   logic err;
   bit completed;
@@ -505,22 +550,21 @@ task automatic test_regs();
   begin_test(100_000);
 
   // Reset values, also at the byte addresses inside each word
-  for (int r = 0; r < YD_REG_NUM; r++) begin
+  for (int r = 0; r < SpecRegs; r++) begin
     for (int b = 0; b < 4; b++) begin
-      apb_read(YD_REG_OFFSET_TABLE[r] | 12'(b), data, err);
-      if (err || data != reg_reset_value(YD_REG_OFFSET_TABLE[r])) begin
-        fail($sformatf(
-             "register %h reads %h (error %b), reset value %h",
-             YD_REG_OFFSET_TABLE[r] | 12'(b),
-             data,
-             err,
-             reg_reset_value(
-                 YD_REG_OFFSET_TABLE[r]
-             )
-             ));
+      apb_read(SpecRegAddr[r] | 12'(b), data, err);
+      if (err || data != reg_reset_value(SpecRegAddr[r])) begin
+        fail($sformatf("register %h reads %h (error %b), reset value %h", SpecRegAddr[r] | 12'(b),
+                       data, err, reg_reset_value(SpecRegAddr[r])));
       end
     end
-    image[r] = reg_reset_value(YD_REG_OFFSET_TABLE[r]);
+    image[r] = reg_reset_value(SpecRegAddr[r]);
+  end
+
+  // Every event counter is zero with no traffic since reset
+  for (int unsigned addr = 12'h100; addr <= 12'h1FC; addr += 4) begin
+    apb_read(yd_reg_addr_t'(addr), data, err);
+    if (err || data != 0) fail($sformatf("counter word %h reads %h (error %b)", addr, data, err));
   end
   note("reset values read back");
 
@@ -529,7 +573,7 @@ task automatic test_regs();
     int r;
     logic [31:0] wdata;
     logic [3:0] strb;
-    r = 1 + $urandom % (YD_REG_NUM - 2);
+    r = FirstWritable + $urandom % (LastWritable - FirstWritable + 1);
     case ($urandom % 4)
       0: wdata = $urandom;
       1: wdata = $urandom & 32'h0101_0F0F;
@@ -537,15 +581,15 @@ task automatic test_regs();
       default: wdata = 32'hFFFF_FFFF;
     endcase
     strb = ($urandom % 3 == 0) ? 4'hf : 4'($urandom);
-    addr = YD_REG_OFFSET_TABLE[r] | 12'($urandom % 4);
+    addr = SpecRegAddr[r] | 12'($urandom % 4);
     apb_write(addr, wdata, err, strb);
     if (err) fail($sformatf("write of %h to %h returned PSLVERR", wdata, addr));
-    image[r] = reg_after_write(YD_REG_OFFSET_TABLE[r], image[r], wdata, strb);
-    apb_read(YD_REG_OFFSET_TABLE[r], data, err);
+    image[r] = reg_after_write(SpecRegAddr[r], image[r], wdata, strb);
+    apb_read(SpecRegAddr[r], data, err);
     if (err || data != image[r]) begin
       fail($sformatf(
            "register %h reads %h after writing %h with strobes %b, expected %h",
-           YD_REG_OFFSET_TABLE[r],
+           SpecRegAddr[r],
            data,
            wdata,
            strb,
@@ -555,20 +599,18 @@ task automatic test_regs();
   end
 
   // Every strobe pattern on every writable register
-  for (int r = 1; r < YD_REG_NUM - 1; r++) begin
+  for (int r = FirstWritable; r <= LastWritable; r++) begin
     for (int strb = 0; strb < 16; strb++) begin
       logic [31:0] wdata;
       wdata = $urandom;
-      apb_write(YD_REG_OFFSET_TABLE[r], wdata, err, 4'(strb));
-      if (err)
-        fail($sformatf("write to %h with strobes %b returned PSLVERR", YD_REG_OFFSET_TABLE[r], strb
-             ));
-      image[r] = reg_after_write(YD_REG_OFFSET_TABLE[r], image[r], wdata, 4'(strb));
-      apb_read(YD_REG_OFFSET_TABLE[r], data, err);
+      apb_write(SpecRegAddr[r], wdata, err, 4'(strb));
+      if (err) fail($sformatf("write to %h with strobes %b returned PSLVERR", SpecRegAddr[r], strb));
+      image[r] = reg_after_write(SpecRegAddr[r], image[r], wdata, 4'(strb));
+      apb_read(SpecRegAddr[r], data, err);
       if (err || data != image[r]) begin
         fail($sformatf(
              "register %h reads %h after strobes %b, expected %h",
-             YD_REG_OFFSET_TABLE[r],
+             SpecRegAddr[r],
              data,
              strb,
              image[r]
@@ -614,31 +656,46 @@ task automatic test_regs();
   reg_write(YD_REG_THRESH, 32'h0000_00FF, 4'b0001);
   reg_read(YD_REG_THRESH, data);
   if (data != 32'h0000_0100) fail($sformatf("THRESH merge then clamp reads %h", data));
-  for (int r = 0; r < YD_REG_NUM; r++) begin
-    apb_read(YD_REG_OFFSET_TABLE[r], image[r], err);
+  for (int r = 0; r < SpecRegs; r++) begin
+    apb_read(SpecRegAddr[r], image[r], err);
   end
 
-  // Errors: ID writes and every unmapped word, reads return zero, nothing changes
-  apb_write(YD_REG_ID, 32'h1234_5678, err);
-  if (!err) fail("write to ID did not return PSLVERR");
+  // Errors: writes to read-only registers, and every unmapped word, whose reads return zero
+  foreach (SpecRegAddr[r]) begin
+    if (SpecRegAddr[r] == YD_REG_ID || SpecRegAddr[r] >= 12'h040) begin
+      apb_write(SpecRegAddr[r], 32'h1234_5678, err);
+      if (!err) fail($sformatf("write to read-only %h did not return PSLVERR", SpecRegAddr[r]));
+    end
+  end
+  for (int i = 0; i < 8; i++) begin
+    addr = 12'h100 + 12'($urandom % 256);
+    apb_write(addr, $urandom, err, 4'hf);
+    if (!err) fail($sformatf("write to counter word %h did not return PSLVERR", addr));
+  end
   for (int i = 0; i < 200; i++) begin
-    if (i < 56) addr = 12'h024 + 12'(4 * i);
-    else if (i < 120) addr = 12'h100 + 12'(4 * (i - 56));
+    if (i < 6) addr = 12'h028 + 12'(4 * i);
+    else if (i < 50) addr = 12'h050 + 12'(4 * (i - 6));
     else addr = 12'h200 + 12'($urandom % 12'hE00);
     if (i % 7 == 0) addr[1:0] = 2'($urandom);
+    if (reg_mapped(addr)) fail($sformatf("test error: %h is mapped", addr));
     apb_read(addr, data, err);
     if (!err || data != 0)
       fail($sformatf("read of unmapped %h: data %h error %b", addr, data, err));
     apb_write(addr, $urandom, err, 4'($urandom));
     if (!err) fail($sformatf("write to unmapped %h did not return PSLVERR", addr));
   end
-  for (int r = 0; r < YD_REG_NUM; r++) begin
-    apb_read(YD_REG_OFFSET_TABLE[r], data, err);
+  for (int r = 0; r < SpecRegs; r++) begin
+    apb_read(SpecRegAddr[r], data, err);
     if (data != image[r]) begin
-      fail($sformatf("register %h changed to %h by an erroneous write", YD_REG_OFFSET_TABLE[r], data
-           ));
+      fail($sformatf("register %h changed to %h by an erroneous write", SpecRegAddr[r], data));
     end
   end
+
+  // The write-only COUNTER_CTRL takes a write and reads zero, both without error
+  apb_write(YD_REG_COUNTER_CTRL, 32'h1, err);
+  if (err) fail("write to COUNTER_CTRL returned PSLVERR");
+  apb_read(YD_REG_COUNTER_CTRL, data, err);
+  if (err || data != 0) fail($sformatf("COUNTER_CTRL reads %h (error %b)", data, err));
   note("error responses checked");
 
   // Write then read in the next transfer
@@ -863,6 +920,7 @@ task automatic test_throughput();
        train_drop_log.size(),
        pf_log.size()
        ));
+  note($sformatf("%0d records, %s", obs_log.size(), drops_text()));
   void'(check_stride_replay("throughput"));
 endtask
 
@@ -934,6 +992,10 @@ task automatic test_latency();
   pc_b   = pc_for_hash(10'h2c5, 0);
   line_a = 50'h10_0000;
   line_b = 50'h20_0000;
+
+  // The target is stated for the stride engine alone. Another engine would push the same
+  // lines as older or equal-level candidates, which the measurement rule excludes.
+  reg_write(YD_REG_CTRL, {25'd0, 1'b0, 1'b1, 1'b0, 4'b0010});
   set_epoch_len(16);
   train_to_ia(pc_a, line_a, 1, 1);
   train_to_ia(pc_b, line_b, 1, 1);

@@ -1,3 +1,4 @@
 rtl/pkg/yd_pkg.sv
++incdir+dv/top/model
 dv/top/model/yd_model_pkg.sv
 dv/unit/ref_model/tb_ref_model.sv

@@ -510,6 +510,289 @@ module tb_ref_model;
     check(lines == "" && stride.confidence[7'h46] == 0, "tag miss replaces the entry");
   endtask
 
+  // Train the stream model and return the candidate lines as text
+  function automatic string stream_lines(yd_stream_model stream, yd_line_t line, int unsigned degree,
+                                         bit huge = 0);
+    yd_cand_t cands[$];
+    string text;
+    stream.train(dem(47'h77, line, huge), degree, 3'd2, cands);
+    text = "";
+    foreach (cands[i]) begin
+      text = {text, $sformatf("%0d@%0d ", cand_line(cands[i]), int'(cands[i].offset))};
+    end
+    return text;
+  endfunction
+
+  task automatic test_stream();
+    yd_stream_model stream;
+    string lines;
+    yd_line_t base;
+    yd_cand_t cands[$];
+    int first;
+    $display("test stream engine");
+    stream = new();
+
+    // Region 100 spans lines 6400..6463; direction from three accesses
+    base = 50'd6400;
+    lines = stream_lines(stream, base + 10, 3);
+    check(lines == "" && stream.last_tracker == 0 && stream.last_kind == STREAM_ALLOC,
+          "miss allocates tracker 0");
+    lines = stream_lines(stream, base + 11, 3);
+    check(lines == "" && stream.run[0] == 1, "first move gives run 1");
+    lines = stream_lines(stream, base + 12, 3);
+    check(lines == "6413@1 6414@2 6415@3 ", {"second move trains: ", lines});
+    lines = stream_lines(stream, base + 13, 3);
+    check(lines == "6416@3 ", {"steady state pushes one line: ", lines});
+    lines = stream_lines(stream, base + 15, 3);
+    check(lines == "6417@2 6418@3 ", {"jump of two: ", lines});
+    lines = stream_lines(stream, base + 15, 3);
+    check(lines == "" && stream.last_kind == STREAM_SAME && stream.ahead[0] == 3,
+          "same line changes nothing");
+    lines = stream_lines(stream, base + 16, 6);
+    check(lines == "6419@3 6420@4 6421@5 6422@6 ", {"raised degree: ", lines});
+    lines = stream_lines(stream, base + 17, 2);
+    check(lines == "" && stream.ahead[0] == 5, {"lowered degree keeps the frontier: ", lines});
+
+    // Reversal: one move down gives run 1, the next trains downward
+    lines = stream_lines(stream, base + 16, 3);
+    check(lines == "" && stream.run[0] == 1 && stream.down[0] && stream.ahead[0] == 0,
+          {"reversal: ", lines});
+    lines = stream_lines(stream, base + 15, 3);
+    check(lines == "6414@-1 6413@-2 6412@-3 ", {"down after reversal: ", lines});
+    lines = stream_lines(stream, base + 40, 3);
+    check(lines == "" && stream.run[0] == 1 && !stream.down[0], {"reversal by a jump: ", lines});
+
+    // Region 101 (6464..6527): the frontier stops at the edge
+    base = 50'd6464;
+    void'(stream_lines(stream, base + 58, 5));
+    void'(stream_lines(stream, base + 59, 5));
+    lines = stream_lines(stream, base + 60, 5);
+    check(lines == "6525@1 6526@2 6527@3 ", {"upper edge: ", lines});
+    lines = stream_lines(stream, base + 61, 5);
+    check(lines == "" && stream.ahead[1] == 2, {"at the edge: ", lines});
+    lines = stream_lines(stream, base + 62, 5);
+    check(lines == "" && stream.ahead[1] == 1, {"edge again: ", lines});
+
+    // Region 102 (6528..6591) downward to line 0 of the region
+    base = 50'd6528;
+    void'(stream_lines(stream, base + 4, 3));
+    void'(stream_lines(stream, base + 3, 3));
+    lines = stream_lines(stream, base + 2, 3);
+    check(lines == "6529@-1 6528@-2 ", {"lower edge: ", lines});
+
+    // The same lines on a 2 MB page belong to another tracker
+    base = 50'd6400;
+    lines = stream_lines(stream, base + 20, 3, 1'b1);
+    check(lines == "" && stream.last_tracker == 3 && stream.last_kind == STREAM_ALLOC,
+          "huge page allocates its own tracker");
+    void'(stream_lines(stream, base + 21, 3, 1'b1));
+    lines = stream_lines(stream, base + 22, 9, 1'b1);
+    check(lines == "6423@1 6424@2 6425@3 6426@4 6427@5 6428@6 6429@7 6430@8 6431@9 ",
+          {"huge page, degree 9: ", lines});
+    lines = stream_lines(stream, base + 63, 3, 1'b1);
+    check(lines == "6464@1 6465@2 6466@3 ", {"huge page crosses 4 KB: ", lines});
+
+    // A region whose tag folds equal shares the tracker
+    lines = stream_lines(stream, (50'd6528 ^ (50'd1 << 22) ^ (50'd1 << 38)) + 1, 3);
+    check(stream.last_tracker == 2 && stream.last_kind == STREAM_MOVE, "aliased region shares");
+
+    // LRU: fill all 32, touch tracker 0, and the next region takes tracker 4
+    for (int r = 0; r < 28; r++) void'(stream_lines(stream, set0_line(200 + r), 3));
+    check(stream.valid_trackers() == 32, "32 trackers valid");
+    void'(stream_lines(stream, 50'd6400 + 30, 3));
+    void'(stream_lines(stream, 50'd6464 + 30, 3));
+    void'(stream_lines(stream, 50'd6528 + 30, 3));
+    void'(stream_lines(stream, 50'd6400 + 30, 3, 1'b1));
+    check(stream.rank[4] == 31, $sformatf("tracker 4 is least recent (rank %0d)", stream.rank[4]));
+    lines = stream_lines(stream, 50'd64 * 300, 3);
+    check(stream.last_tracker == 4 && stream.find(50'd64 * 200, 1'b0) < 0,
+          $sformatf("33rd region evicts tracker %0d", stream.last_tracker));
+
+    // Drop rule: a job of nine on the port and three waiting
+    stream = new();
+    for (int r = 0; r < 4; r++) begin
+      for (int p = 0; p < 3; p++) begin
+        stream.take(dem(47'h77, set0_line(400 + r) + 50'(p)), 9, 3'd0, cands);
+      end
+      if (r == 0) stream.end_cycle();
+    end
+    check(stream.jobs_waiting() == 3, $sformatf("three jobs wait (%0d)", stream.jobs_waiting()));
+    check(stream.drop_rule(1) && !stream.drop_rule(0), "full buffer drops a job, not an empty one");
+    for (int c = 0; c < 7; c++) stream.end_cycle();
+    check(stream.drop_rule(1), "two left on the port job");
+    stream.end_cycle();
+    check(!stream.drop_rule(1), "last candidate of the port job leaves room");
+    first = stream.outstanding();
+    check(first == 28, $sformatf("28 candidates outstanding (%0d)", first));
+  endtask
+
+  // One spatial cycle: the training of the previous lookup, then this lookup
+  typedef struct {
+    bit evicted;
+    bit update_drop;
+    int unsigned activity;
+    yd_cand_t cands[$];
+  } spatial_cycle_t;
+
+  function automatic spatial_cycle_t spatial_cycle(yd_spatial_model sp, bit routed,
+                                                   yd_demand_t routed_demand, bit lookup,
+                                                   yd_demand_t lookup_demand, int unsigned degree,
+                                                   bit flush = 0);
+    spatial_cycle_t r;
+    yd_spatial_update_t update;
+    r.evicted = 1'b0;
+    update.row = 0;
+    update.footprint = '0;
+    if (routed) r.evicted = sp.take(routed_demand, degree, 3'd1, r.cands, update);
+    sp.history_cycle(lookup, lookup_demand.line, lookup_demand.pc_hash, r.evicted, update, flush);
+    r.update_drop = sp.update_drop;
+    r.activity = sp.activity;
+    sp.end_cycle();
+    return r;
+  endfunction
+
+  // Demands back to back through the spatial pipeline; returns the pushed lines
+  function automatic string spatial_run(yd_spatial_model sp, yd_demand_t demands[$],
+                                        int unsigned degree, output int unsigned update_drops);
+    string text;
+    spatial_cycle_t r;
+    text = "";
+    update_drops = 0;
+    for (int c = 0; c <= demands.size() + 12; c++) begin
+      bit routed;
+      bit lookup;
+      routed = c >= 1 && c <= demands.size();
+      lookup = c < demands.size();
+      r = spatial_cycle(sp, routed, routed ? demands[c-1] : '0, lookup, lookup ? demands[c] : '0,
+                        degree);
+      update_drops += 32'(r.update_drop);
+      if (sp.out_valid) begin
+        text = {text, $sformatf("%0d@%0d ", cand_line(sp.out_cand), int'(sp.out_cand.offset))};
+      end
+    end
+    return text;
+  endfunction
+
+  task automatic test_spatial();
+    yd_spatial_model sp;
+    yd_demand_t demands[$];
+    yd_pc_t pc;
+    yd_pc_hash_t hash;
+    string lines;
+    int unsigned drops;
+    int unsigned row;
+    spatial_cycle_t r;
+    $display("test spatial engine");
+    sp = new();
+    pc = 47'h3a1;
+    hash = model_pc_hash(pc);
+
+    // Hashes worked by hand
+    check(yd_spatial_model::pattern_index(10'h3a1, 5) == 32'h0a4, "pattern index");
+    check(yd_spatial_model::region_tag(50'h1_2345_6789_abcd) ==
+          (16'h4d5e ^ 16'h2b3c ^ 16'h091a), $sformatf("region tag %h",
+          yd_spatial_model::region_tag(50'h1_2345_6789_abcd)));
+
+    // 32 regions at trigger 4 touching 6 and 9: no eviction, no candidate
+    for (int k = 0; k < 32; k++) begin
+      demands.push_back(dem(pc, 50'h80_0000 + 32 * k + 4));
+      demands.push_back(dem(pc, 50'h80_0000 + 32 * k + 6));
+      demands.push_back(dem(pc, 50'h80_0000 + 32 * k + 9));
+    end
+    lines = spatial_run(sp, demands, 3, drops);
+    row = yd_spatial_model::pattern_index(hash, 4);
+    check(lines == "" && sp.valid_rows() == 0 && sp.updates_made == 0,
+          {"no update before 32 regions: ", lines});
+    check(sp.age[0] == 31 && sp.age[31] == 0, "entry 0 is the oldest");
+
+    // Two evictions raise the counters of lines 4, 6 and 9 to 2
+    demands.delete();
+    for (int k = 32; k < 34; k++) begin
+      demands.push_back(dem(pc, 50'h80_0000 + 32 * k + 4));
+      demands.push_back(dem(pc, 50'h80_0000 + 32 * k + 6));
+      demands.push_back(dem(pc, 50'h80_0000 + 32 * k + 9));
+    end
+    lines = spatial_run(sp, demands, 3, drops);
+    check(lines == "" && sp.updates_made == 2 && drops == 0, {"learning: ", lines});
+    check(sp.row_valid[row] && sp.row[row] == (64'h2 << 8 | 64'h2 << 12 | 64'h2 << 18),
+          $sformatf("row %0d after two updates %h", row, sp.row[row]));
+
+    // A new region at trigger 4 replays 6 then 9; trigger 10 reads another row
+    demands.delete();
+    demands.push_back(dem(pc, 50'h90_0000 + 4));
+    demands.push_back(dem(pc, 50'h90_0000 + 64 + 10));
+    lines = spatial_run(sp, demands, 3, drops);
+    check(lines == "9437190@2 9437193@5 ", {"replay: ", lines});
+    demands.delete();
+    demands.push_back(dem(pc, 50'h90_0000 + 128 + 4));
+    lines = spatial_run(sp, demands, 1, drops);
+    check(lines == "9437318@2 ", {"degree 1 takes the nearest: ", lines});
+
+    // Above before below at equal distance, skipping lines outside the region
+    sp = new();
+    row = yd_spatial_model::pattern_index(hash, 10);
+    sp.row[row] = 64'h3 << 18 | 64'h2 << 22 | 64'h2 << 26 | 64'h3 << 14 | 64'h1 << 30;
+    sp.row_valid[row] = 1'b1;
+    demands.delete();
+    demands.push_back(dem(pc, 50'ha0_0000 + 10));
+    lines = spatial_run(sp, demands, 9, drops);
+    check(lines == "10485771@1 10485769@-1 10485773@3 10485767@-3 ", {"order: ", lines});
+
+    // Finding L5: a row never written reads as zero whatever the array holds
+    sp = new();
+    row = yd_spatial_model::pattern_index(hash, 0);
+    sp.row[row] = '1;
+    demands.delete();
+    demands.push_back(dem(pc, 50'hb0_0000));
+    lines = spatial_run(sp, demands, 9, drops);
+    check(lines == "", {"unwritten row: ", lines});
+
+    // A flush clears the row valid flops and the table; the lookup of that cycle reads invalid
+    sp = new();
+    row = yd_spatial_model::pattern_index(hash, 0);
+    sp.row[row] = 64'h3 << 2;
+    sp.row_valid[row] = 1'b1;
+    r = spatial_cycle(sp, 1'b0, '0, 1'b1, dem(pc, 50'hc0_0000), 9, 1'b1);
+    check(!sp.predict_valid_q && !sp.row_valid[row] && r.activity == 2,
+          "lookup in the flush cycle reads the row as invalid");
+
+    // Finding B4: a region opened every cycle on one bank drops updates
+    sp = new();
+    demands.delete();
+    for (int k = 0; k < 40; k++) demands.push_back(dem(pc, 50'hd0_0000 + 32 * k));
+    lines = spatial_run(sp, demands, 3, drops);
+    check(sp.updates_made == 8, $sformatf("8 evictions (%0d)", sp.updates_made));
+
+    // Each update meets the next lookup's read of its bank: the buffer takes two, the
+    // rest drop until the lookups stop
+    check(drops == 5 && sp.updates_dropped == 5, $sformatf("5 updates dropped (%0d)", drops));
+
+    // A blocked head lets a younger update of a free bank read first
+    sp = new();
+    sp.buffer.push_back('{row: 32'h10, footprint: 32'h1});
+    sp.buffer.push_back('{row: 32'h21, footprint: 32'h2});
+    r = spatial_cycle(sp, 1'b0, '0, 1'b1, dem(pc, 50'hf0_0005), 3);
+    check(sp.write_valid && sp.write_row == 32'h21 && sp.buffer.size() == 1 &&
+          sp.buffer[0].row == 32'h10, "update of bank 1 reads past the head blocked on bank 0");
+    r = spatial_cycle(sp, 1'b0, '0, 1'b0, '0, 3);
+    check(sp.write_valid && sp.write_row == 32'h10 && sp.buffer.size() == 0,
+          "the head reads once its bank is free");
+
+    // Drop rule: a job of two on the port and one waiting
+    sp = new();
+    row = yd_spatial_model::pattern_index(hash, 0);
+    sp.row[row] = 64'h2 << 2 | 64'h2 << 4 | 64'h2 << 6;
+    sp.row_valid[row] = 1'b1;
+    r = spatial_cycle(sp, 1'b0, '0, 1'b1, dem(pc, 50'he0_0000), 3);
+    r = spatial_cycle(sp, 1'b1, dem(pc, 50'he0_0000), 1'b1, dem(pc, 50'he0_0020), 3);
+    check(r.cands.size() == 3 && sp.out_valid, "job of three");
+    check(!sp.drop_rule(3), "no job waiting");
+    r = spatial_cycle(sp, 1'b1, dem(pc, 50'he0_0020), 1'b1, dem(pc, 50'he0_0040), 3);
+    check(r.cands.size() == 3 && sp.drop_rule(3) && !sp.drop_rule(0),
+          "two left on the port and a job waiting");
+    check(sp.trial(dem(pc, 50'he0_0020 + 7), 3, 3'd1) == 0, "a hit makes no job");
+  endtask
+
   // Dead counter on a stride column walk, through alloc, stride, merge,
   // sandbox and sample table
   task automatic test_column_walk();
@@ -1134,6 +1417,8 @@ module tb_ref_model;
     test_transition();
     test_sample();
     test_stride();
+    test_stream();
+    test_spatial();
     test_column_walk();
     test_merge();
     test_sandbox();
