@@ -11,6 +11,16 @@ config=$root/syn/config.mk
 mkdir -p "$work"
 export TMPDIR=/tmp
 
+# Start a hierarchical run beside the flat one for the per-unit table
+hier_pid=
+if [[ $top == yd_pf ]]; then
+  echo "synth: starting the hierarchical run in $work/hier"
+  mkdir -p "$work/hier"
+  make -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$work/hier" DESIGN_NAME="$top" \
+    DESIGN_NICKNAME="$top" SYNTH_HIERARCHICAL=1 synth >"$work/hier/synth.log" 2>&1 &
+  hier_pid=$!
+fi
+
 echo "synth: running the flow's synthesis step on $top"
 make -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$work" DESIGN_NAME="$top" \
   DESIGN_NICKNAME="$top" synth
@@ -36,3 +46,10 @@ YD_TOP="$top" YD_LIBS="$libs" YD_NETLIST="$netlist" YD_SDC="$root/syn/constraint
   sta -no_init -exit "$root/syn/report_synth.tcl" | tee "$work/timing.rpt"
 grep -q '^wns' "$work/timing.rpt" || { echo "synth: no wns line in the timing report" >&2; exit 1; }
 echo "synth: standard cells $((cells - macros)), budget 60000"
+
+# Report every unit from the hierarchical run
+if [[ -n $hier_pid ]]; then
+  echo "synth: waiting for the hierarchical run"
+  wait "$hier_pid" || { echo "synth: hierarchical run failed, see $work/hier/synth.log" >&2; exit 1; }
+  python3 "$root/syn/unit_cells.py" "$work/hier/reports/asap7/$top/base/synth_stat.txt" "$top"
+fi

@@ -236,6 +236,8 @@ module yd_pf
       .filter_report_i      (filter_report),
       .issue_report_i       (issue_report),
       .flush_i              (flush_clear),
+      .lookup_valid_i       (demand.valid),
+      .lookup_entry_i       (lookup_entry),
       .tag_valid_i          (alloc_tag_valid),
       .tag_i                (alloc_tag),
       .snap_ready_i         (snap_ready),
@@ -452,6 +454,7 @@ module yd_pf
              md_req_valid_o && !md_req_ready_i |=> md_req_valid_o && $stable(md_req_o), clk_i,
              rst_n)
   `YD_ASSERT_KNOWN(md_req_valid_known, md_req_valid_o, clk_i, rst_n)
+  `YD_ASSERT(md_rsp_ready_high, md_rsp_ready_o, clk_i, rst_n)
 
   // Engines are idle while their clocks are stopped
   for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_gate_checks
