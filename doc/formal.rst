@@ -2,7 +2,10 @@ Formal verification
 ===================
 
 Seven properties of Yardarm-PF are proved with SymbiYosys on the units as
-written, at their full size. Each proof instantiates one or more units in a
+written, at their full size except the prefetch queue, which the two queue
+proofs take at 8 entries (``DEPTH`` of ``yd_pf_queue``). At 32 entries the
+induction over the queue's payload register files did not finish within the
+time-out. Each proof instantiates one or more units in a
 formal wrapper, drives every input freely in every cycle except where the
 conditions below restrict it, and states the property as one-expression
 assertions. Where a proof needs a value fixed for the whole run, such as the
@@ -93,15 +96,15 @@ shows the property's trigger can be reached, with the depth given below.
    * - ``issue_once:prove``
      - A line is not issued twice, and not inserted again, while its sandbox
        entry lives.
-     - ``yd_sandbox``, ``yd_pf_queue``
+     - ``yd_sandbox``, ``yd_pf_queue`` (8 entries)
      - 3
-     - bitwuzla, 2400 s
+     - bitwuzla, 3600 s
    * - ``queue_token:prove``
      - The queue loses and duplicates no entry except by a drop that
        invalidates its location and counts its engine.
-     - ``yd_pf_queue``
+     - ``yd_pf_queue`` (8 entries)
      - 3
-     - yices, 1200 s
+     - yices, 3600 s
 
 .. list-table:: Cover depths
    :header-rows: 1
@@ -247,12 +250,15 @@ property still holds. Update the helper in that case.
 Results
 -------
 
-Every proof and cover task passed in the last full run of
-``run_formal.sh`` with ``FORMAL_JOBS=3``, which took 15 min 30 s of wall
-time and exited 0. The times below are the wall time of each run as the
-script printed it, with three runs in parallel.
+Every proof and cover task passed after the queue's payload moved into
+register files. The tasks were run in several invocations of the SymbiYosys
+files on a loaded machine, not in one ``make formal``, so the times below are
+wall times of single tasks under load. ``alloc_route``, ``dead_reset`` and
+``ib_release`` ran before the last change to the allocation table (the old
+states that an allocation into an invalid way reports), which none of their
+wrappers reads, and were not run again after it.
 
-.. list-table:: Last full run
+.. list-table:: Last runs
    :header-rows: 1
    :widths: 40 20 40
 
@@ -261,43 +267,43 @@ script printed it, with three runs in parallel.
      - Time (s)
    * - ``alloc_route:prove``
      - PASS
-     - 16
+     - 149
    * - ``eval_verdict:verdict``
      - PASS
-     - 3
+     - 77
    * - ``eval_verdict:ready``
      - PASS
-     - 2
+     - 39
    * - ``dead_reset:prove``
      - PASS
-     - 36
+     - 258
    * - ``ib_release:prove``
      - PASS
-     - 75
+     - 225
    * - ``issue_once:prove``
      - PASS
-     - 386
+     - 337
    * - ``queue_token:prove``
      - PASS
-     - 128
+     - 2,626
    * - ``alloc_route:cover``
      - PASS
-     - 7
+     - 26
    * - ``eval_verdict:cover``
      - PASS
-     - 3
+     - 50
    * - ``dead_reset:cover``
      - PASS
-     - 20
+     - 140
    * - ``ib_release:cover``
      - PASS
-     - 366
+     - 502
    * - ``issue_once:cover``
      - PASS
-     - 763
+     - 364
    * - ``queue_token:cover``
      - PASS
-     - 29
+     - 745
 
 What is not proved
 ------------------
@@ -324,6 +330,9 @@ particular, note the following gaps.
   ``ib_release`` drives the issue report of the sample table freely.
 * Reset is applied in the first cycle only. A reset in mid-run is not driven,
   and stands only through the flops without a reset starting from any value.
+* The queue proofs take an 8-entry queue. The 32-entry queue of the block
+  rests on simulation for the properties of ``issue_once`` and
+  ``queue_token``.
 * A cover shows that one trace reaches its trigger within its depth. It says
   nothing about the other ways to reach it.
 

@@ -360,16 +360,16 @@ module yd_alloc_table
     end
   end
 
+  // Load the payload every cycle. The valid flops qualify it, and a hold
+  // multiplexer per bit would cost more than the toggling.
   always_ff @(posedge clk_i) begin
-    if (demand_i.valid) begin
-      routed_q.demand <= demand_i;
-      routed_q.route <= lookup_route;
-      routed_q.entry <= lookup_entry;
-      sample_demand_q.valid <= 1'b1;
-      sample_demand_q.entry <= lookup_entry;
-      sample_demand_q.pc_hash <= demand_i.pc_hash;
-      sample_demand_q.has_ia <= lookup_has_ia;
-    end
+    routed_q.demand <= demand_i;
+    routed_q.route <= lookup_route;
+    routed_q.entry <= lookup_entry;
+    sample_demand_q.valid <= 1'b1;
+    sample_demand_q.entry <= lookup_entry;
+    sample_demand_q.pc_hash <= demand_i.pc_hash;
+    sample_demand_q.has_ia <= lookup_has_ia;
   end
 
   always_comb begin
@@ -390,7 +390,8 @@ module yd_alloc_table
     update_o[YD_UPD_ALLOC].cause = YD_UPD_ALLOC;
     update_o[YD_UPD_ALLOC].entry = lookup_entry;
     update_o[YD_UPD_ALLOC].pc_hash = demand_i.pc_hash;
-    update_o[YD_UPD_ALLOC].old_state = way_state[lookup_way];
+    update_o[YD_UPD_ALLOC].old_state = way_valid[lookup_way] ? way_state[lookup_way] :
+        '{default: YD_ST_UI};
     update_o[YD_UPD_ALLOC].new_state = '{default: YD_ST_UI};
 
     update_o[YD_UPD_EPOCH].valid = eval_apply;

@@ -11,6 +11,9 @@ module yd_cand_merge
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
+    // Scan mode opens the slot clock gates. It reads low where it is not
+    // connected.
+    input logic                          test_en_i = 1'b0,
     input logic     [YD_NUM_ENGINES-1:0] cand_valid_i,
     input yd_cand_t [YD_NUM_ENGINES-1:0] cand_i,
 
@@ -43,7 +46,9 @@ module yd_cand_merge
   logic          [YD_NUM_ENGINES-1:0]                page_drop;
   slot_t         [YD_NUM_ENGINES-1:0]                arrival;
 
-  slot_t         [YD_NUM_ENGINES-1:0][    Depth-1:0] fifo_q;
+  slot_t         [YD_NUM_ENGINES-1:0][    Depth-1:0] fifo_slot;
+  logic          [YD_NUM_ENGINES-1:0][    Depth-1:0] slot_write;
+  logic          [YD_NUM_ENGINES-1:0][    Depth-1:0] slot_clk;
   logic          [YD_NUM_ENGINES-1:0][     PtrW-1:0] head_q;
   logic          [YD_NUM_ENGINES-1:0][     PtrW-1:0] tail_q;
   logic          [YD_NUM_ENGINES-1:0][   CountW-1:0] count_q;
@@ -51,13 +56,15 @@ module yd_cand_merge
   logic          [YD_NUM_ENGINES-1:0]                full;
 
   logic          [YD_NUM_ENGINES-1:0]                head_valid;
-  slot_t         [YD_NUM_ENGINES-1:0]                head;
+  yd_level_t     [YD_NUM_ENGINES-1:0]                head_level;
   logic          [YD_NUM_ENGINES-1:0]                top_level;
   logic          [YD_NUM_ENGINES-1:0]                grant;
   engine_index_t                                     grant_index;
   logic                                              pick;
   engine_index_t                                     last_q;
 
+  logic          [YD_NUM_ENGINES-1:0][    Depth-1:0] pick_slot;
+  slot_t                                             picked;
   logic          [YD_NUM_ENGINES-1:0]                pop;
   logic          [YD_NUM_ENGINES-1:0]                bypass;
   logic          [YD_NUM_ENGINES-1:0]                push;
@@ -91,13 +98,14 @@ module yd_cand_merge
   assign arrive = cand_valid_i & in_page;
   assign page_drop = cand_valid_i & ~in_page;
 
-  // Present each engine's oldest candidate, or its arrival when the FIFO is empty
+  // Find the level of each engine's oldest candidate, or of its arrival when
+  // the FIFO is empty
   always_comb begin
     for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
       stored[e] = (count_q[e] != '0);
       full[e] = (count_q[e] == CountW'(Depth));
       head_valid[e] = stored[e] || arrive[e];
-      head[e] = stored[e] ? fifo_q[e][head_q[e]] : arrival[e];
+      head_level[e] = stored[e] ? fifo_slot[e][head_q[e]].level : arrival[e].level;
     end
   end
 
@@ -106,7 +114,7 @@ module yd_cand_merge
     for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
       top_level[e] = head_valid[e];
       for (int unsigned f = 0; f < YD_NUM_ENGINES; f++) begin
-        if (head_valid[f] && (head[f].level > head[e].level)) begin
+        if (head_valid[f] && (head_level[f] > head_level[e])) begin
           top_level[e] = 1'b0;
         end
       end
@@ -162,20 +170,48 @@ module yd_cand_merge
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
-      if (push[e]) begin
-        fifo_q[e][tail_q[e]] <= arrival[e];
+  // Clock each slot through its own gate when a push lands in it. An ASAP7
+  // flop has no enable, so a gate costs less than a hold multiplexer per bit.
+  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_fifo
+    for (genvar k = 0; k < Depth; k++) begin : g_slot
+      slot_t data_q;
+
+      assign slot_write[e][k] = push[e] && (tail_q[e] == PtrW'(k));
+
+      yd_clock_gate u_slot_gate (
+          .clk_i    (clk_i),
+          .en_i     (slot_write[e][k]),
+          .test_en_i(test_en_i),
+          .clk_o    (slot_clk[e][k])
+      );
+
+      always_ff @(posedge slot_clk[e][k]) begin
+        data_q <= arrival[e];
       end
+
+      assign fifo_slot[e][k] = data_q;
+    end
+  end
+
+  // Select the pick with one-hot terms over every slot and arrival, which
+  // maps onto and-or cells instead of a chain of index multiplexers
+  always_comb begin
+    picked = '0;
+    for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
+      for (int unsigned k = 0; k < Depth; k++) begin
+        pick_slot[e][k] = pop[e] && (head_q[e] == PtrW'(k));
+        picked = picked | (fifo_slot[e][k] & {$bits(slot_t){pick_slot[e][k]}});
+      end
+      picked = picked | (arrival[e] & {$bits(slot_t){bypass[e]}});
     end
   end
 
   // Drive the filter request and the events
   always_comb begin
-    filter_o.line = head[grant_index].line;
+    filter_o.line = picked.line;
     filter_o.engine = yd_engine_e'(grant_index);
-    filter_o.pc_hash = head[grant_index].pc_hash;
-    filter_o.level = head[grant_index].level;
+    filter_o.pc_hash = picked.pc_hash;
+    filter_o.level = picked.level;
   end
 
   assign filter_valid_o = pick;
@@ -213,7 +249,7 @@ module yd_cand_merge
   always_comb begin
     level_ok = 1'b1;
     for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
-      if (head_valid[e] && (head[e].level > filter_o.level)) begin
+      if (head_valid[e] && (head_level[e] > filter_o.level)) begin
         level_ok = 1'b0;
       end
     end
@@ -222,31 +258,32 @@ module yd_cand_merge
 `endif
 
   // Inputs
-  `YD_ASSERT_KNOWN(CandValidKnown, cand_valid_i)
-  `YD_ASSERT(CandEngine0, cand_valid_i[0] |-> cand_i[0].engine == yd_engine_e'(0))
-  `YD_ASSERT(CandEngine1, cand_valid_i[1] |-> cand_i[1].engine == yd_engine_e'(1))
-  `YD_ASSERT(CandEngine2, cand_valid_i[2] |-> cand_i[2].engine == yd_engine_e'(2))
-  `YD_ASSERT(CandEngine3, cand_valid_i[3] |-> cand_i[3].engine == yd_engine_e'(3))
+  `YD_ASSERT_KNOWN(cand_valid_known, cand_valid_i)
+  `YD_ASSERT(cand_engine_0, cand_valid_i[0] |-> cand_i[0].engine == yd_engine_e'(0))
+  `YD_ASSERT(cand_engine_1, cand_valid_i[1] |-> cand_i[1].engine == yd_engine_e'(1))
+  `YD_ASSERT(cand_engine_2, cand_valid_i[2] |-> cand_i[2].engine == yd_engine_e'(2))
+  `YD_ASSERT(cand_engine_3, cand_valid_i[3] |-> cand_i[3].engine == yd_engine_e'(3))
 
   // FIFOs
   for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_fifo_check
-    `YD_ASSERT_NEVER(FifoOverflow, push[e] && full[e] && !pop[e])
-    `YD_ASSERT_NEVER(FifoUnderflow, pop[e] && !stored[e])
-    `YD_ASSERT(FifoOrder, pop[e] |-> serial_q[e][head_q[e]] == pop_serial_q[e])
-    `YD_ASSERT(FifoCount, count_q[e] <= CountW'(Depth))
-    `YD_ASSERT(BypassOnlyWhenEmpty, bypass[e] |-> !stored[e] && arrive[e])
-    `YD_ASSERT_ONEHOT0(OneOutcome, {push[e], bypass[e], fifo_drop[e], page_drop[e]})
+    `YD_ASSERT_NEVER(fifo_overflow, push[e] && full[e] && !pop[e])
+    `YD_ASSERT_NEVER(fifo_underflow, pop[e] && !stored[e])
+    `YD_ASSERT(fifo_order, pop[e] |-> serial_q[e][head_q[e]] == pop_serial_q[e])
+    `YD_ASSERT(fifo_count, count_q[e] <= CountW'(Depth))
+    `YD_ASSERT(bypass_only_when_empty, bypass[e] |-> !stored[e] && arrive[e])
+    `YD_ASSERT_ONEHOT0(one_outcome, {push[e], bypass[e], fifo_drop[e], page_drop[e]})
   end
 
   // Pick
-  `YD_ASSERT_ONEHOT0(OnePick, grant)
-  `YD_ASSERT(PickWhenWaiting, (|head_valid) |-> filter_valid_o)
-  `YD_ASSERT(PickHighestLevel, filter_valid_o |-> level_ok)
-  `YD_ASSERT(FilterKnown, filter_valid_o |-> !$isunknown(filter_o))
+  `YD_ASSERT_ONEHOT0(one_pick, grant)
+  `YD_ASSERT_ONEHOT0(one_pick_source, {pick_slot, bypass})
+  `YD_ASSERT(pick_when_waiting, (|head_valid) |-> filter_valid_o)
+  `YD_ASSERT(pick_highest_level, filter_valid_o |-> level_ok)
+  `YD_ASSERT(filter_known, filter_valid_o |-> !$isunknown(filter_o))
 
-  `YD_COVER(CoverFifoDrop, |fifo_drop)
-  `YD_COVER(CoverPageDrop, |page_drop)
-  `YD_COVER(CoverBypass, |bypass)
-  `YD_COVER(CoverContention, $countones(head_valid) > 1)
+  `YD_COVER(cover_fifo_drop, |fifo_drop)
+  `YD_COVER(cover_page_drop, |page_drop)
+  `YD_COVER(cover_bypass, |bypass)
+  `YD_COVER(cover_contention, $countones(head_valid) > 1)
 
 endmodule

@@ -18,6 +18,9 @@ module yd_intake
     /* verilator lint_on UNUSEDSIGNAL */
     input logic    flush_active_i,
     input logic    flush_clear_i,
+    // Scan mode opens the data clock gates. It reads low where it is not
+    // connected.
+    input logic    test_en_i = 1'b0,
 
     output yd_demand_t                 demand_o,
     output logic                       flush_req_o,
@@ -35,7 +38,6 @@ module yd_intake
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic     [YD_HISTORY_DEPTH-1:0] history_valid_q;
-  yd_line_t [YD_HISTORY_DEPTH-1:0] history_line_q;
   logic     [     HistoryPtrW-1:0] history_ptr_q;
   logic     [YD_HISTORY_DEPTH-1:0] history_hit;
   logic                            duplicate;
@@ -47,6 +49,11 @@ module yd_intake
   logic                            flush_drop;
   logic                            accepted;
 
+  // Gated clocks of the data registers, which have no reset
+  logic                            record_clk;
+  logic     [YD_HISTORY_DEPTH-1:0] history_write;
+  logic     [YD_HISTORY_DEPTH-1:0] history_clk;
+
   // Register the record at the end of cycle n
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,19 +63,20 @@ module yd_intake
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (obs_i.valid) begin
-      record_q <= obs_i;
-    end
+  // Clock the record fields only when a record arrives. An ASAP7 flop has no
+  // enable, so a gate costs less than a hold multiplexer on every bit.
+  yd_clock_gate u_record_gate (
+      .clk_i    (clk_i),
+      .en_i     (obs_i.valid),
+      .test_en_i(test_en_i),
+      .clk_o    (record_clk)
+  );
+
+  always_ff @(posedge record_clk) begin
+    record_q <= obs_i;
   end
 
-  // Compare the line against the last 16 records
-  always_comb begin
-    for (int unsigned i = 0; i < YD_HISTORY_DEPTH; i++) begin
-      history_hit[i] = history_valid_q[i] && (history_line_q[i] == record_q.line);
-    end
-  end
-
+  // Flag a line seen in the history
   assign duplicate = |history_hit;
 
   // Compare the ASID with the current one
@@ -122,10 +130,25 @@ module yd_intake
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (accepted) begin
-      history_line_q[history_ptr_q] <= record_q.line;
+  // Clock one history line per accepted record through its own gate
+  for (genvar i = 0; i < YD_HISTORY_DEPTH; i++) begin : g_history
+    yd_line_t line_q;
+
+    assign history_write[i] = accepted && (history_ptr_q == HistoryPtrW'(i));
+
+    yd_clock_gate u_line_gate (
+        .clk_i    (clk_i),
+        .en_i     (history_write[i]),
+        .test_en_i(test_en_i),
+        .clk_o    (history_clk[i])
+    );
+
+    always_ff @(posedge history_clk[i]) begin
+      line_q <= record_q.line;
     end
+
+    // Compare the record against this entry
+    assign history_hit[i] = history_valid_q[i] && (line_q == record_q.line);
   end
 
   // Check that each record has one outcome

@@ -35,8 +35,42 @@ module yd_pf_queue
 );
 
   localparam int unsigned NumLevels = 2 ** YD_LEVEL_W;
+  localparam int unsigned SlotW = $clog2(DEPTH);
+  localparam int unsigned RamDepth = 2 ** SlotW;
+  localparam int unsigned RamW = YD_SB_DATA_W;
+  localparam int unsigned PayloadW = $bits(
+      yd_line_t
+  ) + $bits(
+      yd_pc_hash_t
+  ) + $bits(
+      yd_engine_e
+  ) + $bits(
+      yd_sb_loc_t
+  );
+  localparam int unsigned HighW = PayloadW - RamW;
 
   typedef logic [DEPTH-1:0] slot_mask_t;
+  typedef logic [SlotW-1:0] slot_t;
+
+  // Payload held in the register files, one word per slot
+  typedef struct packed {
+    yd_line_t    line;
+    yd_pc_hash_t pc_hash;
+    yd_engine_e  engine;
+    yd_sb_loc_t  loc;
+  } payload_t;
+
+  // Age-ordered record of one queued entry
+  typedef struct packed {
+    yd_level_t level;
+    slot_t     slot;
+  } order_t;
+
+  // Part of the payload that a drop of the oldest entry reports
+  typedef struct packed {
+    yd_engine_e engine;
+    yd_sb_loc_t loc;
+  } release_t;
 
   // Inclusive prefix OR towards the young end, in log2 stages
   function automatic slot_mask_t prefix_or(slot_mask_t mask);
@@ -48,71 +82,138 @@ module yd_pf_queue
     return result;
   endfunction
 
-  // Entries in age order, slot 0 the oldest, occupied slots contiguous from 0
-  yd_queue_entry_t                 entry_q            [DEPTH];
-  yd_queue_entry_t                 entry_d            [DEPTH];
-  slot_mask_t                      occupied_q;
-  slot_mask_t                      occupied_d;
+  // Keep the lowest set bit
+  function automatic slot_mask_t first_one(slot_mask_t mask);
+    return mask & ~(prefix_or(mask) << 1);
+  endfunction
+
+  // Slot named by the one-hot position
+  function automatic slot_t slot_of(slot_mask_t position, order_t order[DEPTH]);
+    slot_t result;
+    result = '0;
+    for (int unsigned p = 0; p < DEPTH; p++) begin
+      result = result | (order[p].slot & {SlotW{position[p]}});
+    end
+    return result;
+  endfunction
+
+  // Age order, position 0 the oldest, occupied positions contiguous from 0
+  order_t                     order_q             [DEPTH];
+  order_t                     order_d             [DEPTH];
+  slot_mask_t                 occupied_q;
+  slot_mask_t                 occupied_d;
+  slot_mask_t                 used_q;
+  slot_mask_t                 used_d;
+
+  // Payload of the next pick, staged from the push or read from the RAMs
+  payload_t                   staged_q;
+  logic                       staged_push_q;
+  logic                       oldest_push_q;
+  release_t                   oldest;
+  payload_t                   ram_payload;
+  payload_t                   pick_payload;
 
   // Output register
-  logic                            out_valid_q;
-  yd_queue_entry_t                 out_entry_q;
-  yd_fill_e                        out_fill_q;
+  logic                       out_valid_q;
+  payload_t                   out_q;
+  yd_fill_e                   out_fill_q;
 
-  // Selection
-  slot_mask_t      [NumLevels-1:0] level_match;
-  slot_mask_t      [NumLevels-1:0] level_first;
-  logic            [NumLevels-1:0] level_present;
-  logic            [NumLevels-1:0] level_top;
-  slot_mask_t                      select;
-  slot_mask_t                      select_and_younger;
-  yd_queue_entry_t                 select_entry;
+  // Selection of the pick and of the one after it
+  slot_mask_t [NumLevels-1:0] level_match;
+  logic       [NumLevels-1:0] level_present;
+  logic       [NumLevels-1:0] level_top;
+  logic       [NumLevels-1:0] level_second;
+  yd_level_t                  top_level;
+  yd_level_t                  second_level;
+  slot_mask_t                 top_match;
+  slot_mask_t                 second_match;
+  slot_mask_t                 select;
+  slot_mask_t                 top_rest;
+  slot_mask_t                 runner_up;
+  yd_level_t                  runner_up_level;
+  slot_t                      select_slot;
+  slot_t                      runner_up_slot;
+  slot_mask_t                 select_and_younger;
 
   // Movement
-  logic                            handshake;
-  logic                            out_load;
-  logic                            take;
-  logic                            drop;
-  slot_mask_t                      shift;
-  slot_mask_t                      occupied_kept;
-  slot_mask_t                      push_slot;
-  yd_fill_e                        fill;
+  logic                       handshake;
+  logic                       out_load;
+  logic                       take;
+  logic                       drop;
+  logic                       next_from_runner_up;
+  logic                       next_valid;
+  yd_level_t                  next_level;
+  slot_t                      next_slot;
+  logic                       push_next;
+  slot_t                      free_slot;
+  slot_t                      push_slot;
+  slot_mask_t                 freed;
+  slot_mask_t                 shift;
+  slot_mask_t                 occupied_kept;
+  slot_mask_t                 push_position;
+  order_t                     push_order;
+  payload_t                   push_payload;
+  yd_fill_e                   fill;
 
-  // Match every slot against every level and keep the oldest match of each
+  // RAM ports
+  logic                       ram_rd_en;
+  logic       [     RamW-1:0] ram_rd_low;
+  // The spare upper bits of the RAM words are written as zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [     RamW-1:0] ram_rd_high;
+  logic       [     RamW-1:0] oldest_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [     RamW-1:0] ram_wr_low;
+  logic       [     RamW-1:0] ram_wr_high;
+  logic                       oldest_rd_en;
+  slot_t                      oldest_rd_slot;
+  logic       [     RamW-1:0] oldest_wr_data;
+
+  // Match every position against every level
   always_comb begin
     for (int unsigned level = 0; level < NumLevels; level++) begin
-      for (int unsigned slot = 0; slot < DEPTH; slot++) begin
-        level_match[level][slot] = occupied_q[slot] && (entry_q[slot].level == yd_level_t'(level));
+      for (int unsigned p = 0; p < DEPTH; p++) begin
+        level_match[level][p] = occupied_q[p] && (order_q[p].level == yd_level_t'(level));
       end
-      level_first[level]   = level_match[level] & ~(prefix_or(level_match[level]) << 1);
       level_present[level] = |level_match[level];
     end
   end
 
-  // Pick the highest level present
+  // Find the highest and the second-highest level present
   always_comb begin
     for (int unsigned level = 0; level < NumLevels; level++) begin
       level_top[level] = level_present[level] && !(|(level_present >> (level + 1)));
     end
-  end
-
-  always_comb begin
-    select = '0;
     for (int unsigned level = 0; level < NumLevels; level++) begin
-      select = select | (level_first[level] & {DEPTH{level_top[level]}});
+      level_second[level] = level_present[level] && !level_top[level]
+          && !(|((level_present & ~level_top) >> (level + 1)));
     end
   end
-
-  assign select_and_younger = prefix_or(select);
 
   always_comb begin
-    select_entry = '0;
-    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
-      select_entry = select_entry | (entry_q[slot] & {$bits(yd_queue_entry_t) {select[slot]}});
+    top_level    = '0;
+    second_level = '0;
+    top_match    = '0;
+    second_match = '0;
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      top_level    = top_level | (yd_level_t'(level) & {YD_LEVEL_W{level_top[level]}});
+      second_level = second_level | (yd_level_t'(level) & {YD_LEVEL_W{level_second[level]}});
+      top_match    = top_match | (level_match[level] & {DEPTH{level_top[level]}});
+      second_match = second_match | (level_match[level] & {DEPTH{level_second[level]}});
     end
   end
 
-  // Move an entry to the output register when it is empty or accepted
+  // Pick the oldest entry of the highest level, and the entry that would
+  // be picked with that one gone
+  assign select = first_one(top_match);
+  assign top_rest = top_match & ~select;
+  assign runner_up = (|top_rest) ? first_one(top_rest) : first_one(second_match);
+  assign runner_up_level = (|top_rest) ? top_level : second_level;
+  assign select_slot = slot_of(select, order_q);
+  assign runner_up_slot = slot_of(runner_up, order_q);
+  assign select_and_younger = prefix_or(top_match);
+
+  // Move the pick to the output register when it is empty or accepted
   assign handshake = out_valid_q && pf_ready_i;
   assign out_load = !out_valid_q || pf_ready_i;
   assign take = out_load && occupied_q[0];
@@ -120,7 +221,49 @@ module yd_pf_queue
   // Drop the oldest entry for a push into a queue still full after the move
   assign drop = push_valid_i && occupied_q[DEPTH-1] && !take;
 
+  // Choose the next pick among the entries that stay. The pick leaves on a
+  // take, and on a drop when it is also the oldest entry.
+  assign next_from_runner_up = take || (drop && select[0]);
+  assign next_valid = next_from_runner_up ? (|runner_up) : occupied_q[0];
+  assign next_level = next_from_runner_up ? runner_up_level : top_level;
+  assign next_slot = next_from_runner_up ? runner_up_slot : select_slot;
+
+  // The push is the next pick only when it outranks every entry that stays,
+  // because an older entry of its level goes first
+  assign push_next = push_valid_i && (!next_valid || (push_i.level > next_level));
+
+  // Read the next pick a cycle ahead, unless the push is staged instead
+  assign ram_rd_en = next_valid && !push_next;
+
+  // Find a slot for the push. A full queue reuses the slot that the take or
+  // the drop frees in the same cycle.
+  always_comb begin
+    free_slot = '0;
+    for (int p = DEPTH - 1; p >= 0; p--) begin
+      if (!used_q[p]) begin
+        free_slot = slot_t'(p);
+      end
+    end
+  end
+
+  assign push_slot = !occupied_q[DEPTH-1] ? free_slot : (take ? select_slot : order_q[0].slot);
+
+  always_comb begin
+    freed = '0;
+    if (take) begin
+      freed[select_slot] = 1'b1;
+    end else if (drop) begin
+      freed[order_q[0].slot] = 1'b1;
+    end
+    used_d = used_q & ~freed;
+    if (push_valid_i) begin
+      used_d[push_slot] = 1'b1;
+    end
+  end
+
   // Close the gap left by the entry that leaves, then append the push
+  assign push_order = '{level: push_i.level, slot: push_slot};
+
   always_comb begin
     if (take) begin
       shift = select_and_younger;
@@ -131,32 +274,109 @@ module yd_pf_queue
     end
 
     occupied_kept = (take || drop) ? (occupied_q >> 1) : occupied_q;
-    push_slot = push_valid_i ? (~occupied_kept & {occupied_kept[DEPTH-2:0], 1'b1}) : '0;
-    occupied_d = occupied_kept | push_slot;
+    push_position = push_valid_i ? (~occupied_kept & {occupied_kept[DEPTH-2:0], 1'b1}) : '0;
+    occupied_d = occupied_kept | push_position;
 
-    for (int unsigned slot = 0; slot < DEPTH - 1; slot++) begin
-      if (push_slot[slot]) begin
-        entry_d[slot] = push_i;
-      end else if (shift[slot]) begin
-        entry_d[slot] = entry_q[slot+1];
+    for (int unsigned p = 0; p < DEPTH - 1; p++) begin
+      if (push_position[p]) begin
+        order_d[p] = push_order;
+      end else if (shift[p]) begin
+        order_d[p] = order_q[p+1];
       end else begin
-        entry_d[slot] = entry_q[slot];
+        order_d[p] = order_q[p];
       end
     end
-    entry_d[DEPTH-1] = push_slot[DEPTH-1] ? push_i : entry_q[DEPTH-1];
+    order_d[DEPTH-1] = push_position[DEPTH-1] ? push_order : order_q[DEPTH-1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occupied_q <= '0;
+      occupied_q    <= '0;
+      used_q        <= '0;
+      staged_push_q <= 1'b0;
+      oldest_push_q <= 1'b0;
     end else begin
-      occupied_q <= occupied_d;
+      occupied_q    <= occupied_d;
+      used_q        <= used_d;
+      staged_push_q <= push_next;
+      oldest_push_q <= push_valid_i && !occupied_kept[0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    entry_q <= entry_d;
+    order_q <= order_d;
   end
+
+  // Stage the push every cycle. It is used only when it is the next pick.
+  assign push_payload = '{
+          line: push_i.line,
+          pc_hash: push_i.pc_hash,
+          engine: push_i.engine,
+          loc: push_i.loc
+      };
+
+  always_ff @(posedge clk_i) begin
+    staged_q <= push_payload;
+  end
+
+  // Keep the payload in two register files
+  assign {ram_wr_high[HighW-1:0], ram_wr_low} = push_payload;
+  assign ram_wr_high[RamW-1:HighW] = '0;
+
+  yd_ram_1r1w #(
+      .DEPTH(RamDepth),
+      .WIDTH(RamW)
+  ) u_payload_low (
+      .clk_i    (clk_i),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(next_slot),
+      .rd_data_o(ram_rd_low),
+      .wr_en_i  (push_valid_i),
+      .wr_addr_i(push_slot),
+      .wr_data_i(ram_wr_low)
+  );
+
+  yd_ram_1r1w #(
+      .DEPTH(RamDepth),
+      .WIDTH(RamW)
+  ) u_payload_high (
+      .clk_i    (clk_i),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(next_slot),
+      .rd_data_o(ram_rd_high),
+      .wr_en_i  (push_valid_i),
+      .wr_addr_i(push_slot),
+      .wr_data_i(ram_wr_high)
+  );
+
+  // Keep a third copy of the engine and location, read a cycle ahead for
+  // the entry that will be the oldest. A drop reports them in its own cycle,
+  // and the two payload RAMs have no read port to spare for it.
+  assign oldest_rd_en   = occupied_kept[0];
+  assign oldest_rd_slot = shift[0] ? order_q[1].slot : order_q[0].slot;
+  assign oldest_wr_data = RamW'({push_payload.engine, push_payload.loc});
+
+  yd_ram_1r1w #(
+      .DEPTH(RamDepth),
+      .WIDTH(RamW)
+  ) u_release (
+      .clk_i    (clk_i),
+      .rd_en_i  (oldest_rd_en),
+      .rd_addr_i(oldest_rd_slot),
+      .rd_data_o(oldest_rd_data),
+      .wr_en_i  (push_valid_i),
+      .wr_addr_i(push_slot),
+      .wr_data_i(oldest_wr_data)
+  );
+
+  assign oldest = oldest_push_q ?
+      '{engine: staged_q.engine, loc: staged_q.loc}
+      : release_t'(oldest_rd_data[$bits(
+          release_t
+      )-1:0]);
+
+  assign ram_payload = {ram_rd_high[HighW-1:0], ram_rd_low};
+  assign pick_payload = staged_push_q ? staged_q : ram_payload;
 
   // Load the output register and fix its fill level
   assign fill = (congestion_i >= cfg_i.llc_threshold) ? YD_FILL_LLC : YD_FILL_L2;
@@ -171,53 +391,61 @@ module yd_pf_queue
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      out_entry_q <= select_entry;
-      out_fill_q  <= fill;
+      out_q      <= pick_payload;
+      out_fill_q <= fill;
     end
   end
 
   // Drive the issue port and the reports
   assign pf_valid_o = out_valid_q;
-  assign pf_o = '{line: out_entry_q.line, fill: out_fill_q, engine: out_entry_q.engine};
+  assign pf_o = '{line: out_q.line, fill: out_fill_q, engine: out_q.engine};
 
   assign unpin_valid_o = handshake;
-  assign unpin_loc_o = out_entry_q.loc;
+  assign unpin_loc_o = out_q.loc;
   assign invalidate_valid_o = drop;
-  assign invalidate_loc_o = entry_q[0].loc;
-  assign issue_report_o = '{
-          valid: handshake,
-          pc_hash: out_entry_q.pc_hash,
-          engine: out_entry_q.engine
-      };
+  assign invalidate_loc_o = oldest.loc;
+  assign issue_report_o = '{valid: handshake, pc_hash: out_q.pc_hash, engine: out_q.engine};
 
   always_comb begin
     for (int unsigned engine = 0; engine < YD_NUM_ENGINES; engine++) begin
-      evt_issued_o[engine] = handshake && (out_entry_q.engine == yd_engine_e'(engine));
-      evt_queue_drop_o[engine] = drop && (entry_q[0].engine == yd_engine_e'(engine));
+      evt_issued_o[engine] = handshake && (out_q.engine == yd_engine_e'(engine));
+      evt_queue_drop_o[engine] = drop && (oldest.engine == yd_engine_e'(engine));
     end
   end
 
-  // The collapse and the push slot need two slots at least
+  // The collapse and the push position need two positions at least
   if (DEPTH < 2) begin : g_bad_depth
     $error("yd_pf_queue: DEPTH must be 2 or more");
   end
 
   // Payload holds until accepted
   `YD_ASSERT(pf_hold, pf_valid_o && !pf_ready_i |=> pf_valid_o && $stable(pf_o))
-  `YD_ASSERT(out_entry_hold, pf_valid_o && !pf_ready_i |=> $stable(out_entry_q))
+  `YD_ASSERT(out_hold, pf_valid_o && !pf_ready_i |=> $stable(out_q))
 
   // A new prefetch always comes from a queued entry
   `YD_ASSERT(load_from_entry, out_load |=> (pf_valid_o == $past(occupied_q[0])))
   `YD_ASSERT(select_one, occupied_q[0] |-> $onehot(select))
-  `YD_ASSERT_NEVER(select_empty_slot, |(select & ~occupied_q))
+  `YD_ASSERT_NEVER(select_empty_position, |(select & ~occupied_q))
+  `YD_ASSERT_NEVER(runner_up_is_select, |(runner_up & select))
 
-  // Occupancy stays contiguous from slot 0 and never exceeds the depth
+  // Occupancy stays contiguous from position 0 and never exceeds the depth
   `YD_ASSERT(occupied_contiguous, (occupied_q & (occupied_q + 1'b1)) == '0)
   `YD_ASSERT_NEVER(push_overflow, push_valid_i && (&occupied_kept))
   `YD_ASSERT_NEVER(take_and_drop, take && drop)
 
-  // An accepted prefetch always frees a slot, so an issue never meets a drop
+  // An accepted prefetch always frees a position, so an issue never meets a drop
   `YD_ASSERT_NEVER(drop_on_issue, handshake && drop)
+
+  // The push never lands on a slot still in use or on the slot being read
+  `YD_ASSERT_NEVER(push_on_used_slot, push_valid_i && used_q[push_slot] && !freed[push_slot])
+  `YD_ASSERT_NEVER(read_write_same_slot, ram_rd_en && push_valid_i && (next_slot == push_slot))
+  `YD_ASSERT_NEVER(oldest_read_write_same_slot,
+                   oldest_rd_en && push_valid_i && (oldest_rd_slot == push_slot))
+
+  // The staged or read payload belongs to the pick of the next cycle
+  `YD_ASSERT(staged_slot, push_next |=> occupied_q[0] && (select_slot == $past(push_slot)))
+  `YD_ASSERT(read_slot, ram_rd_en |=> occupied_q[0] && (select_slot == $past(next_slot)))
+  `YD_ASSERT(pick_prepared, occupied_q[0] && $past(rst_ni) |-> $past(ram_rd_en || push_next))
 
   // Releases come one at a time with their cause
   `YD_ASSERT(unpin_on_issue, unpin_valid_o |-> pf_valid_o)
@@ -242,19 +470,80 @@ module yd_pf_queue
 
 `ifndef SYNTHESIS
 
-  // Check the pick by a plain scan: no occupied slot has a higher level, and
-  // no older slot has the same level
-  logic select_checked;
+  // Entries in age order as one view, built from the order flops and the
+  // register file contents, for the checks below and the queue proofs
+  // The view is read only by testbenches and proofs
+  /* verilator lint_off UNUSEDSIGNAL */
+  yd_queue_entry_t entry_q        [DEPTH];
+  /* verilator lint_on UNUSEDSIGNAL */
+  payload_t        slot_payload   [DEPTH];
+  release_t        slot_release   [DEPTH];
+  slot_mask_t      used_by_order;
+  logic            slots_unique;
+  logic            order_matches;
+  logic            pick_matches;
+  logic            select_checked;
 
   always_comb begin
+    for (int unsigned p = 0; p < DEPTH; p++) begin
+      slot_payload[p] = {
+        u_payload_high.mem_q[order_q[p].slot][HighW-1:0], u_payload_low.mem_q[order_q[p].slot]
+      };
+      slot_release[p] = release_t'(u_release.mem_q[order_q[p].slot][$bits(release_t)-1:0]);
+      entry_q[p] = '{
+          line: slot_payload[p].line,
+          engine: slot_release[p].engine,
+          pc_hash: slot_payload[p].pc_hash,
+          level: order_q[p].level,
+          loc: slot_release[p].loc
+      };
+    end
+  end
+
+  // Check the slot bookkeeping: every held entry has a slot of its own, the
+  // in-use mask names exactly those slots, the RAM copies agree, and the
+  // pick and the oldest entry read ahead are the words of their slots
+  always_comb begin
+    used_by_order = '0;
+    slots_unique  = 1'b1;
+    order_matches = 1'b1;
+    for (int unsigned p = 0; p < DEPTH; p++) begin
+      if (occupied_q[p]) begin
+        if (used_by_order[order_q[p].slot]) begin
+          slots_unique = 1'b0;
+        end
+        used_by_order[order_q[p].slot] = 1'b1;
+        if ((slot_payload[p].engine != slot_release[p].engine)
+            || (slot_payload[p].loc != slot_release[p].loc)) begin
+          order_matches = 1'b0;
+        end
+      end
+    end
+    pick_matches = !occupied_q[0] || (pick_payload == {
+      u_payload_high.mem_q[select_slot][HighW-1:0], u_payload_low.mem_q[select_slot]
+    });
+  end
+
+  // These are immediate assertions so that the proofs read them as well
+  always_comb begin
+    if (rst_ni) begin
+      slots_consistent : assert (slots_unique && (used_by_order == used_q) && order_matches);
+      pick_payload_ready : assert (pick_matches);
+      oldest_ready : assert (!occupied_q[0] || (oldest == slot_release[0]));
+    end
+  end
+
+  // Check the pick by a plain scan: no occupied position has a higher level,
+  // and no older position has the same level
+  always_comb begin
     select_checked = 1'b1;
-    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+    for (int unsigned p = 0; p < DEPTH; p++) begin
       for (int unsigned other = 0; other < DEPTH; other++) begin
-        if (select[slot] && occupied_q[other]) begin
-          if (entry_q[other].level > entry_q[slot].level) begin
+        if (select[p] && occupied_q[other]) begin
+          if (order_q[other].level > order_q[p].level) begin
             select_checked = 1'b0;
           end
-          if ((other < slot) && (entry_q[other].level == entry_q[slot].level)) begin
+          if ((other < p) && (order_q[other].level == order_q[p].level)) begin
             select_checked = 1'b0;
           end
         end
@@ -271,5 +560,7 @@ module yd_pf_queue
   `YD_COVER(cover_overtake, take && !select[0])
   `YD_COVER(cover_backpressure, pf_valid_o && !pf_ready_i && occupied_q[DEPTH-1])
   `YD_COVER(cover_llc, take && (fill == YD_FILL_LLC))
+  `YD_COVER(cover_push_next_over_waiting, push_next && next_valid)
+  `YD_COVER(cover_drop_of_pick, drop && select[0])
 
 endmodule

@@ -160,13 +160,13 @@ module yd_sandbox
     end
   end
 
+  // Load the probe every cycle. Its valid flop qualifies it, and a hold
+  // multiplexer per bit would cost more than the toggling.
   always_ff @(posedge clk_i) begin
-    if (demand_i.valid) begin
-      confirm_q.bank <= demand_i.line[0];
-      confirm_q.set <= demand_i.line[YD_SB_SET_W:1];
-      confirm_q.tag <= sb_tag_fold(demand_i.line);
-      confirm_q.pc_hash <= demand_i.pc_hash;
-    end
+    confirm_q.bank <= demand_i.line[0];
+    confirm_q.set <= demand_i.line[YD_SB_SET_W:1];
+    confirm_q.tag <= sb_tag_fold(demand_i.line);
+    confirm_q.pc_hash <= demand_i.pc_hash;
   end
 
   // Register the candidate for its compare in n+4
@@ -179,9 +179,7 @@ module yd_sandbox
   end
 
   always_ff @(posedge clk_i) begin
-    if (filter_valid_i) begin
-      filter_q <= filter_i;
-    end
+    filter_q <= filter_i;
   end
 
   // Launch both reads in the bank of their line
@@ -273,9 +271,7 @@ module yd_sandbox
   end
 
   always_ff @(posedge clk_i) begin
-    if (insert_valid) begin
-      insert_q <= '{bank: filter_bank, set: filter_set, way: victim, word: write_word};
-    end
+    insert_q <= '{bank: filter_bank, set: filter_set, way: victim, word: write_word};
   end
 
   // Locate the demand

@@ -472,35 +472,35 @@ module yd_stride_engine
 `endif
 
   // Read and training order
-  `YD_ASSERT(TrainAfterRead, train |-> read_q && (read_index_q == index))
-  `YD_ASSERT(DegreeInRange, train |-> route.degree <= MaxDegree)
-  `YD_ASSERT_NEVER(DropWithoutTrain, train_drop_o && !train)
+  `YD_ASSERT(train_after_read, train |-> read_q && (read_index_q == index))
+  `YD_ASSERT(degree_in_range, train |-> route.degree <= MaxDegree)
+  `YD_ASSERT_NEVER(drop_without_train, train_drop_o && !train)
 
   // Entry invariants
-  `YD_ASSERT(GeneratedInRange, train && hit |-> entry.generated <= MaxDegree)
-  `YD_ASSERT(StrideInRange,
+  `YD_ASSERT(generated_in_range, train && hit |-> entry.generated <= MaxDegree)
+  `YD_ASSERT(stride_in_range,
              train && hit |-> (entry.stride >= -StrideMax) && (entry.stride <= StrideMax))
-  `YD_ASSERT(WrittenGeneratedInRange, write_valid_q |-> write_entry_q.generated <= MaxDegree)
+  `YD_ASSERT(written_generated_in_range, write_valid_q |-> write_entry_q.generated <= MaxDegree)
 
   // Generation buffer
-  `YD_ASSERT_NEVER(WaitOverflow, wait_push && wait_full && !wait_pop)
-  `YD_ASSERT_NEVER(WaitUnderflow, wait_pop && wait_empty)
-  `YD_ASSERT(WaitOrder, wait_pop |-> wait_serial_q[wait_head_q] == pop_serial_q)
-  `YD_ASSERT(WaitBehindCurrent, !wait_empty |-> cur_valid_q)
-  `YD_ASSERT(CurrentNotEmpty, cur_valid_q |-> cur_q.remaining != '0)
-  `YD_ASSERT(JobSize, launch |-> job_count != '0 && job_count <= MaxDegree)
+  `YD_ASSERT_NEVER(wait_overflow, wait_push && wait_full && !wait_pop)
+  `YD_ASSERT_NEVER(wait_underflow, wait_pop && wait_empty)
+  `YD_ASSERT(wait_fifo_order, wait_pop |-> wait_serial_q[wait_head_q] == pop_serial_q)
+  `YD_ASSERT(wait_behind_current, !wait_empty |-> cur_valid_q)
+  `YD_ASSERT(current_not_empty, cur_valid_q |-> cur_q.remaining != '0)
+  `YD_ASSERT(job_size, launch |-> job_count != '0 && job_count <= MaxDegree)
 
   // Candidate output
-  `YD_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
-  `YD_ASSERT(CandKnown, cand_valid_o |-> !$isunknown(cand_o))
-  `YD_ASSERT(CandEngine, cand_valid_o |-> cand_o.engine == YD_ENG_STRIDE)
-  `YD_ASSERT(CandOffsetNonZero, cand_valid_o |-> cand_o.offset != '0)
-  `YD_ASSERT(CandInPage, cand_valid_o |-> cand_in_page(cand_o))
-  `YD_ASSERT(CandEveryCycle, cur_valid_q |=> cand_valid_o)
+  `YD_ASSERT_KNOWN(cand_valid_known, cand_valid_o)
+  `YD_ASSERT(cand_known, cand_valid_o |-> !$isunknown(cand_o))
+  `YD_ASSERT(cand_engine, cand_valid_o |-> cand_o.engine == YD_ENG_STRIDE)
+  `YD_ASSERT(cand_offset_nonzero, cand_valid_o |-> cand_o.offset != '0)
+  `YD_ASSERT(cand_within_page, cand_valid_o |-> cand_in_page(cand_o))
+  `YD_ASSERT(cand_every_cycle, cur_valid_q |=> cand_valid_o)
 
-  `YD_COVER(CoverDrop, train_drop_o)
-  `YD_COVER(CoverWaitFull, wait_full)
-  `YD_COVER(CoverForwardNew, train && forward_new)
-  `YD_COVER(CoverForwardOld, train && forward_old && !forward_new)
+  `YD_COVER(cover_drop, train_drop_o)
+  `YD_COVER(cover_wait_full, wait_full)
+  `YD_COVER(cover_forward_new, train && forward_new)
+  `YD_COVER(cover_forward_old, train && forward_old && !forward_new)
 
 endmodule

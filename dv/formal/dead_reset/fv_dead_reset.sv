@@ -24,6 +24,7 @@ module fv_dead_reset
   yd_pc_hash_t                                                  pc_q;
 
   yd_sample_demand_t                                            sample_demand;
+  yd_alloc_idx_t                                                lookup_entry;
   logic                                                         sample_alloc;
   logic              [YD_ALLOC_ENTRIES-1:0]                     tag_valid;
   logic              [YD_ALLOC_ENTRIES-1:0][YD_ALLOC_TAG_W-1:0] tag;
@@ -44,6 +45,7 @@ module fv_dead_reset
   yd_alloc_idx_t                                                expect_entry_q;
   logic                                                         tags_unique;
   logic                                                         counters_follow;
+  logic              [       YD_DEAD_W-1:0]                     dead_count;
   logic                                                         sample_follows;
 
   // Hold reset in the first cycle only
@@ -80,7 +82,7 @@ module fv_dead_reset
       .eval_result_i     (eval_result_i),
       .dead_reset_i      (dead_reset),
       .flush_i           (1'b0),
-      .lookup_entry_o    (),
+      .lookup_entry_o    (lookup_entry),
       .lookup_route_o    (),
       .routed_o          (),
       .sample_demand_o   (sample_demand),
@@ -101,6 +103,8 @@ module fv_dead_reset
       .filter_report_i      (filter_report_i),
       .issue_report_i       (issue_report_i),
       .flush_i              (1'b0),
+      .lookup_valid_i       (demand_i.valid),
+      .lookup_entry_i       (lookup_entry),
       .tag_valid_i          (tag_valid),
       .tag_i                (tag),
       .snap_ready_i         (snap_ready_i),
@@ -190,10 +194,23 @@ module fv_dead_reset
     end
   end
 
+  // Read the entry's dead counter as the sample table sees it: zero while its
+  // clear is pending, else last cycle's write, else the register file word
+  always_comb begin
+    if (u_sample_table.state_clear_q[entry]) begin
+      dead_count = '0;
+    end else if (u_sample_table.state_forward_valid_q
+                 && (u_sample_table.state_forward_entry_q == entry)) begin
+      dead_count = u_sample_table.state_forward_q.dead_count;
+    end else begin
+      dead_count = u_sample_table.u_demand_state.mem_q[entry][YD_DEAD_W-1:0];
+    end
+  end
+
   // Relate the count to the sample table, except while the entry still holds
   // the previous PC's counters
   assign counters_follow = !present || (sample_q && sample_alloc_q)
-      || ((u_sample_table.dead_count_q[entry] == count_q) && !u_sample_table.filter_flag_q[entry]
+      || ((dead_count == count_q) && !u_sample_table.filter_flag_q[entry]
           && (count_q < threshold_q));
 
   assign sample_follows = ((sample_demand.valid && (sample_demand.pc_hash == pc_q)) == sample_q)

@@ -24,6 +24,7 @@ module fv_ib_release
   yd_engine_e                                                   engine_q;
 
   yd_sample_demand_t                                            sample_demand;
+  yd_alloc_idx_t                                                lookup_entry;
   logic                                                         sample_alloc;
   logic              [YD_ALLOC_ENTRIES-1:0]                     tag_valid;
   logic              [YD_ALLOC_ENTRIES-1:0][YD_ALLOC_TAG_W-1:0] tag;
@@ -67,7 +68,7 @@ module fv_ib_release
       .eval_result_i     (eval_result),
       .dead_reset_i      (dead_reset),
       .flush_i           (1'b0),
-      .lookup_entry_o    (),
+      .lookup_entry_o    (lookup_entry),
       .lookup_route_o    (),
       .routed_o          (),
       .sample_demand_o   (sample_demand),
@@ -88,6 +89,8 @@ module fv_ib_release
       .filter_report_i      (filter_report_i),
       .issue_report_i       (issue_report_i),
       .flush_i              (1'b0),
+      .lookup_valid_i       (demand_i.valid),
+      .lookup_entry_i       (lookup_entry),
       .tag_valid_i          (tag_valid),
       .tag_i                (tag),
       .snap_ready_i         (snap_ready),

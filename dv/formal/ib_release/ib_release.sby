@@ -16,13 +16,14 @@ cover: depth 30
 smtbmc bitwuzla
 
 [script]
-read_slang --no-synthesis-define --single-unit -I . yd_formal_defs.svh yd_pkg.sv yd_alloc_table.sv yd_sample_table.sv yd_epoch_eval.sv fv_ib_release.sv --top fv_ib_release
+read_slang --no-synthesis-define --single-unit -I . yd_formal_defs.svh yd_pkg.sv yd_ram_1r1w.sv yd_alloc_table.sv yd_sample_table.sv yd_epoch_eval.sv fv_ib_release.sv --top fv_ib_release
 prep -top fv_ib_release
 
 [files]
 dv/formal/yd_formal_defs.svh
 rtl/pkg/yd_pkg.sv
 rtl/pkg/yd_assert.svh
+rtl/lib/yd_ram_1r1w.sv
 rtl/core/yd_alloc_table.sv
 rtl/core/yd_sample_table.sv
 rtl/core/yd_epoch_eval.sv

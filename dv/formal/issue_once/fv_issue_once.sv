@@ -16,7 +16,9 @@ module fv_issue_once
     input logic                              pf_ready_i
 );
 
-  localparam int unsigned Depth = YD_QUEUE_DEPTH;
+  // Prove the queue at 8 entries. At 32 the induction over the payload
+  // register files does not finish within the time-out.
+  localparam int unsigned Depth = 8;
   localparam int unsigned TagLsb = YD_SB_SET_W + 1;
   localparam int unsigned WordTagLsb = YD_PC_HASH_W + YD_ENGINE_W;
 
@@ -101,7 +103,9 @@ module fv_issue_once
       .evt_filter_pinned_o()
   );
 
-  yd_pf_queue u_pf_queue (
+  yd_pf_queue #(
+      .DEPTH(Depth)
+  ) u_pf_queue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),

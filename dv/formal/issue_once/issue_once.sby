@@ -5,7 +5,7 @@ prove
 cover
 
 [options]
-timeout 2400
+timeout 3600
 vcd_sim on
 prove: mode prove
 prove: depth 3

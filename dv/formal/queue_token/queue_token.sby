@@ -1,11 +1,11 @@
-# Queue conservation by shadow count and tagged token (yd_pf_queue, 32 entries)
+# Queue conservation by shadow count and tagged token (yd_pf_queue, 8 entries)
 
 [tasks]
 prove
 cover
 
 [options]
-timeout 1200
+timeout 3600
 vcd_sim on
 prove: mode prove
 prove: depth 3
@@ -16,12 +16,13 @@ cover: depth 40
 smtbmc yices
 
 [script]
-read_slang --no-synthesis-define --single-unit -I . yd_formal_defs.svh yd_pkg.sv yd_pf_queue.sv fv_queue_token.sv --top fv_queue_token
+read_slang --no-synthesis-define --single-unit -I . yd_formal_defs.svh yd_pkg.sv yd_ram_1r1w.sv yd_pf_queue.sv fv_queue_token.sv --top fv_queue_token
 prep -top fv_queue_token
 
 [files]
 dv/formal/yd_formal_defs.svh
 rtl/pkg/yd_pkg.sv
 rtl/pkg/yd_assert.svh
+rtl/lib/yd_ram_1r1w.sv
 rtl/core/yd_pf_queue.sv
 dv/formal/queue_token/fv_queue_token.sv

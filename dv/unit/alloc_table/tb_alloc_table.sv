@@ -90,6 +90,8 @@ module tb_alloc_table;
   logic              [             Entries-1:0][YD_ALLOC_TAG_W-1:0] tag;
   yd_state_update_t  [YD_UPD_DEAD:YD_UPD_ALLOC]                     update;
   logic                                                             evt_alloc_miss;
+  logic                                                             flush;
+  yd_alloc_idx_t                                                    lookup_entry;
 
   yd_alloc_table u_dut (
       .clk_i             (clk),
@@ -100,8 +102,8 @@ module tb_alloc_table;
       .congestion_clamp_i(congestion),
       .eval_result_i     (eval_result),
       .dead_reset_i      (dead_reset),
-      .flush_i           (1'b0),
-      .lookup_entry_o    (),
+      .flush_i           (flush),
+      .lookup_entry_o    (lookup_entry),
       .lookup_route_o    (lookup_route),
       .routed_o          (routed),
       .sample_demand_o   (sample_demand),
@@ -466,7 +468,10 @@ module tb_alloc_table;
           x.update[LaneAlloc].cause = YD_UPD_ALLOC;
           x.update[LaneAlloc].entry = yd_alloc_idx_t'(x.entry);
           x.update[LaneAlloc].pc_hash = s.demand.pc_hash;
-          x.update[LaneAlloc].old_state = encode_all(table_entry[x.entry].st);
+          // A flush leaves the states of an invalid way behind, and they
+          // are reported as UI
+          x.update[LaneAlloc].old_state = encode_all(
+              table_entry[x.entry].valid ? table_entry[x.entry].st : all_ui());
           x.update[LaneAlloc].new_state = encode_all(all_ui());
           bump(table_entry[x.entry].valid ? "alloc_evict" : "alloc_invalid_way");
         end else begin
@@ -708,9 +713,12 @@ module tb_alloc_table;
   endfunction
 
   // Run one cycle: drive, check the outputs against the model, commit at the edge
+  bit flush_now = 0;
+
   task automatic run_cycle(input stim_t s, output expect_t x);
     @(negedge clk);
     rst_n = !s.rst;
+    flush = flush_now;
     cfg = s.cfg;
     demand = s.demand;
     caps = s.caps;
@@ -728,12 +736,20 @@ module tb_alloc_table;
       model.check_tags(tag_valid, tag);
       model.model_compute(s, x);
       model.check_comb(s, x, lookup_route, update);
+      if (s.demand.valid && (lookup_entry !== yd_alloc_idx_t'(x.entry))) begin
+        model.fail($sformatf("lookup_entry_o %0d, expected %0d", lookup_entry, x.entry));
+      end
     end else begin
       x = model.blank_expect();
     end
     @(posedge clk);
     if (!s.rst) begin
       model.model_commit(s, x);
+      // A flush clears every valid bit at the end of its cycle
+      if (flush) begin
+        for (int i = 0; i < Entries; i++) model.table_entry[i].valid = 0;
+        model.bump("flush");
+      end
       prev_expect = x;
       prev_valid  = 1;
     end
@@ -828,6 +844,55 @@ module tb_alloc_table;
     demand_expect(model.hash_of(9, 8), 37, 1);
     demand_expect(model.hash_of(9, 7), 36, 0);
     demand_expect(model.hash_of(9, 8), 37, 0);
+    step(idle());
+  endtask
+
+  // A flush forgets every PC: the next demand of each one allocates again
+  task automatic test_flush();
+    bit [9:0] p;
+    stim_t    s;
+    expect_t  x;
+    model.phase = "flush";
+    $display("phase %s", model.phase);
+    reset_dut(2);
+    for (int i = 0; i < 12; i++) demand_expect(model.hash_of(i % 6, i), (i % 6) * 4 + i / 6, 1);
+
+    // Use a tag that none of the twelve PCs above holds in set 3
+    p = model.hash_of(3, 40);
+    demand_expect(p, 3 * 4 + 2, 1);
+    eval_expect(p, model.verdicts(YD_VERDICT_HIGH, YD_VERDICT_NONE, YD_VERDICT_NONE, YD_VERDICT_NONE),
+                model.st4(model.ia(0), model.ib(0), model.ib(0), model.ib(0)));
+    flush_now = 1;
+    step(idle());
+    flush_now = 0;
+    for (int e = 0; e < Entries; e++) begin
+      model.hand_check(!model.table_entry[e].valid, $sformatf("entry %0d valid after the flush", e));
+    end
+
+    // An epoch result for a flushed entry finds no match and is discarded
+    s = idle();
+    s.eval_result.valid = 1'b1;
+    s.eval_result.entry = yd_alloc_idx_t'(3 * 4 + 2);
+    s.eval_result.pc_hash = p;
+    s.eval_result.verdict = model.verdicts(YD_VERDICT_HIGH, YD_VERDICT_HIGH, YD_VERDICT_HIGH,
+                                     YD_VERDICT_HIGH);
+    run_cycle(s, x);
+    model.hand_check(!x.eval_ok, "an epoch result applied to a flushed entry");
+
+    // The same PCs allocate again from way 0, with every state UI
+    demand_expect(p, 3 * 4 + 0, 1);
+    model.hand_check(model.same_states(model.table_entry[3*4+0].st, model.all_ui()),
+                     "states after the flush are not all UI");
+    demand_expect(model.hash_of(0, 0), 0, 1);
+    demand_expect(model.hash_of(0, 6), 1, 1);
+    demand_expect(model.hash_of(0, 0), 0, 0);
+
+    // Entry 14 still holds the states of the flushed PC. Its allocation must
+    // report them as UI, which the per-cycle check of update_o compares.
+    demand_expect(model.hash_of(3, 41), 3 * 4 + 1, 1);
+    model.hand_check(!model.same_states(model.table_entry[3*4+2].st, model.all_ui()),
+                     "entry 14 lost the states of the flushed PC");
+    demand_expect(model.hash_of(3, 42), 3 * 4 + 2, 1);
     step(idle());
   endtask
 
@@ -1267,6 +1332,7 @@ module tb_alloc_table;
     prev_valid = 0;
 
     test_lru_and_back_to_back();
+    test_flush();
     test_transitions();
     test_collisions();
     test_routing();

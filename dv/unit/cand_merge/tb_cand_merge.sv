@@ -31,6 +31,7 @@ module tb_cand_merge;
   yd_cand_merge u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (1'b0),
       .cand_valid_i   (cand_valid_i),
       .cand_i         (cand_i),
       .filter_valid_o (filter_valid_o),
@@ -105,7 +106,7 @@ module tb_cand_merge;
     slot_t arrival[Engines];
     bit head_valid[Engines];
     slot_t head[Engines];
-    bit expect_page_drop;
+    bit [Engines-1:0] expect_page_drop;
     bit [Engines-1:0] expect_fifo_drop;
     bit expect_busy;
     int best_level;
@@ -117,7 +118,7 @@ module tb_cand_merge;
     #1;
 
     // Form lines and check pages with full-width arithmetic
-    expect_page_drop = 1'b0;
+    expect_page_drop = '0;
     expect_busy = 1'b0;
     for (int e = 0; e < Engines; e++) begin
       yd_line_t target;
@@ -132,7 +133,7 @@ module tb_cand_merge;
         in_page = (target >> YD_PAGE_4K_LINE_BITS) == (cands[e].trigger >> YD_PAGE_4K_LINE_BITS);
       end
       if (!in_page) begin
-        expect_page_drop = 1'b1;
+        expect_page_drop[e] = 1'b1;
         page_drops++;
         continue;
       end
@@ -199,7 +200,7 @@ module tb_cand_merge;
       end
     end
 
-    if ((|evt_page_drop_o) !== expect_page_drop) begin
+    if (evt_page_drop_o !== expect_page_drop) begin
       error($sformatf("evt_page_drop_o %b, expected %b", evt_page_drop_o, expect_page_drop));
     end
     if (evt_fifo_drop_o !== expect_fifo_drop) begin
@@ -296,7 +297,8 @@ module tb_cand_merge;
     drain();
     if (page_drops - page_start != 8)
       error($sformatf("%0d page drops, expected 8", page_drops - page_start));
-    // Two engines dropping together raise the single event bit once
+    // Engines dropping on the page check in one cycle raise one bit each
+    page_start = page_drops;
     begin
       yd_cand_t cands[Engines];
       cands[0] = make_cand(0, 50'h2_0000_003f, 1, 0, 0);
@@ -304,8 +306,20 @@ module tb_cand_merge;
       cands[2] = make_cand(2, 50'h2_0000_0010, 2, 0, 0);
       cands[3] = make_cand(3, 50'h2_0000_0020, 2, 0, 0);
       step(4'b1111, cands);
+      if (evt_page_drop_o !== 4'b0011) begin
+        error($sformatf("two page drops in one cycle gave %b, expected 0011", evt_page_drop_o));
+      end
+      cands[1] = make_cand(1, 50'h2_0000_0010, 2, 0, 0);
+      cands[2] = make_cand(2, 50'h2_0000_003c, 9, 0, 0);
+      cands[3] = make_cand(3, 50'h2_0000_0001, -3, 0, 0);
+      step(4'b1111, cands);
+      if (evt_page_drop_o !== 4'b1101) begin
+        error($sformatf("three page drops in one cycle gave %b, expected 1101", evt_page_drop_o));
+      end
     end
     drain();
+    if (page_drops - page_start != 5)
+      error($sformatf("%0d page drops in the same-cycle cases, expected 5", page_drops - page_start));
   endtask
 
   task automatic test_fifo_full();

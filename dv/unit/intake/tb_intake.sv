@@ -165,6 +165,7 @@ module tb_intake;
   yd_obs_t                     obs;
   yd_cfg_t                     cfg;
   logic                        flush_active;
+  logic                        flush_clear;
   yd_demand_t                  demand;
   logic                        flush_req;
   logic        [YD_ASID_W-1:0] flush_asid;
@@ -177,7 +178,8 @@ module tb_intake;
       .obs_i           (obs),
       .cfg_i           (cfg),
       .flush_active_i  (flush_active),
-      .flush_clear_i   (1'b0),
+      .flush_clear_i   (flush_clear),
+      .test_en_i       (1'b0),
       .demand_o        (demand),
       .flush_req_o     (flush_req),
       .flush_asid_o    (flush_asid),
@@ -207,6 +209,7 @@ module tb_intake;
   // in cycle n+1, where the intake classifies it.
   bit next_active;
   bit next_flush_en = 1;
+  bit clear_next = 0;
 
   task automatic drive(yd_obs_t record, bit active, bit flush_en, bit reset);
     expect_t x;
@@ -215,12 +218,16 @@ module tb_intake;
     obs = record;
     flush_active = next_active;
     cfg.flush_en = next_flush_en;
+    flush_clear = clear_next;
+    clear_next = 0;
     if (reset) begin
       model.clear();
       pending_valid = 0;
     end
     #1;
     if (pending_valid) x = model.process(pending, flush_active, cfg.flush_en);
+    // A clear empties the history after the record of its cycle
+    if (flush_clear && !reset) model.history.delete();
     model.check(pending_valid, x, demand, flush_req, flush_asid, evt_suppressed, evt_flush_drop);
     if (pending_valid) begin
       tally.demands += x.demand;
@@ -315,6 +322,32 @@ module tb_intake;
     // Seventeen records back has left it
     drive(make_record(line_at(1), PcLoad, AsidA), 0, 1, 0);
     expect_tally(18, 1, 0, 0);
+  endtask
+
+  // The flush clears the history: lines seen before it are demands again
+  task automatic test_flush_clear();
+    start_phase("flush_clear_while_active");
+    reset_dut(1);
+    for (int i = 0; i < 8; i++) drive(make_record(line_at(200 + i), PcLoad, AsidA), 0, 1, 0);
+    drive(idle_record(), 1, 1, 0);
+    clear_next = 1;
+    drive(idle_record(), 1, 1, 0);
+    drive(idle_record(), 0, 1, 0);
+    for (int i = 0; i < 8; i++) drive(make_record(line_at(200 + i), PcLoad, AsidA), 0, 1, 0);
+    drive(make_record(line_at(200), PcLoad, AsidA), 0, 1, 0);
+    expect_tally(16, 1, 0, 0);
+
+    start_phase("flush_clear_with_record");
+    reset_dut(1);
+    for (int i = 0; i < 4; i++) drive(make_record(line_at(300 + i), PcLoad, AsidA), 0, 1, 0);
+    // The record taken in the clear cycle is not kept in the history either
+    drive(make_record(line_at(310), PcLoad, AsidA), 0, 1, 0);
+    clear_next = 1;
+    drive(make_record(line_at(300), PcLoad, AsidA), 0, 1, 0);
+    drive(make_record(line_at(310), PcLoad, AsidA), 0, 1, 0);
+    drive(make_record(line_at(301), PcLoad, AsidA), 0, 1, 0);
+    drive(make_record(line_at(300), PcLoad, AsidA), 0, 1, 0);
+    expect_tally(8, 1, 0, 0);
   endtask
 
   task automatic test_suppressed_enter_history();
@@ -471,6 +504,7 @@ module tb_intake;
 
     test_history_depth();
     test_suppressed_enter_history();
+    test_flush_clear();
     test_upper_bits();
     test_copy_loop();
     test_asid();

@@ -219,6 +219,104 @@ module tb_pf_queue;
     end
   endtask
 
+
+  // Wait for the output register to hold a given line, counting cycles from now
+  task automatic expect_issue_in(yd_line_t line, int unsigned cycles, string what);
+    for (int unsigned i = 1; i <= cycles; i++) begin
+      step();
+      if (i == cycles) begin
+        expect_true(pf_valid && (pf.line == line), $sformatf(
+                    "%s: line %h not on the port %0d cycles after its push (valid %b line %h)",
+                    what, line, cycles, pf_valid, pf.line));
+      end
+    end
+  endtask
+
+  // A push that outranks every waiting entry is on the port two cycles after
+  // its push cycle, the same as into an empty queue
+  task automatic test_outrank_waiting();
+    yd_line_t line;
+    start_test("push outranks waiting lower-level entries");
+    pf_ready = 1'b0;
+    for (int i = 0; i < 24; i++) begin
+      put(i % 2, yd_engine_e'(i % 4));
+      step();
+    end
+    pf_ready = 1'b1;
+    for (int level = 2; level < 8; level++) begin
+      line = yd_line_t'(next_serial);
+      put(level, YD_ENG_STRIDE);
+      coverage.hit("push_outranks_waiting");
+      expect_issue_in(line, 2, $sformatf("level %0d over waiting entries", level));
+    end
+
+    // Push at the level of the waiting entries: the older one goes first
+    line = yd_line_t'(next_serial);
+    put(1, YD_ENG_STRIDE);
+    step();
+    step();
+    expect_true(pf_valid && (pf.line != line), "an equal level does not overtake");
+
+    // Push while the output register waits: it goes out the cycle after the accept
+    pf_ready = 1'b0;
+    step();
+    line = yd_line_t'(next_serial);
+    put(7, YD_ENG_STREAM);
+    step();
+    step();
+    pf_ready = 1'b1;
+    step();
+    expect_true(pf_valid && (pf.line == line), "staged push follows the accept");
+    drain();
+  endtask
+
+  // With a backlog, every cycle with ready high issues one prefetch
+  task automatic test_ready_toggle();
+    int unsigned ready_cycles;
+    int unsigned issues;
+    start_test("one issue per ready cycle with a backlog");
+    pf_ready = 1'b0;
+    for (int i = 0; i < 32; i++) begin
+      put($urandom_range(6), yd_engine_e'($urandom_range(3)));
+      step();
+    end
+    ready_cycles = 0;
+    issues = 0;
+    for (int i = 0; i < 40; i++) begin
+      pf_ready = (i % 2 == 0) || ($urandom_range(3) == 0);
+      if (i % 3 == 0) put($urandom_range(7), yd_engine_e'($urandom_range(3)));
+      #1;
+      expect_true(pf_valid, "the port stays valid while entries wait");
+      if (pf_ready) ready_cycles++;
+      if (pf_valid && pf_ready) issues++;
+      step();
+    end
+    expect_true(issues == ready_cycles, $sformatf(
+                "%0d issues in %0d ready cycles", issues, ready_cycles));
+    coverage.hit("ready_toggle_backlog");
+    drain();
+  endtask
+
+  // A full queue of one level drops its oldest entry, which is also the next pick
+  task automatic test_drop_of_pick();
+    yd_line_t second;
+    start_test("drop of the entry that is also the pick");
+    pf_ready = 1'b0;
+    for (int i = 0; i < 33; i++) begin
+      if (i == 2) second = yd_line_t'(next_serial);
+      put(4, YD_ENG_SPATIAL);
+      step();
+    end
+    put(4, YD_ENG_SPATIAL);
+    step();
+    expect_true(drops == 1, "the push into the full queue dropped one entry");
+    pf_ready = 1'b1;
+    step();
+    expect_true(pf_valid && (pf.line == second), "the entry after the dropped one issues next");
+    coverage.hit("drop_of_pick");
+    drain();
+  endtask
+
   task automatic test_random(int cycles);
     int push_pct, ready_pct;
     start_test("random traffic");
@@ -250,7 +348,10 @@ module tb_pf_queue;
       "fill_llc",
       "fill_l2",
       "issued",
-      "reset_mid_traffic"
+      "reset_mid_traffic",
+      "push_outranks_waiting",
+      "ready_toggle_backlog",
+      "drop_of_pick"
   };
 
   initial begin
@@ -271,6 +372,9 @@ module tb_pf_queue;
 
     test_full_queue();
     test_age_order();
+    test_outrank_waiting();
+    test_ready_toggle();
+    test_drop_of_pick();
     test_random(cycles);
 
     test_name = "coverage";

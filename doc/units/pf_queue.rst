@@ -1,0 +1,99 @@
+Queue storage
+~~~~~~~~~~~~~
+
+The queue keeps only the order of its entries in flops. Each of the 32
+positions holds the level of an entry and the slot that holds its payload,
+with position 0 the oldest. An occupied mask marks the positions in use, which
+always run from 0 upwards, and a slot mask marks the slots in use. An entry
+that leaves closes the gap by shifting the younger positions down by one, and
+a push is appended after the youngest.
+
+The payload of a slot (line, PC hash, engine and sandbox location, 70 bits)
+is held in two ``yd_ram_1r1w`` of 32 x 46, with the unused upper bits of the
+second written as zero. A third register file of 32 x 46 holds another copy of
+the engine and sandbox location, because a drop must report the oldest entry
+in the cycle of the push while the other two are busy reading the next pick.
+
+.. list-table:: Queue state
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - State
+     - Held in
+     - Content
+   * - Order
+     - 32 x 8 flops
+     - Level and slot of each position, oldest first
+   * - Occupied, slots in use
+     - 2 x 32 flops
+     - Positions and slots that hold an entry, cleared at reset
+   * - Payload
+     - Two register files
+     - Line, PC hash, engine and sandbox location of each slot
+   * - Release copy
+     - One register file
+     - Engine and sandbox location of each slot
+   * - Staging register
+     - 70 flops
+     - Payload of the cycle's push
+   * - Output register
+     - 71 flops
+     - Payload and fill level of the request on the issue port
+
+Pick one cycle ahead
+~~~~~~~~~~~~~~~~~~~~
+
+A register file returns its word in the cycle after the read, so the queue
+prepares in each cycle the entry that will be picked in the next one. The
+current pick is the oldest entry of the highest level. If it moves to the
+output register in the cycle, or is dropped as the oldest entry, the next pick
+is the entry that the same rule chooses once it has gone. Otherwise the
+current pick stays the next pick.
+
+The push of the cycle becomes the next pick when the queue holds no entry that
+stays, or when the push has a higher level than the next pick found above. Its
+payload is then taken straight into the staging register. In every other case
+the next pick's word is read from the payload register files. In the following
+cycle the output register loads from the staging register or from the read
+data, whichever the previous cycle chose.
+
+.. list-table:: Survivor that outranks every waiting entry, record in cycle *n*
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - *n*\+4
+     - The survivor is pushed. It outranks every entry that stays, so its
+       payload goes into the staging register and its word is written into
+       its slot.
+   * - *n*\+5
+     - The survivor is the pick. The output register loads it from the
+       staging register, and the word of the next pick is read.
+   * - *n*\+6
+     - ``pf_valid_o`` is high with the prefetch.
+
+The timing at the ports is thus the same as with a payload held in flops.
+A survivor of a level equal to or lower than the next pick is only written
+into its slot, and it is read a cycle before it becomes the pick, so a queue
+that drains under a ready issue port still loads one entry each cycle.
+
+Slot use
+~~~~~~~~
+
+A push takes the lowest free slot. When the queue is full, it takes the slot
+that leaves in the same cycle, either the slot of the pick that moves to the
+output register or the slot of the oldest entry that is dropped. The read of
+the next pick always names an entry that stays, so a slot is never read and
+written in one cycle. The release copy is read a cycle ahead for the entry
+that will be the oldest, and the staging register stands in for it when that
+entry is the push of the previous cycle. Assertions check that neither
+register file is read and written at one address in one cycle, because the
+register file would then return the old word.
+
+Cost
+~~~~
+
+Unit synthesis of ``yd_pf_queue`` gives 4,820 standard cells and three
+register files of 32 x 46, against a share of 5,000 cells, with a worst setup
+slack of 793 ps at 320 MHz at the slow corner.
