@@ -84,18 +84,18 @@ module yd_flush_ctrl
   assign flush_clear_o  = (state_q == FlushClear);
 
   // Sequence checks
-  `YD_ASSERT_KNOWN(StateKnown, state_q)
-  `YD_ASSERT_KNOWN(InputsKnown, {flush_req_i, engine_busy_i, eval_busy_i})
-  `YD_ASSERT(StateLegal, state_q inside {FlushIdle, FlushDrain, FlushClear})
-  `YD_ASSERT_NEVER(RequestWhileActive, flush_req_i && flush_active_o)
-  `YD_ASSERT(RequestStartsFlush, flush_req_i |=> flush_active_o && !flush_clear_o)
-  `YD_ASSERT(ClearInsideFlush, flush_clear_o |-> flush_active_o)
-  `YD_ASSERT(ClearOneCycle, flush_clear_o |=> !flush_clear_o && !flush_active_o)
-  `YD_ASSERT(ClearAfterQuiet, flush_clear_o |-> $past(all_idle, 1) && $past(all_idle, 2) && $past
+  `YD_ASSERT_KNOWN(state_known, state_q)
+  `YD_ASSERT_KNOWN(inputs_known, {flush_req_i, engine_busy_i, eval_busy_i})
+  `YD_ASSERT(state_legal, state_q inside {FlushIdle, FlushDrain, FlushClear})
+  `YD_ASSERT_NEVER(request_while_active, flush_req_i && flush_active_o)
+  `YD_ASSERT(request_starts_flush, flush_req_i |=> flush_active_o && !flush_clear_o)
+  `YD_ASSERT(clear_inside_flush, flush_clear_o |-> flush_active_o)
+  `YD_ASSERT(clear_one_cycle, flush_clear_o |=> !flush_clear_o && !flush_active_o)
+  `YD_ASSERT(clear_after_quiet, flush_clear_o |-> $past(all_idle, 1) && $past(all_idle, 2) && $past
                               (all_idle, 3) && $past(all_idle, 4))
-  `YD_ASSERT(ClearAfterRequest, flush_clear_o |-> $past(flush_active_o, QuietCycles))
-  `YD_ASSERT(ActiveUntilClear, flush_active_o && !flush_clear_o |=> flush_active_o)
-  `YD_COVER(CoverBusyDuringDrain, state_q == FlushDrain && !all_idle)
-  `YD_COVER(CoverClear, flush_clear_o)
+  `YD_ASSERT(clear_after_request, flush_clear_o |-> $past(flush_active_o, QuietCycles))
+  `YD_ASSERT(active_until_clear, flush_active_o && !flush_clear_o |=> flush_active_o)
+  `YD_COVER(cover_busy_during_drain, state_q == FlushDrain && !all_idle)
+  `YD_COVER(cover_clear, flush_clear_o)
 
 endmodule

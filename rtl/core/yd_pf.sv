@@ -192,6 +192,7 @@ module yd_pf
   yd_intake u_intake (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
+      .test_en_i       (test_en_i),
       .obs_i           (obs_i),
       .cfg_i           (cfg),
       .flush_active_i  (flush_active),
@@ -361,6 +362,7 @@ module yd_pf
   yd_cand_merge u_cand_merge (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .test_en_i      (test_en_i),
       .cand_valid_i   (cand_valid),
       .cand_i         (cand),
       .filter_valid_o (filter_valid),

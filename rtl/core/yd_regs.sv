@@ -379,8 +379,8 @@ module yd_regs
     assign pre_count[k] = PreCountW'(pre_q);
 
     // Width and sweep period leave no room for a carry
-    `YD_ASSERT_NEVER(PreCountOverflow, pre_next[OwnPreW])
-    `YD_ASSERT(StepInRange, 32'(step[k]) <= StepMax)
+    `YD_ASSERT_NEVER(pre_count_overflow, pre_next[OwnPreW])
+    `YD_ASSERT(step_in_range, 32'(step[k]) <= StepMax)
   end
 
   // Read the register file for an APB setup phase, otherwise for the sweep.
@@ -490,30 +490,30 @@ module yd_regs
   assign unused_inputs = ^{pprot_i, paddr_i[1:0], ram_read_data[RamWidth-1:YD_COUNTER_W]};
 
   // APB handshake
-  `YD_ASSERT_KNOWN(ApbSelKnown, psel_i)
-  `YD_ASSERT(ApbControlKnown, psel_i |-> !$isunknown({penable_i, pwrite_i, paddr_i}))
-  `YD_ASSERT(ApbWriteKnown, psel_i && pwrite_i |-> !$isunknown(pstrb_i))
-  `YD_ASSERT(ApbEnableNeedsSelect, penable_i |-> psel_i)
-  `YD_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
-  `YD_ASSERT(ApbAccessEnds, psel_i && penable_i && pready_o |=> !penable_i)
-  `YD_ASSERT(ApbAccessStable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i)
+  `YD_ASSERT_KNOWN(apb_sel_known, psel_i)
+  `YD_ASSERT(apb_control_known, psel_i |-> !$isunknown({penable_i, pwrite_i, paddr_i}))
+  `YD_ASSERT(apb_write_known, psel_i && pwrite_i |-> !$isunknown(pstrb_i))
+  `YD_ASSERT(apb_enable_needs_select, penable_i |-> psel_i)
+  `YD_ASSERT(apb_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
+  `YD_ASSERT(apb_access_ends, psel_i && penable_i && pready_o |=> !penable_i)
+  `YD_ASSERT(apb_access_stable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i)
                               && $stable(pwdata_i) && $stable(pstrb_i))
-  `YD_ASSERT(ApbReadyOutOfReset, pready_o)
-  `YD_ASSERT_NEVER(ApbErrorOutsideAccess, pslverr_o && !access)
-  `YD_ASSERT(ApbErrorReadsZero, pslverr_o && !pwrite_i |-> prdata_o == '0)
+  `YD_ASSERT(apb_ready_out_of_reset, pready_o)
+  `YD_ASSERT_NEVER(apb_error_outside_access, pslverr_o && !access)
+  `YD_ASSERT(apb_error_reads_zero, pslverr_o && !pwrite_i |-> prdata_o == '0)
 
   // Counter sweep. A stolen read slot is always followed by a sweep read,
   // and a held write always lands in the next cycle, which bounds the sweep
   // period used to size the pre-counters.
-  `YD_ASSERT(SweepResumes, counter_setup |=> !counter_setup)
-  `YD_ASSERT(HeldWriteLands, sweep_delay |=> sweep_write && read_q)
-  `YD_ASSERT(ReadMeetsOwnWrite, read_q && sweep_pending_q |-> sweep_slot_q == read_index_q)
-  `YD_ASSERT(ReadFollowsSetup, read_q |-> counter_read)
-  `YD_ASSERT(ReadWithoutSetupAfterReset, counter_read && !read_q |-> $past(!rst_ni))
-  `YD_ASSERT_KNOWN(CounterSumKnown, counter_sum)
-  `YD_ASSERT_KNOWN(ZeroFlagsKnown, zero_q)
-  `YD_COVER(CoverHeldWrite, sweep_delay)
-  `YD_COVER(CoverClearWhileSweeping, counter_clear && sweep_write)
+  `YD_ASSERT(sweep_resumes, counter_setup |=> !counter_setup)
+  `YD_ASSERT(held_write_lands, sweep_delay |=> sweep_write && read_q)
+  `YD_ASSERT(read_meets_own_write, read_q && sweep_pending_q |-> sweep_slot_q == read_index_q)
+  `YD_ASSERT(read_follows_setup, read_q |-> counter_read)
+  `YD_ASSERT(read_without_setup_after_reset, counter_read && !read_q |-> $past(!rst_ni))
+  `YD_ASSERT_KNOWN(counter_sum_known, counter_sum)
+  `YD_ASSERT_KNOWN(zero_flags_known, zero_q)
+  `YD_COVER(cover_held_write, sweep_delay)
+  `YD_COVER(cover_clear_while_sweeping, counter_clear && sweep_write)
 
 `ifndef SYNTHESIS
   // Count the cycles since each word was last written, to check the period
@@ -535,24 +535,24 @@ module yd_regs
   end
 
   for (genvar k = 0; k < YD_COUNTER_NUM; k++) begin : g_sweep_age
-    `YD_ASSERT(SweepPeriodBound, sweep_age_q[k] < SweepAgeW'(SweepPeriod))
+    `YD_ASSERT(sweep_period_bound, sweep_age_q[k] < SweepAgeW'(SweepPeriod))
   end
 `endif
 
   // Stored limits
-  `YD_ASSERT_KNOWN(CfgKnown, cfg_q)
-  `YD_ASSERT(PbInRange, cfg_q.pb <= ThreshMax)
-  `YD_ASSERT(DbInRange, cfg_q.db <= ThreshMax)
-  `YD_ASSERT(DegreeInRange, cfg_q.cons_degree >= DegreeMin && cfg_q.cons_degree <= DegreeMax)
-  `YD_ASSERT(EpochInRange, cfg_q.epoch_len >= EpochMin)
-  `YD_ASSERT(DeadInRange, cfg_q.dead_threshold >= DeadMin)
-  `YD_ASSERT(Clamp0InRange,
+  `YD_ASSERT_KNOWN(cfg_known, cfg_q)
+  `YD_ASSERT(pb_in_range, cfg_q.pb <= ThreshMax)
+  `YD_ASSERT(db_in_range, cfg_q.db <= ThreshMax)
+  `YD_ASSERT(degree_in_range, cfg_q.cons_degree >= DegreeMin && cfg_q.cons_degree <= DegreeMax)
+  `YD_ASSERT(epoch_in_range, cfg_q.epoch_len >= EpochMin)
+  `YD_ASSERT(dead_in_range, cfg_q.dead_threshold >= DeadMin)
+  `YD_ASSERT(clamp0_in_range,
              cfg_q.congestion_clamp[0] >= ClampMin && cfg_q.congestion_clamp[0] <= ClampMax)
-  `YD_ASSERT(Clamp1InRange,
+  `YD_ASSERT(clamp1_in_range,
              cfg_q.congestion_clamp[1] >= ClampMin && cfg_q.congestion_clamp[1] <= ClampMax)
-  `YD_ASSERT(Clamp2InRange,
+  `YD_ASSERT(clamp2_in_range,
              cfg_q.congestion_clamp[2] >= ClampMin && cfg_q.congestion_clamp[2] <= ClampMax)
-  `YD_ASSERT(Clamp3InRange,
+  `YD_ASSERT(clamp3_in_range,
              cfg_q.congestion_clamp[3] >= ClampMin && cfg_q.congestion_clamp[3] <= ClampMax)
 
 endmodule

@@ -669,60 +669,60 @@ module yd_spatial_engine
       (update_count_q != '0) || write_pending_q;
 
   // Lookup and training order
-  `YD_ASSERT(TrainAfterLookup, train |-> lookup_q)
-  `YD_ASSERT(TrainSameLine, train |-> line == $past(demand_i.line))
-  `YD_ASSERT(TrainSameHash, train |-> routed_i.demand.pc_hash == $past(demand_i.pc_hash))
-  `YD_ASSERT(DegreeInRange,
+  `YD_ASSERT(train_after_lookup, train |-> lookup_q)
+  `YD_ASSERT(train_same_line, train |-> line == $past(demand_i.line))
+  `YD_ASSERT(train_same_hash, train |-> routed_i.demand.pc_hash == $past(demand_i.pc_hash))
+  `YD_ASSERT(degree_in_range,
              train |-> (route.degree != '0) && (route.degree <= yd_degree_t'(YD_MAX_DEGREE)))
-  `YD_ASSERT_NEVER(DropWithoutTrain, train_drop_o && !train)
-  `YD_ASSERT_NEVER(UpdateDropWithoutEvict, update_drop_o && !arrive)
+  `YD_ASSERT_NEVER(drop_without_train, train_drop_o && !train)
+  `YD_ASSERT_NEVER(update_drop_without_evict, update_drop_o && !arrive)
 
   // Table invariants
   `YD_ASSERT_ONEHOT0(MatchOneHot, lookup_match)
-  `YD_ASSERT(OldestOneHot, $onehot(oldest))
-  `YD_ASSERT(NextOldestOneHot, $onehot(next_oldest))
-  `YD_ASSERT(HitValid, train && hit_q |-> entry_valid_q[entry_q])
-  `YD_ASSERT(VictimOldest, allocate |-> touch_age == AgeOldest)
-  `YD_ASSERT(HitWordKnown, take && hit_q |-> !$isunknown(word))
-  `YD_ASSERT(EvictWordKnown, evict |-> !$isunknown(word))
+  `YD_ASSERT(oldest_one_hot, $onehot(oldest))
+  `YD_ASSERT(next_oldest_one_hot, $onehot(next_oldest))
+  `YD_ASSERT(hit_valid, train && hit_q |-> entry_valid_q[entry_q])
+  `YD_ASSERT(victim_oldest, allocate |-> touch_age == AgeOldest)
+  `YD_ASSERT(hit_word_known, take && hit_q |-> !$isunknown(word))
+  `YD_ASSERT(evict_word_known, evict |-> !$isunknown(word))
 
   // Pattern banks and conflict buffer
   `YD_ASSERT_NEVER(
-      UpdateOverflow,
+      update_overflow,
       arrive_enters && (update_count_q == UpdateCountW'(UpdateDepth)) && !issue_from_buffer)
-  `YD_ASSERT(UpdateCountInRange, update_count_q <= UpdateCountW'(UpdateDepth))
-  `YD_ASSERT_NEVER(UpdateSameRowInFlight,
+  `YD_ASSERT(update_count_in_range, update_count_q <= UpdateCountW'(UpdateDepth))
+  `YD_ASSERT_NEVER(update_same_row_in_flight,
                    issue && write_pending_q && (write_update_q.row == head.row))
   `YD_ASSERT_ONEHOT0(PickOneHot, pick)
-  `YD_ASSERT(TailInRange, arrive_enters |-> tail < UpdateCountW'(UpdateDepth))
-  `YD_ASSERT_NEVER(RowOrderKept01,
+  `YD_ASSERT(tail_in_range, arrive_enters |-> tail < UpdateCountW'(UpdateDepth))
+  `YD_ASSERT_NEVER(row_order_kept01,
                    pick[1] && contender_valid[0] && contender[0].row == contender[1].row)
-  `YD_ASSERT_NEVER(RowOrderKept02,
+  `YD_ASSERT_NEVER(row_order_kept02,
                    pick[2] && contender_valid[0] && contender[0].row == contender[2].row)
-  `YD_ASSERT_NEVER(RowOrderKept12,
+  `YD_ASSERT_NEVER(row_order_kept12,
                    pick[2] && contender_valid[1] && contender[1].row == contender[2].row)
-  `YD_ASSERT(WriteDataKnown, write_pending_q |-> !$isunknown(write_new))
+  `YD_ASSERT(write_data_known, write_pending_q |-> !$isunknown(write_new))
 
   // Generation buffer
-  `YD_ASSERT(WaitBehindCurrent, wait_valid_q |-> cur_valid_q)
-  `YD_ASSERT(CurrentNotEmpty, cur_valid_q |-> (cur_q.order != '0) && (cur_q.left != '0))
-  `YD_ASSERT(WaitNotEmpty, wait_valid_q |-> (wait_q.order != '0) && (wait_q.left != '0))
-  `YD_ASSERT_NEVER(WaitOverwrite, launch && wait_valid_q && cur_valid_q && !cur_last)
+  `YD_ASSERT(wait_behind_current, wait_valid_q |-> cur_valid_q)
+  `YD_ASSERT(current_not_empty, cur_valid_q |-> (cur_q.order != '0) && (cur_q.left != '0))
+  `YD_ASSERT(wait_not_empty, wait_valid_q |-> (wait_q.order != '0) && (wait_q.left != '0))
+  `YD_ASSERT_NEVER(wait_overwrite, launch && wait_valid_q && cur_valid_q && !cur_last)
 
   // Candidate output
-  `YD_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
-  `YD_ASSERT(CandKnown, cand_valid_o |-> !$isunknown(cand_o))
+  `YD_ASSERT_KNOWN(cand_valid_known, cand_valid_o)
+  `YD_ASSERT(cand_known, cand_valid_o |-> !$isunknown(cand_o))
   `YD_ASSERT(
-      CandInRegion,
+      cand_in_region,
       cand_valid_o |-> (yd_offset_t'(cand_o.trigger[LineW-1:0]) + cand_o.offset) inside {[0 : RegionLines - 1]})
-  `YD_ASSERT(CandOffsetNonZero, cand_valid_o |-> cand_o.offset != '0)
-  `YD_ASSERT(ActivityInRange, activity_o <= yd_activity_t'(5))
-  `YD_ASSERT(BankReadsCounted, $countones(bank_read) == 32'(predict_read) + 32'(issue))
+  `YD_ASSERT(cand_offset_non_zero, cand_valid_o |-> cand_o.offset != '0)
+  `YD_ASSERT(activity_in_range, activity_o <= yd_activity_t'(5))
+  `YD_ASSERT(bank_reads_counted, $countones(bank_read) == 32'(predict_read) + 32'(issue))
 
-  `YD_COVER(CoverDrop, train_drop_o)
-  `YD_COVER(CoverUpdateDrop, update_drop_o)
-  `YD_COVER(CoverBankConflict, contender_valid[0] && contender_blocked[0])
-  `YD_COVER(CoverPassBlocked, issue && !pick[0] && contender_valid[0])
-  `YD_COVER(CoverWordForward, take && word_write_q && (word_entry_q == entry_q))
+  `YD_COVER(cover_drop, train_drop_o)
+  `YD_COVER(cover_update_drop, update_drop_o)
+  `YD_COVER(cover_bank_conflict, contender_valid[0] && contender_blocked[0])
+  `YD_COVER(cover_pass_blocked, issue && !pick[0] && contender_valid[0])
+  `YD_COVER(cover_word_forward, take && word_write_q && (word_entry_q == entry_q))
 
 endmodule

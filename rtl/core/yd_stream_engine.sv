@@ -580,43 +580,43 @@ module yd_stream_engine
 
   // Lookup and training order
   `YD_ASSERT_ONEHOT0(OneMatch, lookup_match)
-  `YD_ASSERT(TrainAfterRead, train |-> read_q)
-  `YD_ASSERT(DegreeInRange, train |-> route.degree <= MaxDegree)
-  `YD_ASSERT_NEVER(DropWithoutTrain, train_drop_o && !train)
-  `YD_ASSERT(ForwardedHitValid, train && hit |-> valid_q[hit_index])
+  `YD_ASSERT(train_after_read, train |-> read_q)
+  `YD_ASSERT(degree_in_range, train |-> route.degree <= MaxDegree)
+  `YD_ASSERT_NEVER(drop_without_train, train_drop_o && !train)
+  `YD_ASSERT(forwarded_hit_valid, train && hit |-> valid_q[hit_index])
 
   // Table invariants
-  `YD_ASSERT(OrderUnique, order_unique)
-  `YD_ASSERT(SelectInOrder, take |-> $onehot(order_match))
-  `YD_ASSERT(TagsUnique, tags_unique)
-  `YD_ASSERT(AheadInRange, train && hit |-> word.ahead <= MaxDegree)
-  `YD_ASSERT(RunInRange, train && hit |-> word.run <= RunTrained)
-  `YD_ASSERT(WrittenAheadInRange, write_valid_q |-> write_word_q.ahead <= MaxDegree)
-  `YD_ASSERT(BaseWithinRoom, train && generate_ok |-> pos_t'(base) <= room)
+  `YD_ASSERT(order_is_permutation, order_unique)
+  `YD_ASSERT(select_in_order, take |-> $onehot(order_match))
+  `YD_ASSERT(valid_tags_distinct, tags_unique)
+  `YD_ASSERT(ahead_in_range, train && hit |-> word.ahead <= MaxDegree)
+  `YD_ASSERT(run_in_range, train && hit |-> word.run <= RunTrained)
+  `YD_ASSERT(written_ahead_in_range, write_valid_q |-> write_word_q.ahead <= MaxDegree)
+  `YD_ASSERT(base_within_room, train && generate_ok |-> pos_t'(base) <= room)
 
   // Generation buffer
-  `YD_ASSERT_NEVER(WaitOverflow, wait_push && wait_full && !wait_pop)
-  `YD_ASSERT_NEVER(WaitUnderflow, wait_pop && wait_empty)
-  `YD_ASSERT(WaitOrder, wait_pop |-> wait_serial_q[wait_head_q] == pop_serial_q)
-  `YD_ASSERT(WaitBehindCurrent, !wait_empty |-> cur_valid_q)
+  `YD_ASSERT_NEVER(wait_overflow, wait_push && wait_full && !wait_pop)
+  `YD_ASSERT_NEVER(wait_underflow, wait_pop && wait_empty)
+  `YD_ASSERT(wait_fifo_order, wait_pop |-> wait_serial_q[wait_head_q] == pop_serial_q)
+  `YD_ASSERT(wait_behind_current, !wait_empty |-> cur_valid_q)
   `YD_ASSERT(
-      CurrentInOrder,
+      current_in_order,
       cur_valid_q |-> cur_q.next != '0 && cur_q.next <= cur_q.last && cur_q.last <= MaxDegree)
-  `YD_ASSERT(JobSize, launch |-> job.next <= job.last && job.last <= MaxDegree)
+  `YD_ASSERT(job_size, launch |-> job.next <= job.last && job.last <= MaxDegree)
 
   // Candidate output
-  `YD_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
-  `YD_ASSERT(CandKnown, cand_valid_o |-> !$isunknown(cand_o))
-  `YD_ASSERT(CandOffsetNonZero, cand_valid_o |-> cand_o.offset != '0)
-  `YD_ASSERT(CandInPage, cand_valid_o |-> cand_in_page(cand_o))
-  `YD_ASSERT_KNOWN(ActivityKnown, activity_o)
-  `YD_ASSERT_KNOWN(BusyKnown, busy_o)
+  `YD_ASSERT_KNOWN(cand_valid_known, cand_valid_o)
+  `YD_ASSERT(cand_known, cand_valid_o |-> !$isunknown(cand_o))
+  `YD_ASSERT(cand_offset_non_zero, cand_valid_o |-> cand_o.offset != '0)
+  `YD_ASSERT(cand_within_page, cand_valid_o |-> cand_in_page(cand_o))
+  `YD_ASSERT_KNOWN(activity_known, activity_o)
+  `YD_ASSERT_KNOWN(busy_known, busy_o)
 
-  `YD_COVER(CoverDrop, train_drop_o)
-  `YD_COVER(CoverWaitFull, wait_full)
-  `YD_COVER(CoverAllocSame, train && alloc_same)
-  `YD_COVER(CoverAllocMoved, train && alloc_moved && lookup_hit_q && !alloc_same)
-  `YD_COVER(CoverForwardNew, train && hit && forward_new)
-  `YD_COVER(CoverForwardOld, train && hit && forward_old && !forward_new)
+  `YD_COVER(cover_drop, train_drop_o)
+  `YD_COVER(cover_wait_full, wait_full)
+  `YD_COVER(cover_alloc_same, train && alloc_same)
+  `YD_COVER(cover_alloc_moved, train && alloc_moved && lookup_hit_q && !alloc_same)
+  `YD_COVER(cover_forward_new, train && hit && forward_new)
+  `YD_COVER(cover_forward_old, train && hit && forward_old && !forward_new)
 
 endmodule

@@ -914,46 +914,46 @@ module yd_temporal_engine
       (activity_q != '0);
 
   // Every busy line is owned by one allocation
-  `YD_ASSERT_NEVER(AllocPendingLine, alloc && line_pending_q[alloc_line])
-  `YD_ASSERT_NEVER(TwoAllocs, rec_alloc && walk_alloc)
-  `YD_ASSERT(FillPendingLine, fill |-> line_pending_q[fill_line] && !line_valid_q[fill_line])
-  `YD_ASSERT(CancelPendingLine, cancel |-> line_pending_q[cancel_line])
-  `YD_ASSERT_NEVER(PendingValid, |(line_pending_q & line_valid_q))
-  `YD_ASSERT_NEVER(AllocOnFill, alloc && fill && alloc_line == fill_line)
+  `YD_ASSERT_NEVER(alloc_pending_line, alloc && line_pending_q[alloc_line])
+  `YD_ASSERT_NEVER(two_allocs, rec_alloc && walk_alloc)
+  `YD_ASSERT(fill_pending_line, fill |-> line_pending_q[fill_line] && !line_valid_q[fill_line])
+  `YD_ASSERT(cancel_pending_line, cancel |-> line_pending_q[cancel_line])
+  `YD_ASSERT_NEVER(pending_valid, |(line_pending_q & line_valid_q))
+  `YD_ASSERT_NEVER(alloc_on_fill, alloc && fill && alloc_line == fill_line)
 
   // The map is never read and written in one cycle
-  `YD_ASSERT_NEVER(MapReadConflict, rec_map_read && walk_map_read)
-  `YD_ASSERT_NEVER(MapReadOnWrite, map_rd_en && map_wr_en)
+  `YD_ASSERT_NEVER(map_read_conflict, rec_map_read && walk_map_read)
+  `YD_ASSERT_NEVER(map_read_on_write, map_rd_en && map_wr_en)
 
   // Macro port sharing
-  `YD_ASSERT_NEVER(WriteConflict, rec_write && fill)
-  `YD_ASSERT_NEVER(ReadConflict, wb_start && walk_read)
-  `YD_ASSERT_NEVER(ReadWhileWriteHeld,
+  `YD_ASSERT_NEVER(write_conflict, rec_write && fill)
+  `YD_ASSERT_NEVER(read_conflict, wb_start && walk_read)
+  `YD_ASSERT_NEVER(read_while_write_held,
                    md_req_valid_o && req_write && !md_req_ready_i && |cache_rd_en)
 
   // A reserved line stays pending for its slot until the slot is freed
   for (genvar s = 0; s < Trackers; s++) begin : g_owner
-    `YD_ASSERT(SlotOwnsLine,
+    `YD_ASSERT(slot_owns_line,
                slot_busy[s] |-> line_pending_q[slot_index[s][LineW-1:0]] &&
                line_tag_q[slot_index[s][LineW-1:0]] == slot_index[s][YD_MD_INDEX_W-1:LineW])
   end
 
   // Requests
-  `YD_ASSERT(ReqTagInRange, md_req_valid_o |-> md_req_o.tag < YD_MD_TAG_W'(Trackers))
-  `YD_ASSERT(ReqReadNoData, md_req_valid_o && !md_req_o.write |-> md_req_o.wdata == '0)
+  `YD_ASSERT(req_tag_in_range, md_req_valid_o |-> md_req_o.tag < YD_MD_TAG_W'(Trackers))
+  `YD_ASSERT(req_read_no_data, md_req_valid_o && !md_req_o.write |-> md_req_o.wdata == '0)
 
   // Training and candidates
-  `YD_ASSERT_NEVER(DropWithoutQualify, train_drop_o && !qualify)
-  `YD_ASSERT(DegreeInRange, take |-> route.degree <= yd_degree_t'(YD_MAX_DEGREE))
-  `YD_ASSERT(CandKnown, cand_valid_o |-> !$isunknown(cand_o))
-  `YD_ASSERT(AheadInRange, walk_wr_en |-> walk_wr_word.ahead <= AheadW'(YD_MAX_DEGREE))
-  `YD_ASSERT(BusyWithActivity, activity_o != '0 |-> busy_o)
+  `YD_ASSERT_NEVER(drop_without_qualify, train_drop_o && !qualify)
+  `YD_ASSERT(degree_in_range, take |-> route.degree <= yd_degree_t'(YD_MAX_DEGREE))
+  `YD_ASSERT(cand_known, cand_valid_o |-> !$isunknown(cand_o))
+  `YD_ASSERT(ahead_in_range, walk_wr_en |-> walk_wr_word.ahead <= AheadW'(YD_MAX_DEGREE))
+  `YD_ASSERT(busy_with_activity, activity_o != '0 |-> busy_o)
 
-  `YD_COVER(CoverResume, walk_state_q == WalkRead && walk_step0_q && base_resume)
-  `YD_COVER(CoverMaskInsert, rec_mask)
-  `YD_COVER(CoverPrevForward, init_now && fwd_prev_q)
-  `YD_COVER(CoverWalkForward, init_now && fwd_walk_q)
-  `YD_COVER(CoverDrop, train_drop_o)
-  `YD_COVER(CoverOwnSlotRecord, walk_state_q == WalkRead && walk_step0_q && base_overwritten)
+  `YD_COVER(cover_resume, walk_state_q == WalkRead && walk_step0_q && base_resume)
+  `YD_COVER(cover_mask_insert, rec_mask)
+  `YD_COVER(cover_prev_forward, init_now && fwd_prev_q)
+  `YD_COVER(cover_walk_forward, init_now && fwd_walk_q)
+  `YD_COVER(cover_drop, train_drop_o)
+  `YD_COVER(cover_own_slot_record, walk_state_q == WalkRead && walk_step0_q && base_overwritten)
 
 endmodule

@@ -259,10 +259,10 @@ module yd_temporal_tracker
     end
   end
 
-  `YD_ASSERT_NEVER(TagReused, md_req_valid_o && md_req_ready_i && outstanding_q[req_slot_q])
-  `YD_ASSERT(AnswerOutstanding, rsp_fill_o || rsp_ack |-> outstanding_q[rsp_slot])
+  `YD_ASSERT_NEVER(tag_reused, md_req_valid_o && md_req_ready_i && outstanding_q[req_slot_q])
+  `YD_ASSERT(answer_outstanding, rsp_fill_o || rsp_ack |-> outstanding_q[rsp_slot])
   for (genvar a = 0; a < Trackers; a++) begin : g_outstanding
-    `YD_ASSERT(OutstandingOwnsSlot,
+    `YD_ASSERT(outstanding_owns_slot,
                outstanding_q[a] |-> slot_q[a].phase inside {SlotWbWait, SlotRdWait})
   end
 `endif
@@ -270,27 +270,27 @@ module yd_temporal_tracker
   // Outstanding accesses have distinct indexes
   for (genvar a = 0; a < Trackers; a++) begin : g_distinct
     for (genvar b = a + 1; b < Trackers; b++) begin : g_pair
-      `YD_ASSERT(IndexDistinct,
+      `YD_ASSERT(index_distinct,
                  slot_q[a].phase != SlotFree && slot_q[b].phase != SlotFree |->
                  slot_q[a].index != slot_q[b].index)
     end
   end
 
   // Slots, requests and responses
-  `YD_ASSERT_NEVER(AllocWithoutSlot, alloc_i && !free_any_o)
-  `YD_ASSERT_NEVER(FillAndRecordWrite, fill_o && rec_write_i)
-  `YD_ASSERT(RspAlwaysTaken, md_rsp_valid_i |-> rsp_fill_o || rsp_ack || md_tag_error_o)
+  `YD_ASSERT_NEVER(alloc_without_slot, alloc_i && !free_any_o)
+  `YD_ASSERT_NEVER(fill_and_record_write, fill_o && rec_write_i)
+  `YD_ASSERT(rsp_always_taken, md_rsp_valid_i |-> rsp_fill_o || rsp_ack || md_tag_error_o)
   `YD_ASSERT_ONEHOT0(RecMatchOne, is_rec_match)
-  `YD_ASSERT(ReqHold, md_req_valid_o && !md_req_ready_i |=> md_req_valid_o && $stable
+  `YD_ASSERT(req_hold, md_req_valid_o && !md_req_ready_i |=> md_req_valid_o && $stable
                       ({req_tag_o, req_write_o, req_index_o}))
-  `YD_ASSERT_KNOWN(ReqValidKnown, md_req_valid_o)
-  `YD_ASSERT(ReqNoReadInFlush, start && !wb_start_o |-> !flush_active_i)
-  `YD_ASSERT(TagOfSlot, md_req_valid_o |-> slot_q[req_slot_q].phase inside {SlotWbWait, SlotRdWait})
+  `YD_ASSERT_KNOWN(req_valid_known, md_req_valid_o)
+  `YD_ASSERT(req_no_read_in_flush, start && !wb_start_o |-> !flush_active_i)
+  `YD_ASSERT(tag_of_slot, md_req_valid_o |-> slot_q[req_slot_q].phase inside {SlotWbWait, SlotRdWait})
 
-  `YD_COVER(CoverWriteBack, wb_start_o)
-  `YD_COVER(CoverEmptyFill, empty_fill)
-  `YD_COVER(CoverTagError, md_tag_error_o)
-  `YD_COVER(CoverCancel, cancel_o)
-  `YD_COVER(CoverAllBusy, &(~is_free))
+  `YD_COVER(cover_write_back, wb_start_o)
+  `YD_COVER(cover_empty_fill, empty_fill)
+  `YD_COVER(cover_tag_error, md_tag_error_o)
+  `YD_COVER(cover_cancel, cancel_o)
+  `YD_COVER(cover_all_busy, &(~is_free))
 
 endmodule

@@ -158,17 +158,17 @@ module yd_throttle
 
   // Caps stay in range
   for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_checks
-    `YD_ASSERT(CapInRange, cap_q[e] >= CapMin && cap_q[e] <= CapMax)
-    `YD_ASSERT(CapStepsByOne, cap_q[e] == $past(cap_q[e]) || cap_q[e] == $past(cap_q[e]
+    `YD_ASSERT(cap_in_range, cap_q[e] >= CapMin && cap_q[e] <= CapMax)
+    `YD_ASSERT(cap_steps_by_one, cap_q[e] == $past(cap_q[e]) || cap_q[e] == $past(cap_q[e]
                ) + 1'b1 || cap_q[e] == $past(cap_q[e]) - 1'b1 || cap_q[e] == CapMax)
-    `YD_ASSERT(CapMovesAtWindowEnd,
+    `YD_ASSERT(cap_moves_at_window_end,
                cap_q[e] != $past(cap_q[e]) |-> $past(window_end[e] || window == '0))
   end
 
   `YD_ASSERT_ONEHOT0(OneIssuePerCycle, issued_i)
-  `YD_ASSERT_KNOWN(FeedbackValidKnown, {fb_unused_i.valid, fb_late_i.valid, issued_i})
-  `YD_ASSERT_KNOWN(CapKnown, cap_q)
-  `YD_COVER(CoverUnusedAndLateSameCycle,
+  `YD_ASSERT_KNOWN(feedback_valid_known, {fb_unused_i.valid, fb_late_i.valid, issued_i})
+  `YD_ASSERT_KNOWN(cap_known, cap_q)
+  `YD_COVER(cover_unused_and_late_same_cycle,
             fb_unused_i.valid && fb_late_i.valid && fb_unused_i.engine == fb_late_i.engine)
 
 endmodule

@@ -32,7 +32,7 @@ module yd_clock_gate (
   assign clk_o = clk_i && enable_latch;
 
   // Enables known at the clock edge
-  `YD_ASSERT_KNOWN(EnableKnown, {en_i, test_en_i}, clk_i, 1'b1)
+  `YD_ASSERT_KNOWN(enable_known, {en_i, test_en_i}, clk_i, 1'b1)
 
 `endif
 

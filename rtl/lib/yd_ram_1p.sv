@@ -44,7 +44,7 @@ module yd_ram_1p #(
   assign rdata_o = rdata_q;
 
   // Address known when enabled
-  `YD_ASSERT(AddrKnown, en_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
-  `YD_ASSERT(AddrInRange, en_i |-> 32'(addr_i) < DEPTH, clk_i, 1'b1)
+  `YD_ASSERT(addr_known, en_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
+  `YD_ASSERT(addr_in_range, en_i |-> 32'(addr_i) < DEPTH, clk_i, 1'b1)
 
 endmodule

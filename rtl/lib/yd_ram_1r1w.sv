@@ -83,10 +83,10 @@ module yd_ram_1r1w #(
   assign rd_data_o = rd_data_q;
 
   // Addresses known when enabled
-  `YD_ASSERT(ReadAddrKnown, rd_en_i |-> !$isunknown(rd_addr_i), clk_i, 1'b1)
-  `YD_ASSERT(WriteAddrKnown, wr_en_i |-> !$isunknown(wr_addr_i), clk_i, 1'b1)
-  `YD_ASSERT(ReadAddrInRange, rd_en_i |-> 32'(rd_addr_i) < DEPTH, clk_i, 1'b1)
-  `YD_ASSERT(WriteAddrInRange, wr_en_i |-> 32'(wr_addr_i) < DEPTH, clk_i, 1'b1)
+  `YD_ASSERT(read_addr_known, rd_en_i |-> !$isunknown(rd_addr_i), clk_i, 1'b1)
+  `YD_ASSERT(write_addr_known, wr_en_i |-> !$isunknown(wr_addr_i), clk_i, 1'b1)
+  `YD_ASSERT(read_addr_in_range, rd_en_i |-> 32'(rd_addr_i) < DEPTH, clk_i, 1'b1)
+  `YD_ASSERT(write_addr_in_range, wr_en_i |-> 32'(wr_addr_i) < DEPTH, clk_i, 1'b1)
 
 `endif
 

@@ -26,8 +26,8 @@ module yd_reset_sync (
   assign rst_no = test_en_i ? rst_ni : sync_q[1];
 
   // Reset reaches the output at once
-  `YD_ASSERT(AssertPassesThrough, !rst_ni |-> !rst_no, clk_i, 1'b1)
-  `YD_ASSERT(ReleaseAfterTwoEdges, !test_en_i && rst_no |-> $past(rst_ni) && $past(rst_ni, 2),
+  `YD_ASSERT(assert_passes_through, !rst_ni |-> !rst_no, clk_i, 1'b1)
+  `YD_ASSERT(release_after_two_edges, !test_en_i && rst_no |-> $past(rst_ni) && $past(rst_ni, 2),
              clk_i, 1'b1)
 
 endmodule
