@@ -200,6 +200,8 @@ A record is thus compared with the 16 records taken before it that were not
 dropped. A suppressed record still sets the current ASID in step 2, but it
 neither trains, nor counts as a demand, nor confirms a prefetch.
 
+.. include:: units/intake.rst
+
 Allocation table
 ----------------
 
@@ -338,6 +340,8 @@ not reported. A lane carries the entry, the PC hash, and the states before and
 after the change. For an allocation the PC hash is the new PC's, and the old
 states are those the victim way held, or UI if the way was invalid.
 
+.. include:: units/alloc_table.rst
+
 .. include:: units/sample_table.rst
 
 Epoch evaluator
@@ -452,6 +456,8 @@ macros. The sandbox behaves as if a filter compare in cycle *c* sees every
 insert of the cycles before *c*, and a confirmation compare in *c* sees every
 insert up to and including *c*. Two candidates of one line in consecutive
 cycles therefore never both pass.
+
+.. include:: units/sandbox.rst
 
 Stride engine
 -------------
@@ -580,6 +586,8 @@ is the first engine in the order pointer + 1, pointer + 2, and so on modulo 4,
 ending with the pointer itself. The pick goes to the sandbox as ``filter_o``
 (``yd_filter_req_t``). ``busy_o`` is high while any FIFO holds a candidate.
 
+.. include:: units/cand_merge.rst
+
 Prefetch queue
 --------------
 
@@ -599,6 +607,8 @@ reloads from the queue, so an issue and a drop never happen in one cycle.
 
 At an issue handshake in cycle *t* the queue unpins the entry's location and
 sends ``issue_report_o`` (PC hash, engine) and ``evt_issued_o``, all in *t*.
+
+.. include:: units/pf_queue.rst
 
 .. include:: units/stream_engine.rst
 

@@ -5,7 +5,8 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it and read only the requirements and the plan. They worked concrete
 cases through it and reported the faults they could show. The plan was then
 fixed. A second review of the fixed plan found four more cases (S1 to S4),
-whose fixes are now part of the design specification.
+whose fixes are now part of the design specification. A review of the plan
+for the remaining units and the area changes found R1 to R5.
 
 Each row gives the failing case, its severity, the fix or the reason for
 none, and the test or run that covers it. Unit tests carry the unit's name,
@@ -75,7 +76,7 @@ and top-level tests start with ``top_``. This table records no test results.
      - High
      - The clock gate stays open for pending work and during a flush.
        Disabling an engine stops new training only.
-     - Not built yet
+     - ``top_tp_l1_disable``
    * - L2
      - The block resets with 8 metadata tags outstanding, reuses tag 0, and
        takes the stale tag-0 response for the new request.
@@ -109,7 +110,7 @@ and top-level tests start with ``top_``. This table records no test results.
      - Medium-high
      - One valid flop per pattern row, cleared at reset. An invalid row reads
        as all counters zero.
-     - Not built yet
+     - ``spatial_engine``, ``top_l5_pattern_unwritten``
    * - B1
      - About 22,800 flop bits at two cells each, plus read multiplexers, come
        to 75,000 to 85,000 cells, well over the 60,000-cell budget for placing
@@ -136,13 +137,15 @@ and top-level tests start with ``top_``. This table records no test results.
      - Medium-high
      - Eight 1R1W macros with one pair slot each, training before walks, the
        port-limited training rate stated, and training drops counted.
-     - Not built yet
+     - ``temporal_engine``, ``top_tp_full`` (rate against the stated rate),
+       ``top_throughput`` (training drops per engine)
    * - B4
      - A column walk with a 2 KB pitch opens and evicts a spatial region on
        every record and needs three pattern accesses a cycle on two ports.
      - Medium
-     - Four 1R1W pattern banks of 128 x 64.
-     - Not built yet
+     - Four 1R1W pattern banks of 128 x 64. A blocked update in the conflict
+       buffer is passed by a younger one whose bank is free.
+     - ``spatial_engine``, ``top_b4_column_walk``
    * - B5
      - A dead reset that waits behind seven snapshots in the evaluation queue
        lands about 32 demands late, past the dead threshold.
@@ -194,3 +197,55 @@ and top-level tests start with ``top_``. This table records no test results.
      - The history holds the full 50-bit line of each of the last 16
        records.
      - ``intake``, ``top_copy_loop``
+   * - R1
+     - Lower-level entries wait in the queue after a spell of backpressure,
+       and the issue port is ready again. An IA stride PC triggers in cycle
+       *n*, and its survivor is written into the queue at the end of *n*\+4.
+       With the payload in register files, the pick in *n*\+5 first has to
+       read its word, so the output register loads at the end of *n*\+6 and
+       ``pf_valid_o`` rises in *n*\+7, one cycle past the latency target.
+     - High
+     - The queue works out the next pick one cycle ahead. A survivor that
+       outranks every entry that stays is taken into a staging register
+       straight from the push and loads the output register at the end of
+       *n*\+5. Any other next pick has its word read a cycle ahead. A slot
+       is never read and written in one cycle, because a push takes only a
+       free slot or the slot that leaves in that cycle.
+     - ``pf_queue``, ``sandbox_queue``, ``top_queue_latency_waiting``,
+       ``top_queue_ready_toggle``, ``top_latency``, formal
+       ``queue_token``
+   * - R2
+     - The L2 does not clear its data arrays at reset. A read of a metadata
+       line that was never written can match a trigger tag by chance and send
+       a random line to the merge as its own trigger, which the page check
+       passes.
+     - Medium
+     - A map of written metadata lines (4,096 bits in a 64 x 64 register
+       file, with row valid flops cleared at reset). A miss on a line never
+       written fills the cache line with empty pairs and issues no read.
+     - ``temporal_engine``, ``top_tp_r2_r5`` (the metadata responder fills
+       the reserved ways with random data before the first access)
+   * - R3
+     - The event counter register file is not reset, so a read in the first
+       cycle after reset returns an old word plus the pre-counter. A read
+       launched in the cycle the sweep writes the word gets the old word and
+       the emptied pre-counter, so the counter steps back.
+     - Medium
+     - One zero flag per counter, set by reset and by the clear bit, makes
+       the sweep and reads take the word as zero until its first sweep
+       write. A read of the word being written takes the written value.
+     - ``regs``, ``top_sys_counter_timing``, ``top_sys_reset_first_cycle``
+   * - R4
+     - A spatial PC with one burst per region and many demands between
+       bursts reached the dead threshold under the old decrement rule.
+     - Medium
+     - Already handled by the clear rule of S2, which keeps the dead counter
+       at the number of demands since the last burst.
+     - ``top_r4_spatial_bursts``
+   * - R5
+     - Clearing the metadata cache in an ASID flush loses every dirty line,
+       so a returning process relearns its lists.
+     - Low
+     - The metadata cache is keyed by physical line and is kept through the
+       flush, like the sandbox. Only PC-keyed and region tables are cleared.
+     - ``top_tp_r2_r5``
