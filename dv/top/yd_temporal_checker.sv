@@ -1,16 +1,490 @@
 // Temporal engine checker
 
+// The checker keeps its model with blocking assignments in its clocked process, its
+// arithmetic widens narrower fields, and it reads parts of the structs it samples
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off UNUSEDSIGNAL */
+
 module yd_temporal_checker
   import yd_pkg::*;
+  import yd_model_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni
 );
 
-  // Placeholder until the temporal model lands
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = clk_i ^ rst_ni;
-  /* verilator lint_on UNUSEDSIGNAL */
+  localparam int unsigned Tags = 2 ** YD_MD_TAG_W;
+  localparam int unsigned PrintLimit = 40;
+
+  // Pairs recorded this many cycles before a flush starts can still be cancelled by it
+  localparam longint FlushWindow = 400;
+
+  // Switches, each on by default; complete asks every walk to run to its end
+  /* verilator lint_off PROCASSINIT */
+  bit check_cands = 1'b1;
+  bit check_drops = 1'b1;
+  bit check_port = 1'b1;
+  bit check_writes = 1'b1;
+  bit check_flush = 1'b1;
+  bit check_complete = 1'b0;
+  int unsigned complete_window = 400;
+  /* verilator lint_on PROCASSINIT */
+
+  yd_temporal_model model;
+  yd_tp_walk_t walk;
+
+  typedef struct {
+    longint     cycle;
+    yd_pc_t     pc;
+    yd_pc_hash_t pc_hash;
+    yd_line_t   line;
+    int unsigned degree;
+    yd_level_t  level;
+  } trigger_t;
+
+  typedef struct {
+    longint      cycle;
+    yd_line_t    line;
+    yd_pc_hash_t pc_hash;
+  } cand_rec_t;
+
+  trigger_t pending[$];
+  cand_rec_t cands[$];
+  longint trigger_cycles[$];
+  longint last_record_cycle;
+  bit last_records_pair;
+  trigger_t last_trigger;
+
+  // Port state seen by the checker
+  bit outstanding[Tags];
+  int outstanding_index[Tags];
+  bit written_since_reset[MdLines];
+  bit req_valid_q;
+  yd_md_req_t req_q;
+  bit flush_active_q;
+  longint flush_start;
+  longint flush_starts[$];
+
+  // Counts
+  int unsigned errors;
+  int unsigned checks;
+  int errors_by_kind[string];
+  int checks_by_kind[string];
+  longint unsigned qualified;
+  longint unsigned taken;
+  longint unsigned drops;
+  longint unsigned candidates;
+  longint unsigned walks;
+  longint unsigned walks_cut;
+  longint unsigned walks_full;
+  longint unsigned tag_errors;
+  longint unsigned unexpected_taken;
+  longint unsigned md_reads;
+  longint unsigned md_writes;
+  longint unsigned flushes;
+  longint unsigned flush_cycles;
+  longint unsigned writes_checked;
+  longint cycle;
+  int unsigned release_edges;
+
+  initial begin
+    model = new();
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    release_edges = 0;
+    clear_counts();
+    restart();
+  end
+
+  function automatic void clear_counts();
+    qualified = 0;
+    taken = 0;
+    drops = 0;
+    candidates = 0;
+    walks = 0;
+    walks_cut = 0;
+    walks_full = 0;
+    tag_errors = 0;
+    unexpected_taken = 0;
+    md_reads = 0;
+    md_writes = 0;
+    flushes = 0;
+    flush_cycles = 0;
+    flush_starts.delete();
+    writes_checked = 0;
+    cands.delete();
+    trigger_cycles.delete();
+  endfunction
+
+  // Reset of the block: every table, slot and walk is gone
+  function automatic void restart();
+    model.reset();
+    walk.started = 1'b0;
+    pending.delete();
+    last_records_pair = 1'b0;
+    last_record_cycle = -1000;
+    foreach (outstanding[t]) begin
+      outstanding[t] = 1'b0;
+      outstanding_index[t] = -1;
+    end
+    foreach (written_since_reset[i]) written_since_reset[i] = 1'b0;
+    req_valid_q = 1'b0;
+    req_q = '0;
+    flush_active_q = 1'b0;
+    flush_start = 0;
+  endfunction
+
+  function automatic void error(string kind, string text);
+    errors++;
+    if (errors_by_kind.exists(kind)) errors_by_kind[kind]++;
+    else errors_by_kind[kind] = 1;
+    if (errors <= PrintLimit) $display("[%0d] temporal checker %s: %s", tb_top.cycle, kind, text);
+  endfunction
+
+  function automatic void count(string kind);
+    checks++;
+    if (checks_by_kind.exists(kind)) checks_by_kind[kind]++;
+    else checks_by_kind[kind] = 1;
+  endfunction
+
+  function automatic int unsigned outstanding_count();
+    int unsigned total;
+    total = 0;
+    foreach (outstanding[t]) total += outstanding[t];
+    return total;
+  endfunction
+
+  function automatic string switches_text();
+    return $sformatf("cands %0d drops %0d port %0d writes %0d flush %0d complete %0d",
+                     check_cands, check_drops, check_port, check_writes, check_flush,
+                     check_complete);
+  endfunction
+
+  function automatic void report();
+    $display("temporal checker: %0d checks, %0d errors (switches: %s)", checks, errors,
+             switches_text());
+    foreach (checks_by_kind[kind]) begin
+      $display("  %-10s checks %8d  errors %4d", kind, checks_by_kind[kind],
+               errors_by_kind.exists(kind) ? errors_by_kind[kind] : 0);
+    end
+    foreach (errors_by_kind[kind]) begin
+      if (!checks_by_kind.exists(kind)) $display("  %-10s errors %4d", kind, errors_by_kind[kind]);
+    end
+    $display("  qualified %0d, taken %0d, dropped %0d, candidates %0d", qualified, taken, drops,
+             candidates);
+    $display("  walks %0d (%0d full, %0d cut), reads %0d, writes %0d (%0d checked)", walks,
+             walks_full, walks_cut, md_reads, md_writes, writes_checked);
+    $display("  flushes %0d, tag errors %0d", flushes, tag_errors);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Walks
+  // ---------------------------------------------------------------------
+
+  // Close the running walk, judging whether it had to stop where it did
+  function automatic void close_walk(longint next_cycle);
+    if (!walk.started) return;
+    walks++;
+    if (walk.pushed >= walk.lines.size()) walks_full++;
+    else begin
+      walks_cut++;
+      if (check_complete && next_cycle - walk.cycle > complete_window) begin
+        count("COMPLETE");
+        error("COMPLETE", $sformatf(
+              "walk of trigger %h (PC hash %h) pushed %0d of %0d successors with %0d cycles to run",
+              walk.trigger, walk.pc_hash, walk.pushed, walk.lines.size(),
+              next_cycle - walk.cycle));
+      end else if (check_complete) begin
+        count("COMPLETE");
+      end
+    end
+    model.end_walk(walk);
+  endfunction
+
+  // Take a trigger whose walk can push from this cycle on
+  function automatic void start_walk(trigger_t trigger);
+    bit records_pair;
+    close_walk(trigger.cycle);
+    walk = model.trigger(trigger.pc, trigger.pc_hash, trigger.line, trigger.degree, trigger.level,
+                         trigger.cycle, records_pair);
+  endfunction
+
+  // A candidate must be the next line of the running walk
+  function automatic void check_candidate(yd_cand_t cand);
+    yd_line_t line;
+    line = cand.trigger;
+    candidates++;
+    cands.push_back('{cycle: tb_top.cycle, line: line, pc_hash: cand.pc_hash});
+    if (!check_cands) return;
+    count("CAND");
+    if (cand.offset != 0 || cand.huge != 1'b0 || cand.engine != YD_ENG_TEMPORAL) begin
+      error("CAND", $sformatf("candidate %h has offset %0d, huge %b, engine %0d", line,
+                              cand.offset, cand.huge, cand.engine));
+    end
+    if (!model.trained_line.exists(line)) begin
+      error("UNRECORDED", $sformatf("candidate %h is not a line the engine was trained on", line));
+    end
+    if (!walk.started) begin
+      error("CAND", $sformatf("candidate %h with no walk running", line));
+      return;
+    end
+    if (cand.pc_hash != walk.pc_hash || cand.level != walk.level) begin
+      error("CAND", $sformatf("candidate %h carries PC hash %h level %0d, its walk has %h level %0d",
+                              line, cand.pc_hash, cand.level, walk.pc_hash, walk.level));
+    end
+
+    // Another start applies when the entry's walk state was left open
+    if (walk.pushed == 0 && (walk.lines.size() == 0 || walk.lines[0] != line)) begin
+      foreach (walk.alts[k]) begin
+        if (walk.alts[k].lines.size() != 0 && walk.alts[k].lines[0] == line) begin
+          model.swap_start(walk, k);
+          break;
+        end
+      end
+    end
+    if (walk.pushed >= walk.lines.size() || walk.lines[walk.pushed] != line) begin
+      error("CAND", $sformatf(
+            "walk of trigger %h (PC hash %h, %s): candidate %0d is %h, the pairs give %s",
+            walk.trigger, walk.pc_hash, walk.resume ? "resumed" : "fresh", walk.pushed, line,
+            walk.pushed < walk.lines.size() ? $sformatf("%h", walk.lines[walk.pushed]) :
+            $sformatf("no more than %0d", walk.lines.size())));
+      walk.lines.delete();
+      walk.pushed = 0;
+      return;
+    end
+    walk.pushed++;
+    walk.pushed_lines.push_back(line);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Metadata port
+  // ---------------------------------------------------------------------
+
+  // Check one written line against the pairs the model recorded
+  function automatic void check_write(yd_md_req_t req);
+    string problem;
+    count("FORMAT");
+    problem = md_line_problem(req.index, req.wdata);
+    if (problem != "") error("FORMAT", $sformatf("write of index %0d: %s", req.index, problem));
+    if (!check_writes) return;
+    writes_checked++;
+    for (int s = 0; s < MdSlots; s++) begin
+      yd_md_fold_t fold;
+      logic [MdSlotW-1:0] seen;
+      logic [MdSlotW-1:0] expected;
+      bit ok;
+      fold = {3'(s), 12'(req.index)};
+      seen = req.wdata[s*MdSlotW+:MdSlotW];
+      expected = model.slot_word(fold);
+      ok = seen == expected;
+      if (model.slots.exists(fold)) begin
+        // The latest record may still be on its way into the line
+        if (last_records_pair && model.slots[fold].recorded_at == last_record_cycle) begin
+          ok = ok || seen == model.slots[fold].old;
+        end
+
+        // A pair that a flush may have cancelled is settled by the line written back
+        if (model.slots[fold].uncertain && (seen == expected || seen == model.slots[fold].old)) begin
+          ok = 1'b1;
+          model.settle(fold, seen);
+        end
+      end
+      count("WRITE");
+      if (!ok) begin
+        error("WRITE", $sformatf(
+              "write of index %0d slot %0d holds %h, the recorded pairs give %h (recorded in cycle %0d, flushes from %p)",
+              req.index, s, seen, expected,
+              model.slots.exists(fold) ? model.slots[fold].recorded_at : -1, flush_starts));
+      end
+      if (seen[63] && !model.trained_line.exists(seen[49:0])) begin
+        error("UNRECORDED", $sformatf("write of index %0d slot %0d holds successor %h, never trained",
+                                      req.index, s, seen[49:0]));
+      end
+    end
+  endfunction
+
+  function automatic void port_cycle();
+    bit rsp_taken;
+    yd_md_rsp_t rsp;
+    yd_md_req_t req;
+    bit tag_error;
+    req = tb_top.u_dut.md_req_o;
+    rsp = tb_top.u_dut.md_rsp_i;
+    rsp_taken = tb_top.u_dut.md_rsp_valid_i === 1'b1 && tb_top.u_dut.md_rsp_ready_o === 1'b1;
+    tag_error = tb_top.u_dut.u_temporal_engine.md_tag_error_o === 1'b1;
+
+    // Responses and the tag error of the same cycle
+    if (rsp_taken) begin
+      bit expected_error;
+      expected_error = !outstanding[rsp.tag];
+      if (expected_error) unexpected_taken++;
+      if (check_port) begin
+        count("TAG_ERROR");
+        if (tag_error != expected_error) begin
+          error("TAG_ERROR", $sformatf("response with tag %0d (%s) gives md_tag_error_o %b", rsp.tag,
+                                       expected_error ? "not outstanding" : "outstanding",
+                                       tag_error));
+        end
+      end
+      outstanding[rsp.tag] = 1'b0;
+      outstanding_index[rsp.tag] = -1;
+    end else if (tag_error && check_port) begin
+      count("TAG_ERROR");
+      error("TAG_ERROR", "md_tag_error_o high with no response taken");
+    end
+    if (tag_error) tag_errors++;
+
+    // A read may only enter the request register while no flush is active
+    if (check_flush && tb_top.u_dut.md_req_valid_o === 1'b1 && !req.write &&
+        !(req_valid_q && req_q == req) && flush_active_q) begin
+      count("FLUSH");
+      error("FLUSH", $sformatf("read of index %0d entered the request register during a flush",
+                               req.index));
+    end
+
+    // Requests
+    if (tb_top.u_dut.md_req_valid_o === 1'b1 && tb_top.u_dut.md_req_ready_i === 1'b1) begin
+      if (check_port) begin
+        count("REQUEST");
+        if (req.tag >= 8) error("REQUEST", $sformatf("request with tag %0d", req.tag));
+        if (outstanding[req.tag]) error("REQUEST", $sformatf("tag %0d reused while outstanding", req.tag));
+        foreach (outstanding_index[t]) begin
+          if (outstanding[t] && outstanding_index[t] == int'(req.index)) begin
+            error("REQUEST", $sformatf("index %0d requested while outstanding on tag %0d", req.index, t));
+          end
+        end
+        if (outstanding_count() >= 8) error("REQUEST", "a ninth access outstanding");
+      end
+      if (req.write) begin
+        md_writes++;
+        check_write(req);
+        written_since_reset[req.index] = 1'b1;
+      end else begin
+        md_reads++;
+        if (check_port) begin
+          count("READ");
+          if (!written_since_reset[req.index]) begin
+            error("READ", $sformatf("read of index %0d, never written since reset", req.index));
+          end
+          if (req.wdata != '0) error("READ", $sformatf("read of index %0d with nonzero wdata", req.index));
+        end
+      end
+      outstanding[req.tag] = 1'b1;
+      outstanding_index[req.tag] = int'(req.index);
+    end
+    req_valid_q = tb_top.u_dut.md_req_valid_o === 1'b1 && tb_top.u_dut.md_req_ready_i !== 1'b1;
+    req_q = req;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Sampling
+  // ---------------------------------------------------------------------
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_edges = 0;
+      restart();
+    end else begin
+      cycle++;
+      if (release_edges < 2) begin
+        release_edges++;
+      end else begin
+        yd_routed_t routed;
+        bit qualifies;
+        bit drop;
+        bit flush_active;
+        routed = tb_top.u_dut.u_alloc_table.routed_o;
+        drop = tb_top.u_dut.u_temporal_engine.train_drop_o === 1'b1;
+        flush_active = tb_top.u_dut.u_temporal_engine.flush_active_i === 1'b1;
+
+        // Walks whose trigger is two cycles old take this cycle's candidate
+        while (pending.size() != 0 && pending[0].cycle <= tb_top.cycle - 2) begin
+          start_walk(pending.pop_front());
+        end
+        if (tb_top.u_dut.u_temporal_engine.cand_valid_o === 1'b1) begin
+          check_candidate(tb_top.u_dut.u_temporal_engine.cand_o);
+        end
+
+        port_cycle();
+
+        // Qualifying demands are taken or dropped in this cycle
+        qualifies = routed.demand.valid === 1'b1 && routed.route.eng[YD_ENG_TEMPORAL].train &&
+            (!routed.demand.l2_hit || routed.demand.first_use);
+        if (qualifies) qualified++;
+        if (drop) begin
+          drops++;
+          if (check_drops) begin
+            count("DROP");
+            if (!qualifies) error("DROP", "train_drop_o with no qualifying demand");
+            else if (!last_records_pair) begin
+              error("DROP", $sformatf(
+                    {"demand of line %h dropped, but the trigger before it (line %h, PC %h, ",
+                     "cycle %0d) records no pair"},
+                    routed.demand.line, last_trigger.line, last_trigger.pc, last_trigger.cycle));
+            end
+          end
+        end
+        if (qualifies && !drop) begin
+          trigger_t trigger;
+          bit records_pair;
+          yd_tp_entry_t entry;
+          taken++;
+
+          // Triggers still pending write the training table first
+          while (pending.size() != 0) start_walk(pending.pop_front());
+          trigger.cycle = tb_top.cycle;
+          trigger.pc = routed.demand.pc;
+          trigger.pc_hash = routed.demand.pc_hash;
+          trigger.line = routed.demand.line;
+          trigger.degree = routed.route.eng[YD_ENG_TEMPORAL].degree;
+          trigger.level = routed.route.eng[YD_ENG_TEMPORAL].level;
+          entry = model.entries[trigger.pc_hash[5:0]];
+          last_records_pair = entry.valid && entry.pc_tag == trigger.pc[35:0] &&
+              entry.prev != md_key(trigger.line);
+          if (last_records_pair) last_record_cycle = tb_top.cycle;
+          trigger_cycles.push_back(tb_top.cycle);
+          last_trigger = trigger;
+
+          // The new trigger ends the running walk at once
+          close_walk(tb_top.cycle);
+          pending.push_back(trigger);
+        end
+
+        // Flush: every access answered before the clear, then the PC-keyed state goes
+        if (flush_active && !flush_active_q) begin
+          flushes++;
+          flush_start = tb_top.cycle;
+          flush_starts.push_back(tb_top.cycle);
+
+          // A trigger taken just before the flush may lose its pair, so record it first
+          while (pending.size() != 0) start_walk(pending.pop_front());
+          model.flush_started(tb_top.cycle - FlushWindow);
+        end
+        if (flush_active) flush_cycles++;
+        if (tb_top.u_dut.u_temporal_engine.flush_i === 1'b1) begin
+          if (check_flush) begin
+            count("FLUSH");
+            if (outstanding_count() != 0) begin
+              error("FLUSH", $sformatf("flush clear with %0d metadata accesses outstanding",
+                                       outstanding_count()));
+            end
+            if (tb_top.u_dut.md_req_valid_o === 1'b1) error("FLUSH", "flush clear with a request valid");
+            if (walk.started || pending.size() != 0) begin
+              while (pending.size() != 0) start_walk(pending.pop_front());
+            end
+          end
+          close_walk(tb_top.cycle);
+          model.flush();
+        end
+        flush_active_q = flush_active;
+      end
+    end
+  end
 
 endmodule
+
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on UNUSEDSIGNAL */

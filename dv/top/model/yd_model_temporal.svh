@@ -1,1 +1,317 @@
-// Temporal engine model
+  // Temporal engine model
+
+  // ---------------------------------------------------------------------
+  // Metadata line format
+  // ---------------------------------------------------------------------
+
+  localparam int unsigned MdSlots = 8;
+  localparam int unsigned MdSlotW = 64;
+  localparam int unsigned MdLines = 2 ** YD_MD_INDEX_W;
+  localparam int unsigned TpEntries = 64;
+
+  typedef logic [14:0] yd_md_fold_t;
+  typedef logic [12:0] yd_md_tag_t;
+  typedef logic [27:0] yd_md_key_t;
+
+  function automatic yd_md_fold_t md_fold(yd_line_t line);
+    return line[14:0] ^ line[29:15] ^ line[44:30] ^ {10'b0, line[49:45]};
+  endfunction
+
+  function automatic yd_md_tag_t md_tag(yd_line_t line);
+    return line[12:0] ^ line[25:13] ^ line[38:26] ^ {2'b0, line[49:39]};
+  endfunction
+
+  function automatic yd_md_key_t md_key(yd_line_t line);
+    return {md_tag(line), md_fold(line)};
+  endfunction
+
+  function automatic int unsigned key_index(yd_md_key_t key);
+    return int'(key[11:0]);
+  endfunction
+
+  function automatic logic [MdSlotW-1:0] md_slot_word(yd_md_tag_t tag, yd_line_t successor);
+    return {1'b1, tag, successor};
+  endfunction
+
+  // Problem with a written metadata line, or an empty string
+  function automatic string md_line_problem(int unsigned index, logic [YD_MD_DATA_W-1:0] data);
+    for (int s = 0; s < MdSlots; s++) begin
+      logic [MdSlotW-1:0] word;
+      word = data[s*MdSlotW+:MdSlotW];
+      if (!word[63] && word != '0) begin
+        return $sformatf("slot %0d is %h, neither empty nor valid", s, word);
+      end
+    end
+    return "";
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Pair store, training table and walks
+  // ---------------------------------------------------------------------
+
+  // Pair slot as the engine should hold it; old is what it held before the latest record
+  typedef struct {
+    logic [MdSlotW-1:0] word;
+    logic [MdSlotW-1:0] old;
+    bit uncertain;
+    longint recorded_at;
+  } yd_tp_slot_t;
+
+  // Training entry
+  typedef struct {
+    bit valid;
+    logic [35:0] pc_tag;
+    yd_md_key_t prev;
+    bit walk_valid;
+    bit pred_valid;
+    yd_md_key_t pred;
+    yd_md_key_t walk_end;
+    int ahead;
+  } yd_tp_entry_t;
+
+  // Start of a walk from one possible state of its training entry
+  typedef struct {
+    bit resume;
+    yd_md_key_t start_end;
+    int start_ahead;
+    yd_line_t lines[$];
+  } yd_tp_start_t;
+
+  // Walk of one trigger as the rules give it when nothing cuts it short
+  typedef struct {
+    bit started;
+    yd_pc_hash_t pc_hash;
+    yd_level_t level;
+    int unsigned table_index;
+    yd_line_t trigger;
+    longint cycle;
+    bit first_known;
+    bit first_read_needed;
+    bit resume;
+    yd_line_t lines[$];
+    yd_tp_start_t alts[$];
+    bit pred_valid;
+    yd_md_key_t pred;
+    yd_md_key_t start_end;
+    int start_ahead;
+    int pushed;
+    yd_line_t pushed_lines[$];
+  } yd_tp_walk_t;
+
+  class yd_temporal_model;
+    yd_tp_slot_t slots[yd_md_fold_t];
+    bit mapped[MdLines];
+    bit trained_line[yd_line_t];
+    yd_tp_entry_t entries[TpEntries];
+
+    // Entry states that walks which pushed nothing may have left instead of the one in entries
+    yd_tp_entry_t alts[TpEntries][$];
+    longint unsigned pairs_recorded;
+    longint unsigned triggers;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      slots.delete();
+      foreach (mapped[i]) mapped[i] = 1'b0;
+      trained_line.delete();
+      foreach (entries[i]) entries[i] = '{default: '0};
+      foreach (alts[i]) alts[i].delete();
+      pairs_recorded = 0;
+      triggers = 0;
+    endfunction
+
+    // Clear the valid and walk-valid bits of the training table, keep every pair
+    function void flush();
+      foreach (entries[i]) begin
+        entries[i].valid = 1'b0;
+        entries[i].walk_valid = 1'b0;
+        alts[i].delete();
+      end
+    endfunction
+
+    // Pairs recorded from a cycle on may be lost or kept by a flush that cancels reads
+    function void flush_started(longint from_cycle);
+      foreach (slots[f]) if (slots[f].recorded_at >= from_cycle) slots[f].uncertain = 1'b1;
+    endfunction
+
+    // Take the value a written line shows for a slot that a flush left open
+    function void settle(yd_md_fold_t fold, logic [MdSlotW-1:0] word);
+      slots[fold].word = word;
+      slots[fold].old = word;
+      slots[fold].uncertain = 1'b0;
+    endfunction
+
+    function logic [MdSlotW-1:0] slot_word(yd_md_fold_t fold);
+      return slots.exists(fold) ? slots[fold].word : '0;
+    endfunction
+
+    // Successor of a key, or 0 when its slot does not match
+    function bit lookup(yd_md_key_t key, output yd_line_t next);
+      logic [MdSlotW-1:0] word;
+      word = slot_word(key[14:0]);
+      next = word[49:0];
+      return word[63] && word[62:50] == key[27:15];
+    endfunction
+
+    function void record(yd_md_key_t trigger_key, yd_line_t next, longint cycle);
+      yd_tp_slot_t slot;
+      slot.old = slot_word(trigger_key[14:0]);
+      slot.word = md_slot_word(trigger_key[27:15], next);
+      slot.uncertain = 1'b0;
+      slot.recorded_at = cycle;
+      slots[trigger_key[14:0]] = slot;
+      mapped[key_index(trigger_key)] = 1'b1;
+      pairs_recorded++;
+    endfunction
+
+    // Follow matching pairs from a key, pushing at most budget lines
+    function void follow(yd_md_key_t from, yd_line_t first, bit first_valid, int budget,
+                         bit excluded[int unsigned], ref yd_line_t lines[$]);
+      yd_line_t next;
+      bit matched;
+      lines.delete();
+      if (budget <= 0) return;
+      if (first_valid) begin
+        matched = 1'b1;
+        next = first;
+      end else begin
+        matched = mapped[key_index(from)] && lookup(from, next);
+      end
+      while (matched) begin
+        if (excluded.exists(key_index(md_key(next)))) return;
+        lines.push_back(next);
+        excluded[key_index(md_key(next))] = 1'b1;
+        if (lines.size() >= budget) return;
+        matched = mapped[key_index(md_key(next))] && lookup(md_key(next), next);
+      end
+    endfunction
+
+    // Start of a walk from a given entry state
+    function void plan(yd_tp_entry_t entry, bit hit, yd_md_key_t key, yd_line_t first,
+                       bit first_hit, bit first_known, int unsigned degree, output bit resume,
+                       output yd_md_key_t start_end, output int start_ahead,
+                       ref yd_line_t lines[$]);
+      bit excluded[int unsigned];
+      lines.delete();
+      resume = hit && entry.walk_valid && entry.pred_valid && entry.pred == key &&
+          entry.ahead >= 2;
+      excluded[key_index(key)] = 1'b1;
+      if (resume) begin
+        start_end = entry.walk_end;
+        start_ahead = entry.ahead - 1;
+        excluded[key_index(entry.walk_end)] = 1'b1;
+        if (first_known) begin
+          follow(entry.walk_end, '0, 1'b0, int'(degree) - (entry.ahead - 1), excluded, lines);
+        end
+      end else begin
+        start_end = key;
+        start_ahead = 0;
+        if (first_hit) follow(key, first, 1'b1, int'(degree), excluded, lines);
+      end
+    endfunction
+
+    // Take one trigger: record its pair, update the prev word and plan its walk
+    function yd_tp_walk_t trigger(yd_pc_t pc, yd_pc_hash_t pc_hash, yd_line_t line,
+                                  int unsigned degree, yd_level_t level, longint cycle,
+                                  output bit records_pair);
+      yd_tp_walk_t walk;
+      yd_tp_entry_t entry;
+      int unsigned index;
+      bit hit;
+      yd_md_key_t key;
+      yd_line_t first;
+      bit first_hit;
+      triggers++;
+      index = pc_hash[5:0];
+      entry = entries[index];
+      key = md_key(line);
+      hit = entry.valid && entry.pc_tag == pc[35:0];
+      trained_line[line] = 1'b1;
+
+      // Record the pair of the previous trigger
+      records_pair = hit && entry.prev != key;
+      if (records_pair) record(entry.prev, line, cycle);
+
+      walk.started = 1'b1;
+      walk.pc_hash = pc_hash;
+      walk.level = level;
+      walk.table_index = index;
+      walk.trigger = line;
+      walk.cycle = cycle;
+      walk.pushed = 0;
+      walk.alts.delete();
+      walk.first_known = mapped[key_index(key)];
+      first_hit = walk.first_known && lookup(key, first);
+      walk.pred_valid = first_hit;
+      walk.pred = first_hit ? md_key(first) : '0;
+
+      // Resume or start afresh, from the entry as the last walk left it
+      plan(entry, hit, key, first, first_hit, walk.first_known, degree, walk.resume,
+           walk.start_end, walk.start_ahead, walk.lines);
+
+      // A walk cut before its first pair read leaves an older walk word, so the starts
+      // those words give are allowed too
+      if (hit) begin
+        foreach (alts[index][k]) begin
+          yd_tp_start_t start;
+          yd_line_t alt_lines[$];
+          plan(alts[index][k], hit, key, first, first_hit, walk.first_known, degree, start.resume,
+               start.start_end, start.start_ahead, alt_lines);
+          start.lines = alt_lines;
+          walk.alts.push_back(start);
+        end
+      end
+
+      // Prev word, and the walk-valid bit of an entry that missed
+      entry.valid = 1'b1;
+      entry.pc_tag = pc[35:0];
+      entry.prev = key;
+      if (!hit) begin
+        entry.walk_valid = 1'b0;
+        alts[index].delete();
+      end
+      entries[index] = entry;
+      return walk;
+    endfunction
+
+    // Take another start of a walk whose entry state was not known
+    function void swap_start(ref yd_tp_walk_t walk, input int k);
+      yd_tp_start_t start;
+      yd_line_t lines[$];
+      start = walk.alts[k];
+      lines = walk.lines;
+      walk.alts[k].resume = walk.resume;
+      walk.alts[k].start_end = walk.start_end;
+      walk.alts[k].start_ahead = walk.start_ahead;
+      walk.alts[k].lines = lines;
+      walk.resume = start.resume;
+      walk.start_end = start.start_end;
+      walk.start_ahead = start.start_ahead;
+      walk.lines = start.lines;
+    endfunction
+
+    // End a walk after the lines it pushed: write its walk word. Whether a walk that pushed
+    // nothing read its first pair depends on timing, so the word before it stays possible.
+    function void end_walk(ref yd_tp_walk_t walk);
+      yd_tp_entry_t entry;
+      if (!walk.started) return;
+      walk.started = 1'b0;
+      entry = entries[walk.table_index];
+      if (walk.pushed == 0 && !walk.first_known) return;
+      if (walk.pushed == 0) begin
+        alts[walk.table_index].push_back(entry);
+        if (alts[walk.table_index].size() > 16) alts[walk.table_index].delete(1);
+      end else begin
+        alts[walk.table_index].delete();
+      end
+      entry.walk_valid = 1'b1;
+      entry.pred_valid = walk.pred_valid;
+      entry.pred = walk.pred;
+      entry.walk_end = walk.pushed == 0 ? walk.start_end : md_key(walk.pushed_lines[$]);
+      entry.ahead = walk.pushed == 0 && !walk.resume ? 0 : walk.start_ahead + walk.pushed;
+      entries[walk.table_index] = entry;
+    endfunction
+  endclass
