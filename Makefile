@@ -8,6 +8,10 @@ TOP := yd_pf
 BUILD := build
 JOBS ?= $(shell nproc)
 
+# Reuse object files across the many Verilator builds when ccache is present
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+
 .PHONY: all lint test elab synth formal mutants traces clean
 
 all: lint elab test

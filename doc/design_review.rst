@@ -10,7 +10,8 @@ for the remaining units and the area changes found R1 to R5.
 
 Each row gives the failing case, its severity, the fix or the reason for
 none, and the test or run that covers it. Unit tests carry the unit's name,
-and top-level tests start with ``top_``. This table records no test results.
+and top-level tests start with ``top_``. The table records no test results,
+except the per-kernel figure that finding O4 asks for.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -59,7 +60,9 @@ and top-level tests start with ``top_``. This table records no test results.
        transitions as written. The loss is limited to PCs that no engine
        serves. The table-activity target is measured per kernel and over the
        mixed set, and a miss comes back for a decision.
-     - Not built yet (the measurement needs all four engines)
+     - ``top_trace_activity`` (``make test``): against bypass, the gather
+       kernel makes 22.7% fewer table accesses and the list kernel 1.0%
+       more, while the mixed set makes 55.2% fewer
    * - O5
      - Under backpressure the queue drops line L. L is already counted as
        issued and its sandbox entry stays valid, so a later demand confirms a

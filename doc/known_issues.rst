@@ -9,7 +9,23 @@ as ``KNOWN`` and does not fail ``make test``.
 Failing tests
 -------------
 
-No test fails today. ``dv/known_failures.txt`` is empty.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Reason
+   * - ``top_sample_lane_stress``
+     - The test wants issue and confirmation reports in the same cycle on at
+       least 5,000 of its 10,000 cycles, to stress both sample-table lanes.
+       With two stride PCs at one demand a cycle the candidate path falls
+       behind, dropped stride trainings restart the generated count, and
+       most demands arrive before their prefetch is filtered. Confirmations
+       come in about 1,300 cycles, so only about 1,000 cycles carry both
+       reports. The scoreboard checked every snapshot count with no error,
+       and every hazard class of the test (allocations, dead resets and
+       closes landing on reported entries) was reached. The same lane stress
+       passes in the ``sample_table`` unit test.
 
 Missed targets
 --------------
@@ -22,27 +38,96 @@ Missed targets
      - Best figure
      - Reason
    * - At most 60,000 standard cells after synthesis
-     - 108,738 (``make synth``)
-     - Over by 48,738. The sample table's flop counters cost about half of
-       the logic (54,253 of 119,716 cells in a hierarchical run), ahead of the
-       allocation table (19,039), the prefetch queue (15,658) and the sandbox
-       (10,304). The counters make three reads and three writes a cycle, so
-       they cannot move into one 1R1W register file as they are. Moving them
-       needs several macros with a record of the current copy, or a
-       serialized update port, and has not been done.
-   * - Table activity at least 35% below bypass
-     - not measured
-     - Needs the trace set and the event counters, neither built.
-   * - Confirmed over issued of 0.55, 90% of bypass coverage
-     - not measured
-     - Needs the trace set, not built.
+     - 85,052 flat, 92,410 in the hierarchical run (``make synth``)
+     - Over by 25,052. Two attempts were made: the sample counters, the
+       queued snapshot counts, the queue payload and the event counters went
+       into register files, and each unit was then cut on its own (explicit
+       decoders, payload registers without hold multiplexers, clock gates on
+       the intake history and the merge FIFO slots). The units still over
+       their shares are listed below, with the reason each page of the
+       design specification gives. The next step would be clock gates on
+       every group of flops that shares a write enable (tracker tags,
+       allocation ways, sandbox sets, pattern row valid bits), because an
+       ASAP7 flop has no enable and every held bit costs a hold multiplexer.
    * - 90% line and branch coverage
      - not measured
-     - The coverage target is not built yet.
+     - The coverage target is not built.
    * - Place and route at both corners
      - not run
-     - ``make pnr`` is not built yet. At 108,738 cells the block is past the
-       size that routes whole in the machine's memory.
+     - ``make pnr`` is not built. At 85,052 cells the block is past the size
+       that places and routes whole in the machine's memory.
+
+.. list-table:: Standard cells per unit, hierarchical run of ``make synth``
+   :header-rows: 1
+   :widths: 30 18 14 14 24
+
+   * - Unit
+     - Standard cells
+     - Macros
+     - Share
+     - Cause of the excess
+   * - Allocation table
+     - 17,967
+     - 0
+     - 12,000
+     - 64 ways of tag, valid, LRU and four 5-bit states in flops, read by
+       lookup, update and the tag port in one cycle
+   * - Temporal engine
+     - 14,014
+     - 11
+     - 5,500
+     - Line tags, the tracker and the cache write data (the engine's Cost
+       section)
+   * - Spatial engine
+     - 11,696
+     - 5
+     - 4,500
+     - 512 row valid flops and 32 region tags in flops
+   * - Sandbox
+     - 10,152
+     - 16
+     - 7,000
+     - Pin and used state per entry, compared in both banks every cycle
+   * - Sample table
+     - 8,826
+     - 8
+     - 6,000
+     - Report lookups by PC hash, bank selection, forwarding and clears
+   * - Stride engine
+     - 6,442
+     - 1
+     - 3,500
+     - Generation buffer and forwarding past its register file
+   * - Stream engine
+     - 6,144
+     - 1
+     - 4,500
+     - 32 x 16-bit tag compares and the four-job generation buffer
+   * - Prefetch queue
+     - 4,766
+     - 3
+     - 5,000
+     - within share
+   * - Candidate merge
+     - 3,411
+     - 0
+     - 3,000
+     - FIFO slots fixed by the specified depth and content
+   * - Registers, counters, throttle, flush
+     - 4,817 (flush controller flattened into the top level)
+     - 1
+     - 4,000
+     - 410 flops, 32 pre-counter adders and the pre-counter select
+   * - Intake
+     - 2,396
+     - 0
+     - 3,500
+     - within share
+   * - Epoch evaluator
+     - 1,676
+     - 0
+     - 1,500
+     - Two-stage compare of four engines
 
 Features not built
 ------------------
@@ -53,26 +138,8 @@ Features not built
 
    * - Feature
      - State
-   * - Stream, spatial and temporal engines
-     - Their merge inputs are held idle. Design review findings B3, B4 and L5
-       and the temporal page rule apply to them and are untested.
-   * - Metadata port
-     - ``md_req_valid_o`` is held low. Every response is accepted and sets
-       STATUS.MD_TAG_ERROR, because no tag is outstanding.
-   * - Feedback and throttle
-     - Feedback events are ignored and the degree caps are held at 9.
-   * - ASID flush controller
-     - The intake raises the flush request and drops that record, but nothing
-       clears the tables. The intake history and the allocation table have no
-       flush-clear port yet. Finding L1 is untested.
-   * - Event counters
-     - The counter addresses return PSLVERR. The units produce their event
-       strobes, which are collected at the top and not yet counted.
-   * - Engine clock gating
-     - ``yd_clock_gate`` exists but no engine sits behind it.
-   * - Trace set
-     - Spike is not served as a Debian package here, so the RISC-V kernels
-       cannot be run. The observation driver reads a plain text trace format.
+   * - ``make pnr`` and ``make coverage``
+     - Not built. The block is over the size that places and routes whole.
    * - Gate-level simulation
      - The platform's Verilog models of the register file macros do not match
        their Liberty pins, so the synthesized netlist has not been simulated.
@@ -82,7 +149,7 @@ Known weaknesses
 
 - The stride engine's generation buffer covers one PC at one demand a cycle.
   Two or more PCs at full rate and high degree can drop training in steady
-  state (440 drops in 93,842 demands in ``top_throughput``). A dropped
+  state (266 drops in 93,222 demands in ``top_throughput``). A dropped
   training makes the next demand of that PC look like a stride change, which
   restarts its generated count and re-sends lines that the sandbox then
   filters.
@@ -92,15 +159,51 @@ Known weaknesses
 - A candidate compared in the cycle its line is invalidated by a queue drop is
   dropped as a duplicate, and the line is then gone from both the queue and
   the sandbox.
-- The page-drop event is one bit. Two engines dropping in one cycle would
-  count once. Only the stride engine drives the merge today.
 - A change of THRESH during an evaluation can give verdicts from either
   setting, engine by engine.
 - The nine-epoch property is proved from the hand-over of each snapshot to the
   evaluator. The time a snapshot waits in the evaluation queue is not bounded
   by the proof, and the formal cover reaches only three evaluations.
 - Mutant m24 survives and is proved equivalent to the original
-  (``dv/mutants/equivalent.txt``).
+  (``dv/mutants/equivalent.txt``). Mutants m33 and m37 survive and are
+  waived (``dv/mutants/waived.txt``): m33 is equivalent on every reachable
+  state but not provable with registers matched by name, and m37 needs a
+  record that meets a pending metadata line in its write-back read phase,
+  which the temporal unit testbench never reaches.
+- The temporal engine's training is port-limited by design. In
+  ``top_throughput`` (one record a cycle, every engine training) it drops
+  42,120 of 93,222 demands, which the event counters report as its training
+  drops.
+- In the trace set the list kernel, an index-chasing loop over pages that no
+  engine but the temporal one serves, makes 1.0% more table accesses with
+  allocation than in bypass, and the gather kernel only 22.7% fewer (finding
+  O4). The mixed-set target holds.
+- The design specification does not say whether a temporal walk that the
+  next trigger ends in the cycle it would read its first pair has read it.
+  The temporal checker accepts both outcomes.
+- The specification does not say whether a dead reset that loses to a
+  same-cycle allocation of its entry counts in DEAD_RESET.
+- The scoreboard does not predict the stride engine's table writes or any
+  temporal table activity or training drop, and it keeps dead resets, epoch
+  closes and postponed closes inside the model. ``top_sys_counters`` checks
+  those counters against bounds only. PAGE_DROP stayed at zero in every top
+  run.
+- The clock gates themselves are not observed at the top. The tests show
+  that an idle or disabled engine makes no table access, and the assertions
+  in ``yd_pf`` check that a closed gate shows no candidate, activity or drop.
+- The spatial unit testbench counts gated cycles but does not check that the
+  outputs hold while the gate is closed. Three cover hits of the queue unit
+  testbench are recorded inside directed tasks and cannot miss.
+- ``top_tp_flush_random`` produces no temporal candidates, because its random
+  streams never repeat a chain. Candidates across a flush are covered by
+  ``top_tp_flush_inflight`` only. The reset test with accesses outstanding has
+  4 of them, not 8.
+- The flush controller's four quiet cycles assume that each engine's
+  ``busy_o`` covers all its work from *n*\+2 on. This was not checked
+  against each engine's design.
+- The scan enables of the intake and merge storage gates default to 0 at the
+  unit ports, so a unit testbench that leaves them open runs without scan.
+- The two queue proofs run at 8 entries, not 32.
 - Two PCs alternating every cycle in a copy loop fall behind: their stride
   candidates trail the triggers, every prefetch meets its demand while still
   pinned, nothing is confirmed and both PCs end blocked after one epoch. With

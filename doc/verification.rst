@@ -38,8 +38,8 @@ Running the checks
    * - ``make test``
      - ``dv/scripts/run_tests.py``. It builds every folder of ``dv/unit``
        that has a ``files.f`` and the top-level testbench, runs each unit
-       test with ``+SEED=1`` and each line of ``dv/top/tests.txt``, and
-       prints one result per run and a summary.
+       test with ``+SEED=1`` and each line of every ``dv/top/tests*.txt``,
+       and prints one result per run and a summary.
    * - ``make formal``
      - ``dv/formal/run_formal.sh``, which runs every proof and cover task.
    * - ``make mutants``
@@ -48,7 +48,9 @@ Running the checks
      - ``syn/run_synth.sh``. It synthesizes ``yd_pf`` for ASAP7 with the
        OpenROAD flow scripts (``FLOW_HOME`` must point at them), prints the
        standard-cell count beside the 60,000-cell budget, and times the
-       netlist at the WC corner with OpenSTA.
+       netlist at the WC corner with OpenSTA. A hierarchical run beside the
+       flat one gives the standard cells of every unit
+       (``syn/unit_cells.py``).
 
 ``make`` alone runs lint, elab and test. Continuous integration runs lint,
 elab, test and mutants. Formal proofs and synthesis run outside it.
@@ -60,12 +62,19 @@ A surviving mutant listed in ``dv/mutants/equivalent.txt`` is passed only when
 ``dv/mutants/prove_equiv.sh`` proves the mutated unit equivalent to the
 original with Yosys equivalence checking, registers matched by name.
 
+The top-level tests are listed in several files, one per area, and the runner
+reads every file in ``dv/top`` whose name matches ``tests*.txt``. Each line
+gives a test name and its plusargs, so a test that runs with several seeds
+has one line per seed. To add a list, you only create the file.
+
 ``run_tests.py`` counts a run as failed when it prints ``FAIL``, when it
 prints no result line, when it exits non-zero after passing lines, or when it
-runs past the wall-clock limit (``SIM_TIMEOUT``, 1,200 s by default). A test
-listed in ``dv/known_failures.txt`` with its reason is reported as ``KNOWN``
-and does not fail the run, and a listed test that passes is flagged so that
-the entry can be removed. Build and run logs go to ``build/test/``.
+runs past the wall-clock limit (``SIM_TIMEOUT``, 1,200 s by default). Every
+``PASS`` or ``FAIL`` line of a run is reported, so a testbench that prints a
+result per phase reports each phase as well. A test listed in
+``dv/known_failures.txt`` with its reason is reported as ``KNOWN`` and does
+not fail the run, and a listed test that passes is flagged so that the entry
+can be removed. Build and run logs go to ``build/test/``.
 
 Unit testbenches
 ----------------
@@ -81,29 +90,52 @@ cases, and then random traffic.
 
    * - Testbench
      - Under test
-     - Model and checks
+     - Model, checks and directed phases
    * - ``intake``
      - ``yd_intake``
      - Model of the history, the ASID and the flush rules. Directed phases
        for the history depth, the full-line compare, back-to-back records,
        the first record after reset, ASID changes with and without
-       ``CTRL.FLUSH_EN``, and ``flush_active_i``. Three random phases (dense,
-       sparse, many repeats).
+       ``CTRL.FLUSH_EN``, ``flush_active_i``, and the flush clear, which
+       empties the history whether or not a record arrives in its cycle.
+       Three random phases (dense, sparse, many repeats).
+   * - ``flush_ctrl``
+     - ``yd_flush_ctrl``, and a second ``yd_flush_ctrl`` fed by
+       ``yd_intake``
+     - Model of the flush sequence, compared every cycle. ``flush_active_o``
+       rises in the cycle after the request, and ``flush_clear_o`` comes in
+       the cycle after four cycles of the flush with every busy input low,
+       which ends the flush. Directed phases for a flush with every unit
+       idle, each busy input alone holding the flush, one busy cycle
+       restarting the wait, back-to-back flushes, and reset during a flush
+       with a request in the first cycle after it. Through the intake pair,
+       record outcomes and flush requests are checked for a second ASID
+       change during a flush, a record in the clear cycle, reset during a
+       flush, and ``CTRL.FLUSH_EN`` cleared during a flush. Random busy
+       inputs and requests with resets for 200,000 cycles.
    * - ``alloc_table``
      - ``yd_alloc_table``
      - Model of lookup, ages, allocation, routing and the seven update steps.
        Directed phases for the transitions, the same-cycle order of
-       allocation, dead reset and epoch result, and the routing clamps. Four
-       random phases, and a sweep of the unit's transition function over
+       allocation, dead reset and epoch result, the routing clamps, and a
+       flush, after which an epoch result for a flushed entry is discarded
+       and a PC that allocates a flushed way starts with every state UI.
+       Four random phases, and a sweep of the unit's transition function over
        every legal state of the four engines with every combination of
        verdicts.
    * - ``sample_table``
      - ``yd_sample_table``, with a stand-in for the allocation tags
-     - Model of the counts, halving, epochs, the evaluation queue and the
-       dead counter. Directed cases for halving, saturation, a lowered epoch
-       length, postponed closes, a dead reset with a full queue and reports
-       that find no entry. Random traffic over PCs that share sets, with
-       resets and with a heavy-report profile.
+     - Model of the counts, halving, epochs, the evaluation queue, the dead
+       counter and the flush, which clears the demand and dead counters and
+       leaves the counts and the queue. The lookup entry of each demand is
+       driven a cycle ahead, as the allocation table does. Directed cases for
+       halving, saturation, a lowered epoch length, postponed closes, a dead
+       reset with a full queue, reports that find no entry, a demand in the
+       first cycle after reset, and reset with a full queue. A stress phase
+       sends issue and confirmation reports every cycle on a few entries
+       while allocations, dead resets and epoch closes land on them. Random
+       traffic over PCs that share sets, with flushes, resets and a
+       heavy-report profile.
    * - ``epoch_eval``
      - ``yd_epoch_eval``
      - Verdicts from an exact rational comparison. Every issued and confirmed
@@ -121,7 +153,7 @@ cases, and then random traffic.
        and revival, temporal priority, release at the ninth close, the dead
        reset of a silent PC, a column walk, counter saturation, a lowered
        epoch length, and dead resets with a full queue and with the
-       evaluation in flight.
+       evaluation in flight. The flush inputs of both tables are held low.
    * - ``stride_engine``
      - ``yd_stride_engine``, ``yd_ram_1r1w``
      - Model of training, forwarding, generation, the generation buffer and
@@ -130,10 +162,63 @@ cases, and then random traffic.
        strides, a degree below the generated count, interleaved PCs of one
        index with gaps of 0 to 2 cycles, and a full buffer. Random and stress
        phases with flushes and resets.
+   * - ``stream_engine``
+     - ``yd_stream_engine``, ``yd_ram_1r1w``, ``yd_clock_gate``
+     - Model of the 32 trackers (region tag, LRU victim, run, direction and
+       lookahead frontier) and of the generation buffer and its drop rule.
+       Every cycle it checks the candidate in push order, the training drop,
+       the table activity, and that ``busy_o`` stays high while candidates
+       remain. The engine runs behind a clock gate enabled as in the top,
+       and an output that moves while the gate is closed is an error.
+       Directed phases for first-candidate timing with training on
+       the third access, steady streams up and down on 4 KB and 2 MB pages,
+       the region edge, reversal, degree changes between demands, 33 streams
+       thrashing the 32 trackers, the LRU victim, back-to-back demands of one
+       tracker and of two, a full generation buffer, and flushes in the
+       lookup and training cycles. Four random phases over 8, 33, 40 and 64
+       streams, two of them with resets. The run fails if no training was
+       dropped or the gate never closed.
+   * - ``spatial_engine``
+     - ``yd_spatial_engine``, ``yd_ram_1r1w``, ``yd_clock_gate``
+     - Model of the accumulation table, the 512 pattern rows and their valid
+       flags, the update buffer and bank arbitration, and the generation
+       buffer. Every cycle it checks the candidate, the training drop, the
+       update drop, the table activity and ``busy_o``, with the engine
+       behind a clock gate enabled as in the top. Directed phases for
+       rows read right after reset over random RAM contents, a learned
+       footprint replayed nearest first with +k before -k from *n*\+3,
+       counter updates saturating at 0 and 3, a flush that makes every row
+       read as zero, flushes in the lookup and training cycles, back-to-back
+       demands, bank conflicts that fill the update buffer, a 2 KB column
+       walk on one bank and on four, a full generation buffer, and reset in
+       mid-traffic with a demand in the first cycle after it. Two random
+       phases, one with resets, and a phase of patterned traffic that must
+       produce candidates.
+   * - ``temporal_engine``
+     - ``yd_temporal_engine``, ``yd_temporal_tracker``, ``yd_ram_1r1w``
+     - An untimed model of the training table and the metadata store gives
+       the ordered successors of each trigger. An L2 model of the reserved
+       ways, filled with random data before reset, answers out of order
+       after a random latency. It checks every request (payload held until
+       accepted, tag below 8 and not reused, no index accessed twice at once,
+       at most eight outstanding, reads only of written lines and with zero
+       write data, every valid slot of a write naming a trained successor)
+       and every candidate (a trained line with offset 0, its trigger's PC
+       hash and level, no line twice in one walk). Directed phases run
+       linked-list chases at a fixed latency of 12 cycles without
+       backpressure, where every walk must match the model, check the first
+       candidate of a cached trigger in *n*\+4, repeat the chase at latencies
+       of 1 to 40 cycles with request backpressure, and send one unexpected
+       tag for exactly one tag error. A random phase of 60,000 cycles with
+       flushes and a reset in mid-traffic must make a training drop and a
+       write-back. A walk that ends early because the record stage allocates
+       the metadata line of a later lookup is counted and printed, not
+       failed. Each phase prints its own result line.
    * - ``cand_merge``
      - ``yd_cand_merge``
      - Model of the page check with full-width arithmetic, the FIFOs and the
-       arbitration. Directed cases for the same-cycle pick, page drops, FIFO
+       arbitration. Directed cases for the same-cycle pick, page drops
+       reported per engine (including several engines in one cycle), FIFO
        drops per engine, level priority and round robin. Random traffic with
        resets.
    * - ``sandbox``
@@ -143,26 +228,52 @@ cases, and then random traffic.
        produce, such as an unpin in the cycle after the insert. Random
        traffic with resets.
    * - ``pf_queue``
-     - ``yd_pf_queue``
+     - ``yd_pf_queue``, ``yd_ram_1r1w``
      - Queue model of ``yd_sbq_model_pkg``. Every pushed entry carries a
        serial number, and no entry may be lost or duplicated except by a
-       counted drop. Full queue, age order and random traffic.
+       counted drop. Directed phases for a full queue, age order, a push that
+       outranks waiting lower-level entries (on the port two cycles after its
+       push), an equal level that does not overtake, a push staged behind a
+       waiting output register, one issue per ready cycle with a backlog, and
+       the drop of an entry that is also the next pick. Random traffic with
+       resets (``+CYCLES`` sets its length).
    * - ``sandbox_queue``
      - ``yd_sandbox``, ``yd_pf_queue``, ``yd_ram_1r1w``
      - The two units connected as in the top, against both models and the
        invariant that every pinned entry belongs to exactly one queued or
        issuing line. Directed cases for the corner cases of both units,
        long backpressure, reset, and random phases.
+   * - ``throttle``
+     - ``yd_throttle``
+     - Model of the per-engine window, with the unused share compared as a
+       real number with ``THROTTLE.UNUSED``/256. Every cycle it compares each
+       engine's cap and the issued, unused and late counts of the status
+       output. Directed phases for the cap falling to 1 and rising to 9,
+       shares exactly at the threshold and at half of it (both hold the cap),
+       feedback on both ports and of another engine in the window-end cycle,
+       feedback in the cycle after it, a window of 0, and feedback in the
+       first cycle after reset. Random traffic for 100,000 cycles with window
+       and threshold changes and resets.
    * - ``regs``
-     - ``yd_regs``
-     - Own model of the register map. Walking ones and zeros, every strobe
-       pattern on every writable register, clamps after the lane merge,
-       error responses, the tag error against its W1C clear, transfers next
-       to the end of reset, reset in mid-transfer, and random traffic.
+     - ``yd_regs``, ``yd_ram_1r1w``
+     - Own model of the register map and of the 32 event counters. Walking
+       ones and zeros, every strobe pattern on every writable register,
+       clamps after the lane merge, error responses, the tag error against
+       its W1C clear, transfers next to the end of reset, reset in
+       mid-transfer, and random traffic with events and resets
+       (``+TRANSFERS`` sets its length). Counter phases read every counter
+       against its own count, clear while counting, carry past 2\ :sup:`32`
+       and wrap at 2\ :sup:`48` from values placed in the counter RAM, race
+       reads against the sweep's write of their word, and read counters in
+       the first cycle after reset, also with an access phase held through
+       reset.
    * - ``regs_header``
      - ``sw/yd_pf_regs.h``, ``yd_reg_pkg``
-     - Through DPI, compares the names, offsets, reset values and bits of the
-       C header with the register package, and the counter range.
+     - Through DPI, compares the C header with the register package: the
+       name, offset, reset value, bits and access type of every register,
+       the position and width of every field, the per-engine
+       ``THROTTLE_STATE`` offsets, the counter window and its access, and
+       the index and word offsets of every named counter.
    * - ``wrappers``
      - ``yd_ram_1r1w``, ``yd_ram_1p``, ``yd_reset_sync``, ``yd_clock_gate``
      - Read latency and hold of both RAMs and read-during-write of
@@ -171,21 +282,32 @@ cases, and then random traffic.
    * - ``ref_model``
      - ``yd_model_pkg`` (no RTL)
      - The top-level reference model against values worked out by hand from
-       the specification.
+       the specification: hashes, intake, allocation, routing, verdicts,
+       transitions, the sample table, the stride, stream and spatial engine
+       models, the dead counter on a column walk, the merge, the sandbox,
+       the queue, the register mirror, record timing, evaluator ready and
+       the stride drop rule. The temporal model has no case here.
+
+Counted cases, such as training drops or window ends that random traffic
+must reach, are listed under `Cover points`_.
 
 The unit models share no code with the RTL beyond the types of ``yd_pkg``,
-with two exceptions. The stride engine testbench and the sandbox model call
-the package hash functions ``pc_fold`` and ``sb_tag_fold``, which the
-``ref_model`` test checks against the reference model's own hashes. The
-``alloc_table`` sweep calls the unit's transition function directly and
-compares it with the model.
+with two exceptions. The stride, stream, spatial and temporal engine
+testbenches and the sandbox model call the package hash functions
+``pc_fold`` and ``sb_tag_fold``, which the ``ref_model`` test checks against
+the reference model's own hashes. The ``alloc_table`` sweep calls the unit's
+transition function directly and compares it with the model.
 
 Top-level testbench
 -------------------
 
-``dv/top/tb_top.sv`` instantiates ``yd_pf``, the bus-functional models below
-and the scoreboard. ``+TEST=<name>`` selects a test from
-``dv/top/tests/`` and ``+SEED=<n>`` seeds it.
+``dv/top/tb_top.sv`` instantiates ``yd_pf``, the bus-functional models below,
+the scoreboard and the temporal checker. ``+TEST=<name>`` selects a test from
+``dv/top/tests/`` and ``+SEED=<n>`` seeds it, and each model draws its
+random values from its own process seeded from ``+SEED``.
+``+ENGINES=<hex>`` writes ``CTRL.ENGINE_EN`` after the first reset of the
+test, for tests whose hand-worked values follow one engine. Each test sets
+its own cycle budget for the watchdog.
 
 .. list-table:: Bus-functional models
    :header-rows: 1
@@ -206,8 +328,21 @@ and the scoreboard. ``+TEST=<name>`` selects a test from
        count, and checks that a presented prefetch holds until it is
        accepted.
    * - ``yd_md_responder``
-     - Accepts metadata requests, answers them out of order after a random
-       latency, and can send a response with a tag that no request holds.
+     - Holds the reserved ways, which it fills with random data once before
+       the first access and never clears at a reset. It raises request ready
+       at random (70% by default), answers every access after a random
+       latency (2 to 30 cycles by default) and picks a random due response,
+       so responses return out of order. A test can fix the latency, answer
+       in order, hold every response or only the read responses, and inject
+       a response with a tag that no request holds. It checks every accepted
+       request: no unknown tag, index or write bit, no tag reused while
+       outstanding, no second access to an outstanding index, at most eight
+       accesses outstanding, no read of a line not written since the last
+       reset, and no withdrawn or changed request before acceptance. Every
+       valid slot of a write must hold a trigger tag and a successor of
+       records seen on the observation port, in the metadata format. It
+       counts requests, responses, injected responses and accesses lost at
+       a reset.
    * - ``yd_congestion_driver``
      - Holds a fixed congestion level or changes it at random.
    * - ``yd_apb_master``
@@ -218,48 +353,104 @@ The scoreboard ``yd_scoreboard`` steps the reference model ``yd_model_pkg``
 once a cycle in the order the specification gives to a cycle, and checks
 every observation point. It counts checks and errors per kind (demands,
 routing, allocation and state updates, snapshots and their counts, the
-evaluator handshake, stride candidates, training drops, issue, fill,
-duplicates, and the no-backpressure promise of a test). A check the model
-cannot predict is counted as not predicted and reported, never as passed.
+evaluator handshake, candidates, training drops, table activity, degree
+caps, merge drops, the merge pick, issue, fill, duplicates, and the
+no-backpressure promise of a test). A check the model cannot predict is
+counted as not predicted and reported, never as passed.
 ``+SB_INJECT=<kind>`` corrupts the next expectation of one kind to show that
 the check can fire. The scoreboard reports whether the check caught it and
 counts an uncaught injection as an error.
 
+Candidates are checked where each engine pushes them into its merge FIFO.
+The stream, stride and spatial candidates are compared in order and in their
+cycle with the engine models (``yd_model_stream.svh``,
+``yd_model_spatial.svh`` and the stride model), and so are the stream and
+spatial training drops, the spatial pattern-update drops and, at the end of
+the run, the stream and spatial table activity. A test can turn the checks of
+one engine off. The pushes of all four engines feed the merge model, which
+checks the FIFO and page drops of every engine and the pick in every cycle.
+A disagreement on the degree caps hands the routing model the design's caps
+for the rest of the run, so that one divergence gives one error.
+
+The temporal candidates depend on metadata latency, so the temporal checker
+``yd_temporal_checker`` judges them with the temporal model
+``yd_model_temporal.svh`` instead of the scoreboard. A trigger's walk starts
+two cycles after the trigger, and each candidate must be the next successor
+that the recorded pairs give, with offset 0, the 4 KB page size, the
+temporal engine ID, and the PC hash and level of its trigger. Every
+candidate must also be a line the engine was trained on. A walk may stop
+early, because a new trigger ends it, so the number of candidates is not
+checked unless a test asks for complete walks. In that mode a walk that
+stops short with more than 400 cycles to run is an error. The checker also
+checks the following:
+
+- A training drop comes only on a qualifying demand whose previous trigger
+  records a pair.
+- Every written line is in the metadata format and holds the pairs that the
+  model recorded. A pair still on its way into the line, and a pair recorded
+  within 400 cycles before a flush starts, may hold either the old or the
+  new value, and the written line settles it.
+- Requests carry tags below 8 that are not outstanding, never a second
+  access to an outstanding index, at most eight accesses at a time, and
+  reads only of lines written since reset with zero write data.
+- ``md_tag_error_o`` is high exactly when a response is taken whose tag is
+  not outstanding.
+- No read enters the request register during a flush, and at the flush
+  clear no access is outstanding and no request is valid.
+
 At the end of every test the testbench fails on any port-rule violation seen
 by its monitor, any error of the issue sink or metadata responder, any APB
-transfer that never saw PREADY, and any scoreboard error.
+transfer that never saw PREADY, any scoreboard error and any temporal
+checker error.
+
+Top-level tests
+---------------
+
+The tests below are grouped by the list that runs them. A test runs with
+``+SEED=1`` unless its seeds are given.
 
 .. list-table:: Top-level tests (``dv/top/tests.txt``)
    :header-rows: 1
    :widths: 32 68
 
    * - Test
-     - What it checks
+     - What it drives and checks
    * - ``top_smoke``
-     - The ID register, a short trace and the prefetches it leads to.
+     - The ID register and a short trace. Every distinct candidate line is
+       issued exactly once, whichever engine pushed it first.
    * - ``top_random`` (seeds 1 to 3)
      - Random traffic with backpressure, congestion changes and register
        writes, every observation point under the scoreboard.
    * - ``top_reset_midtraffic``
      - Reset with a prefetch presented and not accepted, metadata responses
-       pending and an APB write in its access phase. Behaviour after each
-       reset matches behaviour after power-on reset.
+       pending and an APB write in its access phase. Every metadata response
+       after the reset answers a request made after it, and behaviour after
+       each reset matches behaviour after power-on reset.
    * - ``top_first_cycle``
-     - Work on every port in the first cycle after reset.
+     - Three resets, each with work on every port in the first cycle after
+       it (cycle R). A record at the releasing edge is ignored, an APB
+       transfer completes without wait, a metadata response and an
+       unexpected tag are taken, records are taken from R, a record with a
+       new ASID is dropped with one flush request, the first prefetch comes
+       in R+8, and after the flush the new ASID's next record is a demand.
    * - ``top_regs``
-     - Reset values, strobes and clamps, error responses, the first cycle
-       after reset, and reset.
+     - Reset values, also at the byte addresses inside each word, event
+       counters at zero, writes with strobes read back, every strobe
+       pattern, clamps at their edges, error responses for writes to
+       read-only registers, counter words and unmapped words,
+       ``COUNTER_CTRL`` reading zero, the first cycle after reset, and reset.
    * - ``top_md_unexpected_tag``
      - Responses with unexpected tags are accepted and dropped, and
        ``STATUS.MD_TAG_ERROR`` is sticky and cleared by W1C.
    * - ``top_throughput``
-     - A record every cycle. Every record that is not a repeat becomes a
-       demand, and the stride candidates match a replay of the training
-       rules.
+     - A record every cycle for 100,000 cycles. Every record that is not a
+       repeat of the last 16 lines becomes a demand two cycles later, in
+       order, and the stride candidates match a replay of the training
+       rules. The training drops of each engine are printed.
    * - ``top_latency``
-     - The first prefetch by *n*\+6 for a PC that is IA on the stride engine,
-       for an isolated trigger, a trigger that starts a burst, and a trigger
-       every cycle.
+     - With the stride engine alone, the first prefetch by *n*\+6 for a PC
+       that is IA on the stride engine, for an isolated trigger, a trigger
+       that starts a burst, and a trigger every cycle.
    * - ``top_o1_stride_steady``
      - A steady-state stride trigger gives exactly one candidate, at degree x
        stride.
@@ -283,22 +474,343 @@ transfer that never saw PREADY, and any scoreboard error.
        queued snapshot.
    * - ``top_confirm_on_insert``
      - A demand that meets the insert of its own candidate marks it used and
-       counts no confirmation.
+       counts no confirmation. A demand of another PC that meets an insert
+       misses and leaves the entry unused.
    * - ``top_sample_evicted``
      - Reports of prefetches whose sample entry was evicted while they waited
        are not charged to the PC that took the entry.
-   * - ``top_counter_saturation``
-     - Counters halve in mid-epoch and the verdict is still exact.
+   * - ``top_counter_saturation`` (``+ENGINES=2``)
+     - With the stride engine alone, counters halve in mid-epoch and the
+       verdict is still exact, including a confirmation timed into the cycle
+       of a halving.
    * - ``top_page_edge``
-     - A stride of 8 on 4 KB pages at IA 4 issues seven lines in every page.
+     - A stride of 8 on 4 KB pages at IA 4 issues seven lines in every page,
+       going up and down, and strides of 32 and -32 cross 2 MB page edges.
    * - ``top_dead_bursty``
      - Candidates on one demand in 32 keep an IA PC from a dead reset.
    * - ``top_late_confirm``
      - With one prefetch accepted per ten demands, pinned confirmations do
-       not count.
+       not count, and neither do later demands of the lines they marked
+       used.
    * - ``top_copy_loop``
      - In a copy loop no record is suppressed, and stride confidence builds
-       on both PCs.
+       on both PCs. At one record a cycle both PCs end up blocked, and with
+       three idle cycles per iteration they keep training. The last loop
+       copies between lines that differ only above bit 39.
+   * - ``top_close_same_cycle``
+     - An epoch closes in the cycle of an issued increment of its own entry
+       (a waiting prefetch accepted in *n*\+2 of the closing demand), and
+       again in the cycle of a confirmed increment. Each snapshot holds the
+       counts from the start of the cycle, and the increments go to the next
+       epoch.
+
+.. list-table:: Stream and spatial engine tests (``dv/top/tests_engines.txt``)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it drives and checks
+   * - ``top_stream_pages``
+     - With the stream engine alone, four interleaved streams, up and down
+       on 4 KB and on 2 MB pages. Each walk pushes lines *p*\+3 onward from
+       its third access up to the page edge, compared with lines worked out
+       by hand.
+   * - ``top_stream_reversal``
+     - With the stream engine alone, an up walk and then a walk down. The
+       first move down trains nothing, and the stream then trains downward,
+       compared with lines worked out by hand.
+   * - ``top_stream_thrash``
+     - With the stream engine alone, 32 regions fit the trackers and give
+       four candidates each with no training drop. Then 33 new regions in a
+       round robin evict each other on every access and push nothing.
+   * - ``top_spatial_replay``
+     - With the spatial engine alone, footprints learned on 34 regions of one
+       PC give no candidate while learning, and are replayed on ten new
+       regions at the same trigger offset, up to the routed degree.
+   * - ``top_l5_pattern_unwritten``
+     - 32 regions of eight PCs at four trigger offsets right after reset,
+       before any eviction. No unwritten pattern row gives a candidate.
+   * - ``top_b4_column_walk``
+     - With the spatial engine alone, a 2 KB column walk in one column must
+       drop pattern updates. In four columns on the four banks, at one
+       record a cycle, every record becomes a demand two cycles later and
+       every bank takes updates.
+   * - ``top_engines_bypass`` (seeds 1 and 2)
+     - Every engine in allocation bypass. Random traffic of 30,000 records,
+       then six laps of a 64-line list that misses in the L2. Every demand is
+       routed to every engine at level 0, and every engine pushes candidates.
+   * - ``top_two_engines_qualify``
+     - Stride and spatial engines. A second PC trains the pattern row that
+       the test PC reads, and the test PC then walks a 4-line stride from a
+       page start. Both engines reach IA 0 in the first epoch.
+   * - ``top_r4_spatial_bursts``
+     - With the spatial engine alone, a PC that touches 20 of 32 lines per
+       region reaches IA and holds it for at least 20 epochs, with no dead
+       reset and no loss of its allocation entry.
+
+The queue tests run with the stride engine alone (``+ENGINES=2``).
+
+.. list-table:: Prefetch queue tests (``dv/top/tests_queue.txt``)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it drives and checks
+   * - ``top_queue_latency_waiting``
+     - Level-0 prefetches wait in the queue with the issue port ready. The
+       first prefetch of an isolated steady-state trigger and of each of two
+       IA PCs back to back comes by *n*\+6, and a burst trigger issues its
+       prefetches in *n*\+6, *n*\+7 and onward, one a cycle.
+   * - ``top_queue_ready_toggle`` (seeds 1 and 2)
+     - A backlog of mixed levels built with the port closed, then ready
+       toggled at random until the queue is empty. The port takes one
+       prefetch in every ready cycle and never goes idle while entries wait.
+
+.. list-table:: Sample table tests (``dv/top/tests_sample.txt``)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it drives and checks
+   * - ``top_sample_lane_stress``
+     - Issue and confirmation reports every cycle on stride PCs of one
+       allocation set, with DB at zero and a low dead threshold so that epoch
+       closes, dead resets and allocations land on the entries that take the
+       reports, then eight stride PCs thrashing one set. The scoreboard must
+       check every snapshot's counts with none left unpredicted, at least
+       half the records must see both reports in one cycle, and each kind of
+       clear (allocation, dead reset, close) must meet a report 0, 1 and 2
+       cycles before it.
+
+.. list-table:: Counter, throttle and clock gate tests (``dv/top/tests_system.txt``)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it drives and checks
+   * - ``top_sys_counters`` (seeds 1 and 2)
+     - Random traffic, three ASID flushes and unexpected metadata responses.
+       Counters read during traffic never fall. At rest each counter is
+       compared with a count from the ports or a model: records, demands,
+       suppressed and flush-dropped records (exactly nine), allocation
+       misses, stream and spatial activity, stream, stride and spatial
+       training drops, issues and confirmations per engine, feedback, merge,
+       page, filter and queue drops, and tag errors. Epoch closes, dead
+       resets, stride activity and temporal activity are held to bounds
+       only. No counter moves on quiet ports, and a clear empties every
+       counter.
+   * - ``top_sys_counter_timing``
+     - A record every cycle. A read of ``RECORD`` returns the events up to
+       two cycles back, a high read of another counter between a low and a
+       high read takes the current bits, a clear keeps the events of its
+       own cycle and later, and a ``COUNTER_CTRL`` write with ``PSTRB[0]``
+       low clears nothing.
+   * - ``top_sys_reset_first_cycle``
+     - Three resets in mid-traffic, each followed by a record, a counter
+       read, feedback on both ports and an unexpected metadata tag in the
+       first cycle after it. The counter read completes in that cycle and
+       returns zero, the events of that cycle are counted, and
+       ``THROTTLE_STATE`` matches the model.
+   * - ``top_sys_throttle``
+     - Stride traffic with every issue answered by unused feedback, then by
+       late feedback only. The stride cap falls one step per window from 9
+       to 1 and climbs back, each value read from ``THROTTLE_STATE``, and a
+       probe PC's lookahead follows the cap. With a window of 0 every engine
+       reads a cap of 9 and zero counts.
+   * - ``top_sys_congestion``
+     - Stride traffic at degree 9 under each congestion level and four LLC
+       thresholds. The probe PC's lookahead equals the level's clamp, and
+       every fill goes to the LLC or the L2 as the level and threshold
+       require. Then fast random congestion changes under traffic.
+   * - ``top_sys_clock_gate``
+     - Random traffic, then idle intervals of 1,500 cycles in which no
+       ``ACTIVITY`` counter moves. With each engine disabled in turn under
+       traffic (the temporal engine with ``CTRL.CLOCK_FORCE`` set), its
+       counter stays still and the other enabled engines except temporal
+       show activity. The test reads the counters and does not observe the
+       gated clocks.
+
+Every temporal test starts with the metadata responder at its defaults and
+every check of the temporal checker on. Except where its row says otherwise,
+a test enables the temporal engine alone, with ``CTRL.FLUSH_EN`` set. At its
+end every request must have been answered or lost at a reset, and the
+temporal engine's clock must never have stopped while the engine was busy or
+had an access outstanding.
+``+TP_TRACE=<from>:<to>`` prints the temporal ports and the flush signals
+per cycle.
+
+.. list-table:: Temporal engine and flush tests (``dv/top/tests_temporal.txt``)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it drives and checks
+   * - ``top_tp_chase``
+     - With every engine enabled, a 128-line chase for eight laps at a fixed
+       latency of 6 cycles, with complete walks required. Temporal ends at IA,
+       and at least 90% of the last lap's demands have a prefetch issued before
+       them.
+   * - ``top_tp_ooo`` (seeds 1 and 2)
+     - Four PCs chase 80-line lists for six laps, with out-of-order responses
+       after 1 to 60 cycles and request ready 40% of the time. Reads, writes
+       and request backpressure must all occur.
+   * - ``top_tp_full``
+     - With the temporal engine alone in allocation bypass, read responses are
+       held until eight reads are outstanding while training goes on. No
+       request is made with eight outstanding, and training drops occur. Then a
+       record every cycle at a fixed latency of 20 cycles: every qualifying
+       demand is taken or counted as dropped, the temporal training drop
+       counter agrees, and the rate of taken triggers is at least 75% of
+       min(1/4, 8/(2\ *M*\+4)) for the measured latency *M*.
+   * - ``top_tp_writeback``
+     - Two laps that write dirty metadata lines back, then a third lap that
+       reads them and finds successors again.
+   * - ``top_tp_reset_outstanding``
+     - Reset with accesses outstanding and their responses held, then an
+       unexpected tag 0 in the first cycle after reset, which is taken in that
+       cycle and sets ``STATUS.MD_TAG_ERROR``. The engine then starts from
+       empty metadata.
+   * - ``top_tp_unexpected``
+     - Unexpected tags (8 to 15, and free tags below 8) among real traffic at
+       latencies of 4 to 40 cycles. Each one gives one tag error,
+       ``STATUS.MD_TAG_ERROR`` and the tag error counter agree, and after a W1C
+       clear the bit stays clear.
+   * - ``top_tp_priority``
+     - The temporal engine alone learns the pairs under one PC, with an epoch
+       length of 64. A second PC then runs the same lines with stride and
+       temporal enabled. In the epoch that promotes stride from UI to IA,
+       temporal qualifies in the snapshot (confirmed x 256 at least 192 x
+       issued) and goes from UI to IB 0.
+   * - ``top_tp_flush_inflight``
+     - An ASID switch with accesses outstanding at latencies of 60 to 120
+       cycles, and records sent during the flush. The flush drops are the ASID
+       record plus the records taken during the flush, and the flush drop
+       counter agrees. After the flush, pairs from before it are found, dirty
+       lines are written back, and eight reads can be outstanding again.
+   * - ``top_tp_flush_random`` (seeds 1 and 2)
+     - With every engine enabled, random traffic over three ASIDs with issue
+       backpressure, random congestion, random metadata latency, request
+       backpressure and STATUS reads. At least five flushes must run.
+   * - ``top_tp_flush_outcomes``
+     - A second ASID change during a flush is dropped and flushes only with its
+       next record after the flush. Reset during a flush ends it, and the first
+       record after reset does not flush. A flush during which
+       ``CTRL.FLUSH_EN`` is cleared completes, and later ASID changes pass
+       without a flush.
+   * - ``top_tp_r2_r5``
+     - With the reserved ways filled with random data again, two laps of a
+       chase, a reset after which the lines written before it must not be read,
+       two more laps, and an ASID switch after which pairs recorded before it
+       are found and dirty lines still go out.
+   * - ``top_tp_l1_disable``
+     - Temporal disabled with eight reads outstanding. Its clock runs until
+       every response is taken and stops once the engine is idle. The next ASID
+       flush completes, and after re-enabling the engine makes metadata
+       accesses again and can have eight reads outstanding.
+
+.. list-table:: Trace tests (``dv/top/tests_traces.txt``)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it drives and checks
+   * - ``top_trace_activity``
+     - The mixed trace set, table activity. See the measurements below.
+   * - ``top_trace_quality``
+     - The mixed trace set, prefetch accuracy and coverage. See the
+       measurements below.
+
+Trace set and target measurements
+---------------------------------
+
+The table-activity and prefetch-quality targets are measured on a mixed set
+of traces taken from five small RISC-V kernels in ``dv/tests/cases/kernels``.
+Each kernel is a bare program with its own start code (``crt0.S``) that
+leaves through the Linux exit system call.
+
+.. list-table:: Kernels
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Kernel
+     - Access pattern
+   * - ``copy``
+     - Unit-stride copy of a 256 KB array of 64-bit words, twice, after the
+       source is filled. Both arrays lie on 2 MB pages.
+   * - ``column``
+     - Column walk of a 128 x 128 matrix of 64-bit words, so each step moves
+       one 1 KB row (16 lines) down.
+   * - ``gather``
+     - 16,384 loads from a 1 MB table through a list of random indices.
+   * - ``list``
+     - Eight traversals of a linked list of 1,024 nodes, each node in a 4 KB
+       page of its own, the pages in random order.
+   * - ``mixed``
+     - One loop whose every step makes one access of each of the four
+       patterns above, on smaller arrays.
+
+Spike is not packaged for the machines this project is built on, so the
+kernels run under QEMU's user mode (``qemu-riscv64`` from the Debian package
+``qemu-user``) instead. ``make traces`` runs ``dv/scripts/make_traces.py``,
+which builds each kernel with ``riscv64-unknown-elf-gcc`` for RV64IM, runs
+it with ``-one-insn-per-tb -d exec,cpu,nochain`` and reads the log, which
+gives the PC and the registers before every instruction. A load or store
+gets its address from its base register and offset. An L1D model in the
+script (32 KB, 8 ways, 64-byte lines, LRU, write-allocate) passes its misses
+on as L2 observation records. Dirty evictions from the L1D are not records.
+
+.. list-table:: Trace generation
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Rule
+   * - Page map
+     - Fixed. A 4 KB virtual page *v* maps to physical page
+       0x100000 + ((*v* x 2654435761) mod 2\ :sup:`24`). The section
+       ``.huge`` (virtual 0x4000_0000 up, 16 MB) is mapped by 2 MB pages: frame
+       *f* of it maps to physical frame 0x40000 + ((*f* x 40503) mod 1024),
+       and its records have the huge-page bit set.
+   * - Record fields
+     - PC and physical line of the access, ``L`` for a load and ``S`` for a
+       store, ASID 1. ``l2_hit`` and ``first_use`` come from the testbench's
+       L2 model when the trace runs.
+   * - Idle cycles
+     - The instructions since the previous record divided by 8 (a core at
+       about eight instructions per L2 clock), at most 63.
+
+The traces in ``dv/tests/cases/traces`` are generated files and say so in
+their first line. Together they hold 87,469 records in 1.9 MB.
+
+The mixed set is the five traces played back to back in the order copy,
+column, gather, list, mixed, under one ASID, with 500 idle cycles after each.
+Each measurement test plays the set twice from reset with the same build,
+once in allocation bypass (``CTRL.BYPASS`` set) and once with allocation,
+with the issue port always ready and the scoreboard checking both passes.
+
+.. list-table:: Measurements
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Figure and target
+   * - ``top_trace_activity``
+     - Engine table reads plus writes per 1,000 records, summed from the
+       engines' activity counts (the values that the event counters add up)
+       over every cycle of the pass. The allocated pass must be at least 35%
+       below the bypass pass. The figure is also printed per kernel, each
+       kernel taking the cycles from its first record to the first record of
+       the next.
+   * - ``top_trace_quality``
+     - Confirmed over issued of the allocated pass, from the design's issue
+       and confirmation events, at least 0.55. Coverage: a record is covered
+       when the L2 model finds its line filled by a prefetch and not yet used
+       (``first_use``) or meets a prefetch of its line still in flight. At
+       least 90% of the records covered in the bypass pass must be covered
+       in the allocated pass, record by record.
+
+A missed target fails its test, which is then listed in the known issues with
+its figure.
 
 Formal proofs
 -------------
@@ -309,16 +821,22 @@ fails, are given in ``doc/formal.rst``.
 Mutation testing
 ----------------
 
-Mutation testing measures whether the unit tests catch real faults. It uses
-30 one-line faults in the units of the record path and the candidate path,
-drawn by ``dv/mutants/draw.py`` into ``dv/mutants/table.tsv``. For each unit
-file the script sorts the mutable lines into control lines (conditions,
-valid and ready, states, pointers, counters, pin, drop and similar) and data
-lines, leaving out assertions and simulation-only checkers. It shuffles each
-group with ``shuf`` using a random source made from a fixed seed, takes the
-first lines of each, and applies the first operator of a fixed list that
-fits (``==`` to ``!=``, ``&&`` to ``||``, ``+ 1`` to ``- 1``, a constant bit
-inverted, and so on). Half of the 30 faults are in control lines.
+Mutation testing measures whether the unit tests catch real faults. The
+one-line faults are drawn by ``dv/mutants/draw.py`` into
+``dv/mutants/table.tsv``. For each unit file the script sorts the mutable
+lines into control lines (conditions, valid and ready, states, pointers,
+counters, pin, drop and similar) and data lines, leaving out assertions and
+simulation-only checkers. It shuffles each group with ``shuf`` using a random
+source made from a fixed seed, takes the first lines of each, and applies the
+first operator of a fixed list that fits (``==`` to ``!=``, ``&&`` to ``||``,
+``+ 1`` to ``- 1``, a constant bit inverted, and so on).
+
+The first draw took 30 faults in the units of the record path and the
+candidate path, half of them in control lines. A later draw added a share for
+each unit built after it. A row leaves the table only when its line is gone
+from the file. Rows whose line moved keep their text and point at its new
+line. Two rows left this way (m10 in the sample table, m22 in the queue), and
+the table holds 38 rows, 20 of them in control lines.
 
 .. list-table:: Mutant table
    :header-rows: 1
@@ -338,7 +856,7 @@ inverted, and so on). Half of the 30 faults are in control lines.
      - ``alloc_table``
    * - ``yd_sample_table.sv``
      - 2
-     - 2
+     - 1
      - ``sample_table``
    * - ``yd_epoch_eval.sv``
      - 1
@@ -350,7 +868,7 @@ inverted, and so on). Half of the 30 faults are in control lines.
      - ``sandbox_queue``
    * - ``yd_pf_queue.sv``
      - 2
-     - 3
+     - 2
      - ``sandbox_queue``
    * - ``yd_stride_engine.sv``
      - 2
@@ -360,17 +878,45 @@ inverted, and so on). Half of the 30 faults are in control lines.
      - 2
      - 1
      - ``cand_merge``
+   * - ``yd_stream_engine.sv``
+     - 1
+     - 1
+     - ``stream_engine``
+   * - ``yd_spatial_engine.sv``
+     - 1
+     - 1
+     - ``spatial_engine``
+   * - ``yd_temporal_engine.sv``
+     - 1
+     - 1
+     - ``temporal_engine``
+   * - ``yd_temporal_tracker.sv``
+     - 0
+     - 1
+     - ``temporal_engine``
+   * - ``yd_regs.sv``
+     - 1
+     - 0
+     - ``regs``
+   * - ``yd_throttle.sv``
+     - 0
+     - 1
+     - ``throttle``
+   * - ``yd_flush_ctrl.sv``
+     - 1
+     - 0
+     - ``flush_ctrl``
 
 ``dv/mutants/run.py`` copies ``rtl/`` into ``build/mutants/<id>/``, changes
 the one line there, builds the unit test named in the table with the build
 options given above, and runs it with ``+SEED=1``. A mutant is killed when
 the test prints ``FAIL`` (the cycle watchdog does so too) or exits non-zero
-with a Verilator error, such as a failed assertion. A build failure, a line
-that no longer matches the table and the 600 s wall-clock limit are reported
-as such and never count as kills. Every mutant that is not killed fails the
-run, except a survivor that ``dv/mutants/waived.txt`` lists with its reason,
-for example a change that cannot alter behaviour. The faults are deliberate test
-bugs. They exist only in these copies and never behind a switch in the
+with a Verilator error, such as a failed assertion. A build failure and a line
+that no longer matches the table are reported as such and never count as
+kills. Every mutant that is not killed fails the run, except a survivor that
+``dv/mutants/waived.txt`` lists with its reason (at most two) or that
+``dv/mutants/prove_equiv.sh`` proves equivalent. The faults are deliberate
+test bugs. They exist only in these copies and never behind a switch in the
 product. This plan records no mutation results.
 
 Random state and reset
@@ -386,7 +932,9 @@ on these values.
 
 Reset in mid-traffic is exercised in every unit testbench except
 ``regs_header``, ``wrappers`` and ``ref_model``, and at the top by
-``top_reset_midtraffic`` and ``top_first_cycle``. After such a reset the
+``top_reset_midtraffic``, ``top_first_cycle``,
+``top_sys_reset_first_cycle``, ``top_tp_reset_outstanding``,
+``top_tp_flush_outcomes`` and ``top_tp_r2_r5``. After such a reset the
 models are cleared with the design and every check continues.
 
 Cover points
@@ -499,6 +1047,25 @@ expected from random traffic and nothing counts it.
        allocation with reports in the same cycle.
      - ``sample_table``
      - random
+   * - Sample table
+     - An allocation, a dead reset and an epoch close of an entry with a
+       report on it 0, 1 and 2 cycles before.
+     - ``sample_table``, ``top_sample_lane_stress``
+     - counted
+   * - Sample table
+     - Back-to-back reports on one pair and on one entry, and both reports
+       on one pair in one cycle.
+     - ``sample_table``
+     - counted
+   * - Sample table
+     - A flush under random traffic.
+     - ``sample_table``
+     - counted
+   * - Sample table
+     - Epoch close in the cycle of an issued and of a confirmed increment
+       of its own entry.
+     - ``top_close_same_cycle``
+     - directed
    * - Evaluator
      - Every issued and confirmed pair, and counts next to the thresholds.
      - ``epoch_eval``
@@ -548,6 +1115,82 @@ expected from random traffic and nothing counts it.
      - Flush while candidates are being generated.
      - ``stride_engine``
      - random
+   * - Stream engine
+     - Training on the third access of a region, with its first candidate
+       in *n*\+3.
+     - ``stream_engine``, ``top_stream_pages``
+     - directed
+   * - Stream engine
+     - Frontier stopped at the region edge, upward and downward, on 4 KB
+       and 2 MB pages.
+     - ``stream_engine``, ``top_stream_pages``
+     - directed
+   * - Stream engine
+     - Reversal, and degree raised and lowered between demands.
+     - ``stream_engine``, ``top_stream_reversal``
+     - directed
+   * - Stream engine
+     - 33 streams thrashing the 32 trackers, and the LRU victim.
+     - ``stream_engine``, ``top_stream_thrash``
+     - directed
+   * - Stream engine
+     - Training dropped on a full generation buffer.
+     - ``stream_engine``
+     - counted
+   * - Stream engine
+     - Engine clock stopped while the engine is idle.
+     - ``stream_engine``
+     - counted
+   * - Spatial engine
+     - Pattern rows read right after reset, before any update, over random
+       RAM contents.
+     - ``spatial_engine``, ``top_l5_pattern_unwritten``
+     - directed
+   * - Spatial engine
+     - A pattern update meeting a prediction read of its bank, and an
+       update dropped from a full buffer.
+     - ``spatial_engine``, ``top_b4_column_walk``
+     - counted
+   * - Spatial engine
+     - A younger update written past a blocked one.
+     - ``spatial_engine``
+     - counted
+   * - Spatial engine
+     - Training dropped on a full generation buffer.
+     - ``spatial_engine``
+     - counted
+   * - Spatial engine
+     - Counters saturating at 0 and 3, and a flush in the lookup and
+       training cycles.
+     - ``spatial_engine``
+     - directed
+   * - Temporal engine
+     - Training dropped, and a dirty metadata line written back.
+     - ``temporal_engine``, ``top_tp_full``, ``top_tp_writeback``
+     - counted
+   * - Temporal engine
+     - Eight accesses outstanding while training goes on.
+     - ``top_tp_full``, ``top_tp_flush_inflight``, ``top_tp_l1_disable``
+     - directed
+   * - Temporal engine
+     - Request backpressure and out-of-order responses on the metadata
+       port.
+     - ``top_tp_ooo``
+     - counted (backpressure)
+   * - Temporal engine
+     - Unexpected response tags, also in the first cycle after reset.
+     - ``temporal_engine``, ``top_tp_unexpected``,
+       ``top_tp_reset_outstanding``, ``top_sys_reset_first_cycle``
+     - directed
+   * - Temporal engine
+     - Reserved ways holding random data that was never written by the
+       block.
+     - ``temporal_engine``, ``top_tp_r2_r5``
+     - directed
+   * - Temporal engine
+     - Engine disabled with eight reads outstanding, then an ASID flush.
+     - ``top_tp_l1_disable``
+     - directed
    * - Merge
      - Full candidate FIFO dropping an arrival, for every engine.
      - ``cand_merge``
@@ -605,6 +1248,19 @@ expected from random traffic and nothing counts it.
      - Long backpressure with pinned sets.
      - ``sandbox_queue``, ``top_l3_pinning_backpressure``
      - directed
+   * - Queue
+     - A push that outranks waiting lower-level entries, on the port two
+       cycles after its push.
+     - ``pf_queue``, ``top_queue_latency_waiting``
+     - directed
+   * - Queue
+     - One issue in every ready cycle with a backlog and ready toggling.
+     - ``pf_queue``, ``top_queue_ready_toggle``
+     - directed
+   * - Queue
+     - Drop of the entry that is also the next pick.
+     - ``pf_queue``
+     - directed
    * - Registers
      - Every strobe pattern including PSTRB = 0, and clamps after the lane
        merge.
@@ -618,9 +1274,71 @@ expected from random traffic and nothing counts it.
      - Access phase held through reset, and reset in mid-transfer.
      - ``regs``, ``top_reset_midtraffic``
      - directed
+   * - Event counters
+     - Every counter counting at least once.
+     - ``regs``
+     - counted
+   * - Event counters
+     - A read that meets the sweep's write of its word.
+     - ``regs``
+     - counted
+   * - Event counters
+     - Carry past 2\ :sup:`32` and wrap at 2\ :sup:`48`, with a high read
+       after the low read of another counter. At the top no counter passes
+       2\ :sup:`32`, so only the unit test reaches the carry.
+     - ``regs`` (the high read after another counter's low read also in
+       ``top_sys_counter_timing``)
+     - directed
+   * - Event counters
+     - Clear while counting, and a clear write without ``PSTRB[0]``.
+     - ``regs``, ``top_sys_counter_timing``
+     - directed
+   * - Event counters
+     - Counter read in the first cycle after reset.
+     - ``regs``, ``top_sys_reset_first_cycle``
+     - directed
+   * - Throttle
+     - Window ends that lower, raise and hold the cap at 1 and at 9.
+     - ``throttle``, ``top_sys_throttle``
+     - counted
+   * - Throttle
+     - Both feedback ports on one engine in one cycle.
+     - ``throttle``
+     - counted
+   * - Throttle
+     - Unused shares exactly at the threshold and at half of it, and
+       feedback in the window-end cycle.
+     - ``throttle``
+     - directed
+   * - Throttle
+     - A window of 0.
+     - ``throttle``, ``top_sys_throttle``
+     - directed
+   * - Flush controller
+     - A busy cycle restarting the quiet period, and reset during a flush.
+     - ``flush_ctrl``, ``top_tp_flush_outcomes``
+     - counted
+   * - Flush controller
+     - A second ASID change during a flush, a record in the clear cycle,
+       and ``CTRL.FLUSH_EN`` cleared during a flush.
+     - ``flush_ctrl``, ``top_tp_flush_outcomes``
+     - directed
+   * - Flush controller
+     - ASID switch with metadata reads in flight.
+     - ``top_tp_flush_inflight``
+     - directed
    * - Top
      - Work on every port in the first cycle after reset.
      - ``top_first_cycle``
+     - directed
+   * - Top
+     - Two engines qualifying in one epoch: temporal with stride, and stride
+       with spatial.
+     - ``top_tp_priority``, ``top_two_engines_qualify``
+     - directed
+   * - Top
+     - Every engine training on every demand in allocation bypass.
+     - ``top_engines_bypass``
      - directed
 
 Coverage

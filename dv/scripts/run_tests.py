@@ -20,7 +20,7 @@ VERILATOR_FLAGS = [
     "-Irtl/pkg", "--build-jobs", "2", "-CFLAGS", "-O1", "rtl/lint.vlt",
 ]
 
-RESULT = re.compile(r"^(PASS|FAIL) (\S+)(.*)$")
+RESULT = re.compile(r"^(PASS|FAIL) ([^\s:]+):?(.*)$")
 
 
 def log(msg):
