@@ -12,7 +12,10 @@ out by hand, never from the design under test.
 
 Simulation uses Verilator 5.052. Every testbench is built with
 ``--binary --timing --assert --x-assign unique --x-initial unique`` and run
-with ``+verilator+rand+reset+2``. A testbench prints its progress, ends with
+with ``+verilator+rand+reset+2``. The C++ of the top-level testbench is
+compiled with ``-O1``, and that of the unit testbenches and the mutants
+without optimization, because they run for seconds and their builds
+dominate the run time. A testbench prints its progress, ends with
 one line ``PASS <test>`` or ``FAIL <test>: <reason>``, and exits non-zero on
 failure. Each has a cycle watchdog that fails the test when it runs past its
 cycle budget. ``+SEED=<n>`` seeds the stimulus, and a testbench that takes

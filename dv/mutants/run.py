@@ -21,7 +21,7 @@ WORK = ROOT / "build" / "mutants"
 JOBS = int(os.environ.get("JOBS", os.cpu_count() or 2))
 
 FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
-         "--x-initial", "unique", "-Irtl/pkg", "-CFLAGS", "-O1"]
+         "--x-initial", "unique", "-Irtl/pkg", "-CFLAGS", "-O0"]
 
 
 def log(msg):

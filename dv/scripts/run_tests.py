@@ -17,8 +17,14 @@ SIM_TIMEOUT = int(os.environ.get("SIM_TIMEOUT", "1200"))
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-Irtl/pkg", "--build-jobs", "2", "-CFLAGS", "-O1", "rtl/lint.vlt",
+    "-Irtl/pkg", "--build-jobs", "2", "rtl/lint.vlt",
 ]
+
+# The unit testbenches run for seconds, so their C++ is built without
+# optimization, which halves the build time. The top-level tests run long
+# enough to need -O1.
+UNIT_CFLAGS = ["-CFLAGS", "-O0"]
+TOP_CFLAGS = ["-CFLAGS", "-O1"]
 
 RESULT = re.compile(r"^(PASS|FAIL) ([^\s:]+):?(.*)$")
 
@@ -41,7 +47,8 @@ def known_failures():
 
 def build(name, filelist, top):
     mdir = BUILD / name
-    cmd = ["verilator", *VERILATOR_FLAGS, "-f", str(filelist),
+    cflags = TOP_CFLAGS if name == "top" else UNIT_CFLAGS
+    cmd = ["verilator", *VERILATOR_FLAGS, *cflags, "-f", str(filelist),
            "--top-module", top, "-Mdir", str(mdir)]
     start = time.time()
     proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
@@ -92,7 +99,8 @@ def main():
                 runs.append([fields[0] + "".join("_" + a.split("=")[-1] for a in fields[1:]
                                                  if a.startswith("+SEED")),
                              [f"+TEST={fields[0]}", *fields[1:]]])
-        jobs.append(("top", pathlib.Path("dv/top/files.f"), "tb_top", runs))
+        # Start the longest build first
+        jobs.insert(0, ("top", pathlib.Path("dv/top/files.f"), "tb_top", runs))
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
