@@ -34,7 +34,7 @@ spatial and temporal engines, candidate merge, sandbox, prefetch queue,
 feedback throttle, ASID flush controller, the APB registers with 32 event
 counters, and a clock gate per engine. No port or unit is tied off.
 
-The block is over its cell budget, and some tests fail. Every miss, failing
+The block is over its cell budget, and one top-level test fails. Every miss, failing
 test and known weakness is listed in `doc/known_issues.rst`.
 
 ## Features
@@ -85,15 +85,17 @@ test and known weakness is listed in `doc/known_issues.rst`.
 The test command is `make lint elab test mutants`, which is what `.ci/run`
 calls.
 
-The requirements name Spike for the traces. Spike is not served as a Debian
-package here, so the kernels run under QEMU's user mode (`qemu-riscv64` from
-`qemu-user`), whose execution log gives the PC and the registers of every
-instruction. The committed traces are generated files, and `make traces`
-rebuilds them. The tools are Verilator 5.052, slang, Yosys with the slang front end,
+The tools are Verilator 5.052, slang, Yosys with the slang front end,
 SymbiYosys and the OpenROAD flow scripts (`FLOW_HOME`) with the ASAP7
 platform. When `ccache` is installed, the Verilator builds of `make test`
 and `make mutants` share their object files through it (in `build/ccache`),
 and `.ci/run` installs it.
+
+The traces were meant to come from Spike with `--log-commits`. Spike is not
+served as a Debian package here, so the kernels run under QEMU's user mode
+(`qemu-riscv64` from `qemu-user`), whose execution log gives the PC and the
+registers of every instruction. The committed traces are generated files, and
+`make traces` rebuilds them.
 
 Software sees the registers through `sw/yd_pf_regs.h`. The ports, registers
 and timing are specified in `doc/interface.rst`, the units in
