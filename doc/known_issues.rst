@@ -204,6 +204,10 @@ Known weaknesses
 - The scan enables of the intake and merge storage gates default to 0 at the
   unit ports, so a unit testbench that leaves them open runs without scan.
 - The two queue proofs run at 8 entries, not 32.
+- ``.ci/run`` was timed on an 8-core machine only: 12 min 24 s of wall time
+  and 3,760 s of processor time. On 2 cores it is estimated from the
+  processor time at about 31 min or a little more, which is past the
+  half-hour aim. It was not run on 2 cores.
 - Two PCs alternating every cycle in a copy loop fall behind: their stride
   candidates trail the triggers, every prefetch meets its demand while still
   pinned, nothing is confirmed and both PCs end blocked after one epoch. With
