@@ -85,7 +85,6 @@ module yd_pf
   logic                 [YD_ALLOC_SET_W-1:0]                       alloc_next_set;
 
   // Engines
-  logic                 [  YD_NUM_ENGINES-1:0]                     engine_clk;
   logic                 [  YD_NUM_ENGINES-1:0]                     engine_clk_en;
   logic                 [  YD_NUM_ENGINES-1:0]                     engine_busy;
   logic                 [  YD_NUM_ENGINES-1:0]                     engine_train_drop;
@@ -298,18 +297,10 @@ module yd_pf
     engine_clk_en[YD_ENG_TEMPORAL] = engine_clk_en[YD_ENG_TEMPORAL] || md_rsp_valid_i;
   end
 
-  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_engine_gate
-    yd_clock_gate u_clock_gate (
-        .clk_i    (clk_i),
-        .en_i     (engine_clk_en[e]),
-        .test_en_i(test_en_i),
-        .clk_o    (engine_clk[e])
-    );
-  end
-
   // Stream engine
   yd_stream_engine u_stream_engine (
-      .clk_i         (engine_clk[YD_ENG_STREAM]),
+      .clk_i         (clk_i),
+      .clk_en_i      (engine_clk_en[YD_ENG_STREAM]),
       .rst_ni        (rst_n),
       .test_en_i     (test_en_i),
       .demand_i      (demand),
@@ -326,7 +317,8 @@ module yd_pf
 
   // Stride engine
   yd_stride_engine u_stride_engine (
-      .clk_i         (engine_clk[YD_ENG_STRIDE]),
+      .clk_i         (clk_i),
+      .clk_en_i      (engine_clk_en[YD_ENG_STRIDE]),
       .rst_ni        (rst_n),
       .test_en_i     (test_en_i),
       .demand_i      (demand),
@@ -346,7 +338,8 @@ module yd_pf
 
   // Spatial pattern engine
   yd_spatial_engine u_spatial_engine (
-      .clk_i         (engine_clk[YD_ENG_SPATIAL]),
+      .clk_i         (clk_i),
+      .clk_en_i      (engine_clk_en[YD_ENG_SPATIAL]),
       .rst_ni        (rst_n),
       .test_en_i     (test_en_i),
       .demand_i      (demand),
@@ -363,7 +356,8 @@ module yd_pf
 
   // Temporal engine and metadata port
   yd_temporal_engine u_temporal_engine (
-      .clk_i         (engine_clk[YD_ENG_TEMPORAL]),
+      .clk_i         (clk_i),
+      .clk_en_i      (engine_clk_en[YD_ENG_TEMPORAL]),
       .rst_ni        (rst_n),
       .test_en_i     (test_en_i),
       .routed_i      (routed),

@@ -6,6 +6,7 @@ module yd_spatial_engine
   import yd_pkg::*;
 (
     input logic clk_i,
+    input logic clk_en_i,
     // The assertion macros also sample the reset for their disable condition
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
@@ -28,6 +29,16 @@ module yd_spatial_engine
     output yd_activity_t activity_o,
     output logic         busy_o
 );
+
+  // Engine clock
+  logic engine_clk;
+
+  yd_clock_gate u_engine_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (engine_clk)
+  );
 
   // Accumulation table
   localparam int unsigned Entries = 32;
@@ -262,7 +273,7 @@ module yd_spatial_engine
   assign lookup_entry = lookup_hit ? lookup_hit_entry :
       (touch_oldest ? next_oldest_entry : oldest_entry);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_q <= 1'b0;
     end else begin
@@ -270,7 +281,7 @@ module yd_spatial_engine
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge engine_clk) begin
     hit_q <= lookup_hit;
     entry_q <= lookup_entry;
     lookup_tag_q <= lookup_tag;
@@ -282,7 +293,7 @@ module yd_spatial_engine
       .DEPTH(Entries),
       .WIDTH(WordW)
   ) u_words (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .rd_en_i  (lookup),
       .rd_addr_i(lookup_entry),
       .rd_data_o(word_read_data),
@@ -328,7 +339,7 @@ module yd_spatial_engine
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       word_write_q <= 1'b0;
     end else begin
@@ -336,7 +347,7 @@ module yd_spatial_engine
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge engine_clk) begin
     word_entry_q <= entry_q;
     word_q <= word_write_data;
   end
@@ -353,7 +364,7 @@ module yd_spatial_engine
     assign entry_write[i] = (allocate && (entry_q == entry_idx_t'(i))) || flush_i || !rst_ni;
 
     yd_clock_gate u_entry_gate (
-        .clk_i    (clk_i),
+        .clk_i    (engine_clk),
         .en_i     (entry_write[i]),
         .test_en_i(test_en_i),
         .clk_o    (entry_clk[i])
@@ -388,7 +399,7 @@ module yd_spatial_engine
     assign order_write[p] = (take && order_at_or_after[p]) || !rst_ni;
 
     yd_clock_gate u_order_gate (
-        .clk_i    (clk_i),
+        .clk_i    (engine_clk),
         .en_i     (order_write[p]),
         .test_en_i(test_en_i),
         .clk_o    (order_clk[p])
@@ -460,7 +471,7 @@ module yd_spatial_engine
       .Rows       (Rows),
       .RegionLines(RegionLines)
   ) u_pattern (
-      .clk_i             (clk_i),
+      .clk_i             (engine_clk),
       .rst_ni            (rst_ni),
       .test_en_i         (test_en_i),
       .flush_i           (flush_i),
@@ -520,7 +531,7 @@ module yd_spatial_engine
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q  <= 1'b0;
       wait_valid_q <= 1'b0;
@@ -533,13 +544,13 @@ module yd_spatial_engine
   // Clock the order and the count every cycle, the other job fields only
   // when a job is loaded
   yd_clock_gate u_cur_gate (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .en_i     (cur_load),
       .test_en_i(test_en_i),
       .clk_o    (cur_clk)
   );
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge engine_clk) begin
     cur_left_q  <= cur_d.left;
     cur_order_q <= cur_d.order;
   end
@@ -563,7 +574,7 @@ module yd_spatial_engine
   // Write the waiting job at each launch. A launch that does not wait leaves
   // the waiting slot invalid, so its contents are unused.
   yd_clock_gate u_wait_gate (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .en_i     (launch),
       .test_en_i(test_en_i),
       .clk_o    (wait_clk)

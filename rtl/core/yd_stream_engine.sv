@@ -6,6 +6,7 @@ module yd_stream_engine
   import yd_pkg::*;
 (
     input logic clk_i,
+    input logic clk_en_i,
     // The assertion macros also sample the reset for their disable condition
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
@@ -31,6 +32,16 @@ module yd_stream_engine
     output yd_activity_t activity_o,
     output logic         busy_o
 );
+
+  // Engine clock
+  logic engine_clk;
+
+  yd_clock_gate u_engine_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (engine_clk)
+  );
 
   // Tracker table geometry and word fields
   localparam int unsigned Trackers = 32;
@@ -220,7 +231,7 @@ module yd_stream_engine
   assign same_region = (lookup_tag == tag) && (demand_i.huge == huge_page);
 
   // Register the lookup, which a flush in the same cycle turns into a miss
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q <= 1'b0;
       lookup_hit_q <= 1'b0;
@@ -238,7 +249,7 @@ module yd_stream_engine
       .DEPTH(Trackers),
       .WIDTH(WordW)
   ) u_words (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .rd_en_i  (read_en),
       .rd_addr_i(lookup_index),
       .rd_data_o(read_data),
@@ -363,7 +374,7 @@ module yd_stream_engine
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
@@ -387,7 +398,7 @@ module yd_stream_engine
     assign tracker_load[i] = train && !hit && victim_hot[i];
 
     yd_clock_gate u_tracker_gate (
-        .clk_i    (clk_i),
+        .clk_i    (engine_clk),
         .en_i     (tracker_load[i]),
         .test_en_i(test_en_i),
         .clk_o    (tracker_clk[i])
@@ -434,7 +445,7 @@ module yd_stream_engine
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned k = 0; k < Trackers; k++) begin
         order_q[k] <= index_t'(k);
@@ -445,7 +456,7 @@ module yd_stream_engine
   end
 
   // Keep the allocation for the next lookup's correction
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_valid_q <= 1'b0;
     end else begin
@@ -453,12 +464,12 @@ module yd_stream_engine
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge engine_clk) begin
     alloc_index_q <= select;
   end
 
   // Register the word write for n+3
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_q  <= 1'b0;
       retire_valid_q <= 1'b0;
@@ -468,7 +479,7 @@ module yd_stream_engine
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge engine_clk) begin
     write_index_q  <= select;
     write_word_q   <= word_new;
     retire_index_q <= write_index_q;
@@ -476,7 +487,7 @@ module yd_stream_engine
   end
 
   // Register the page cut with the first candidate
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       page_cut_q <= '0;
     end else begin
@@ -505,7 +516,7 @@ module yd_stream_engine
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
     end else begin
@@ -519,7 +530,7 @@ module yd_stream_engine
   assign info_d = (cur_valid_q && !wait_empty) ? wait_q[wait_head_q].info : job.info;
 
   yd_clock_gate u_info_gate (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .en_i     (info_load),
       .test_en_i(test_en_i),
       .clk_o    (info_clk)
@@ -529,14 +540,14 @@ module yd_stream_engine
     info_q <= info_d;
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge engine_clk) begin
     next_q <= cur_d.next;
   end
 
   assign cur_q = '{info: info_q, next: next_q};
 
   // Queue waiting jobs in arrival order
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_head_q  <= '0;
       wait_tail_q  <= '0;
@@ -559,7 +570,7 @@ module yd_stream_engine
     assign wait_load[k] = train && (wait_tail_q == WaitPtrW'(k)) && (!wait_full || cur_last);
 
     yd_clock_gate u_wait_gate (
-        .clk_i    (clk_i),
+        .clk_i    (engine_clk),
         .en_i     (wait_load[k]),
         .test_en_i(test_en_i),
         .clk_o    (wait_clk[k])
@@ -600,7 +611,7 @@ module yd_stream_engine
   // first edge has no past sample
   logic hold_armed_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_armed_q <= 1'b0;
     end else begin
@@ -672,7 +683,7 @@ module yd_stream_engine
   int unsigned push_serial_q;
   int unsigned pop_serial_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       push_serial_q <= 0;
       pop_serial_q  <= 0;

@@ -6,6 +6,7 @@ module yd_stride_engine
   import yd_pkg::*;
 (
     input logic clk_i,
+    input logic clk_en_i,
     // The assertion macros also sample the reset for their disable condition
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
@@ -32,6 +33,16 @@ module yd_stride_engine
     output logic       table_write_o,
     output logic       busy_o
 );
+
+  // Engine clock
+  logic engine_clk;
+
+  yd_clock_gate u_engine_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (engine_clk)
+  );
 
   // Table geometry and entry fields
   localparam int unsigned Entries = 128;
@@ -173,7 +184,7 @@ module yd_stride_engine
   assign read_en = demand_i.valid && lookup_train_i;
   assign read_index = demand_i.pc_hash[IndexW-1:0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q <= 1'b0;
     end else begin
@@ -181,7 +192,7 @@ module yd_stride_engine
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge engine_clk) begin
     read_index_q <= read_index;
   end
 
@@ -189,7 +200,7 @@ module yd_stride_engine
       .DEPTH(Entries),
       .WIDTH(WordW)
   ) u_table (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .rd_en_i  (read_en),
       .rd_addr_i(read_index),
       .rd_data_o(read_data),
@@ -310,7 +321,7 @@ module yd_stride_engine
   assign train_drop_o = train && drop;
 
   // Register the table write for n+3
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_q  <= 1'b0;
       retire_valid_q <= 1'b0;
@@ -320,7 +331,7 @@ module yd_stride_engine
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge engine_clk) begin
     write_index_q  <= index;
     write_entry_q  <= entry_new;
     retire_index_q <= write_index_q;
@@ -328,7 +339,7 @@ module yd_stride_engine
   end
 
   // Register the page cut with the first candidate
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       page_cut_q <= '0;
     end else begin
@@ -347,7 +358,7 @@ module yd_stride_engine
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= '0;
     end else begin
@@ -374,7 +385,7 @@ module yd_stride_engine
     cur_d.remaining = cur_d.remaining - 1'b1;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
     end else begin
@@ -389,14 +400,14 @@ module yd_stride_engine
   assign progress_load = cur_valid_q || train;
 
   yd_clock_gate u_info_gate (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .en_i     (info_load),
       .test_en_i(test_en_i),
       .clk_o    (info_clk)
   );
 
   yd_clock_gate u_progress_gate (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .en_i     (progress_load),
       .test_en_i(test_en_i),
       .clk_o    (progress_clk)
@@ -419,7 +430,7 @@ module yd_stride_engine
   // Count the waiting jobs and move the pointers
   assign wait_head_d = wait_pop ? wait_head_q + 1'b1 : wait_head_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_head_q  <= '0;
       wait_tail_q  <= '0;
@@ -440,7 +451,7 @@ module yd_stride_engine
       .DEPTH(WaitSlots),
       .WIDTH($bits(job_t))
   ) u_wait (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .rd_en_i  (1'b1),
       .rd_addr_i(wait_head_d),
       .rd_data_o(wait_data),
@@ -452,7 +463,7 @@ module yd_stride_engine
   assign bypass_load = train && (wait_empty || (wait_count_q == WaitCountW'(1) && cur_done));
 
   yd_clock_gate u_bypass_gate (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .en_i     (bypass_load),
       .test_en_i(test_en_i),
       .clk_o    (bypass_clk)
@@ -462,7 +473,7 @@ module yd_stride_engine
     bypass_q <= job;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       bypass_valid_q <= 1'b0;
     end else begin
@@ -494,7 +505,7 @@ module yd_stride_engine
   // first edge has no past sample
   logic hold_armed_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_armed_q <= 1'b0;
     end else begin
@@ -521,7 +532,7 @@ module yd_stride_engine
   int unsigned push_serial_q;
   int unsigned pop_serial_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       push_serial_q <= 0;
       pop_serial_q  <= 0;
@@ -546,7 +557,7 @@ module yd_stride_engine
   // Keep a copy of each waiting job to check the register file read
   job_t wait_copy_q[WaitSlots];
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge engine_clk) begin
     if (wait_push) begin
       wait_copy_q[wait_tail_q] <= job;
     end

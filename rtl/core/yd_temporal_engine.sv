@@ -7,6 +7,7 @@ module yd_temporal_engine
   import yd_temporal_pkg::*;
 (
     input logic clk_i,
+    input logic clk_en_i,
     // The response check and the assertion macros sample the reset
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
@@ -33,6 +34,16 @@ module yd_temporal_engine
     input  yd_md_rsp_t md_rsp_i,
     output logic       md_tag_error_o
 );
+
+  // Engine clock
+  logic engine_clk;
+
+  yd_clock_gate u_engine_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (engine_clk)
+  );
 
   localparam int unsigned Entries = 64;
   localparam int unsigned EntryW = $clog2(Entries);
@@ -204,7 +215,7 @@ module yd_temporal_engine
       .DEPTH(Entries),
       .WIDTH(YD_TP_WORD_W)
   ) u_prev_table (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .rd_en_i  (train_rd_en),
       .rd_addr_i(take_entry),
       .rd_data_o(prev_rd_data),
@@ -217,7 +228,7 @@ module yd_temporal_engine
       .DEPTH(Entries),
       .WIDTH(YD_TP_WORD_W)
   ) u_walk_table (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .rd_en_i  (train_rd_en),
       .rd_addr_i(take_entry),
       .rd_data_o(walk_rd_data),
@@ -229,7 +240,7 @@ module yd_temporal_engine
   // A walk word written in the cycle it is read comes from the walk
   // registers that wrote it, because the macro returns the old word for that
   // read. Those registers do not change before the reader's n+3.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fwd_walk_q <= 1'b0;
       fwd_clear_q <= 1'b0;
@@ -265,7 +276,7 @@ module yd_temporal_engine
   assign known_written = line_wr_en && line_wr_line == known_line_q;
   assign known_now = known_load ? walk_line_now : known_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       known_valid_q <= 1'b0;
     end else if (rec_valid_q && rec_first_q) begin
@@ -273,7 +284,7 @@ module yd_temporal_engine
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge engine_clk) begin
     if (known_load) begin
       known_line_q <= yd_tp_key_line(rec_key_q);
     end
@@ -300,7 +311,7 @@ module yd_temporal_engine
   assign rec_line_now = rec_known ? known_q :
       (rec_line_fresh_q && !rec_line_held_q) ? line_rd_state : rec_line_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_line_fresh_q <= 1'b0;
     end else begin
@@ -308,7 +319,7 @@ module yd_temporal_engine
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge engine_clk) begin
     rec_line_held_q <= rec_line_written;
     rec_line_q      <= rec_line_written ? line_wr_state : rec_line_now;
   end
@@ -362,7 +373,7 @@ module yd_temporal_engine
 
   assign rec_pair = '{valid: 1'b1, tag: rec_target.tag, successor: rec_demand_q};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_valid_q <= 1'b0;
       rec_first_q <= 1'b0;
@@ -388,7 +399,7 @@ module yd_temporal_engine
 
   // Clock the trigger fields at a take
   yd_clock_gate u_take_gate (
-      .clk_i    (clk_i),
+      .clk_i    (engine_clk),
       .en_i     (take),
       .test_en_i(test_en_i),
       .clk_o    (take_clk)
@@ -403,7 +414,7 @@ module yd_temporal_engine
   end
 
   // Set the entry valid bits, and clear them all on a flush
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= '0;
     end else if (flush_i) begin
@@ -436,7 +447,7 @@ module yd_temporal_engine
   assign wb_held = md_req_valid_o && req_write;
 
   // Clear every line state and map row, one a cycle, after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q      <= 1'b1;
       sweep_line_q <= '0;
@@ -477,7 +488,7 @@ module yd_temporal_engine
   yd_temporal_cache #(
       .ActivityW(ActivityW)
   ) u_cache (
-      .clk_i           (clk_i),
+      .clk_i           (engine_clk),
       .rst_ni          (rst_ni),
       .line_rd_en_i    (line_rd_en),
       .line_rd_line_i  (line_rd_line),
@@ -517,7 +528,7 @@ module yd_temporal_engine
       .PairSlots(YD_TP_SLOTS),
       .Trackers (YD_TP_TRACKERS)
   ) u_tracker (
-      .clk_i               (clk_i),
+      .clk_i               (engine_clk),
       .rst_ni              (rst_ni),
       .test_en_i           (test_en_i),
       .flush_active_i      (flush_active_i),
@@ -570,7 +581,7 @@ module yd_temporal_engine
   assign init_overwritten = rec_need_pair && (rec_prev.fold == rec_key_q.fold);
 
   yd_temporal_walk u_walk (
-      .clk_i             (clk_i),
+      .clk_i             (engine_clk),
       .rst_ni            (rst_ni),
       .test_en_i         (test_en_i),
       .take_i            (take),
@@ -623,7 +634,7 @@ module yd_temporal_engine
   assign activity_sum = ActivityW'(train_rd_en) + ActivityW'(train_rd_en) +
       ActivityW'(prev_wr_en) + ActivityW'(walk_table_wr_en) + cache_activity;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       activity_q <= '0;
     end else begin

@@ -75,6 +75,7 @@ module tb_spatial_engine;
 
   yd_spatial_engine u_dut (
       .clk_i         (gated_clk),
+      .clk_en_i(1'b1),
       .rst_ni        (rst_ni),
       .test_en_i     (test_en),
       .demand_i      (demand_i),

@@ -63,6 +63,7 @@ module tb_stream_engine;
 
   yd_stream_engine u_dut (
       .clk_i         (clk_gated),
+      .clk_en_i(1'b1),
       .rst_ni        (rst_ni),
       .test_en_i     (1'b0),
       .demand_i      (demand_i),

@@ -48,6 +48,7 @@ module tb_stride_engine;
 
   yd_stride_engine u_dut (
       .clk_i         (clk_i),
+      .clk_en_i(1'b1),
       .rst_ni        (rst_ni),
       .test_en_i     (1'b0),
       .demand_i      (demand_i),

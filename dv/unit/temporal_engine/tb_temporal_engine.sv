@@ -52,6 +52,7 @@ module tb_temporal_engine;
 
   yd_temporal_engine u_dut (
       .clk_i         (clk_i),
+      .clk_en_i(1'b1),
       .rst_ni        (rst_ni),
       .test_en_i     (1'b0),
       .routed_i      (routed_i),
