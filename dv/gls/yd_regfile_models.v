@@ -42,9 +42,12 @@ module yd_regfile_model #(
     end
   end
 
-  // Register the old word on a read and hold it otherwise
+  // Register the word on a read and hold it otherwise. A read of the address
+  // written on the same edge gives X, because the macro views state no result.
   always @(posedge rclk) begin
     if (ren_in !== 1'b0 && ren_in !== 1'b1 || ren_in === 1'b1 && ^raddr_in === 1'bx) begin
+      rdata_out <= #(OUT_DELAY) {BITS{1'bx}};
+    end else if (ren_in === 1'b1 && wen_in !== 1'b0 && raddr_in === waddr_in) begin
       rdata_out <= #(OUT_DELAY) {BITS{1'bx}};
     end else if (ren_in === 1'b1) begin
       rdata_out <= #(OUT_DELAY) mem[raddr_in];

@@ -15,8 +15,9 @@ module yd_ram_1r1w #(
     input  logic [        WIDTH-1:0] wr_data_i
 );
 
-  // A read and a write of one address in one cycle return the old word, and
-  // the units rely on it. A unit that needs the new word forwards it itself.
+  // A read and a write of one address in one cycle have no defined result in
+  // the register-file views, so no unit may issue them and use the read word.
+  // A unit that needs either word forwards it from its own write port.
 
 `ifdef SYNTHESIS
 
@@ -97,9 +98,27 @@ module yd_ram_1r1w #(
     end
   end
 
+  // Return X for a read of the address written in the same cycle
   always_ff @(posedge clk_i) begin
     if (rd_en_i) begin
-      rd_data_q <= mem_q[rd_addr_i];
+      if (wr_en_i && rd_addr_i == wr_addr_i) begin
+        rd_data_q <= 'x;
+      end else begin
+        rd_data_q <= mem_q[rd_addr_i];
+      end
+    end
+  end
+
+  // Report each collision when the plusarg ram_collisions is given
+  logic report_collisions;
+
+  initial begin
+    report_collisions = $test$plusargs("ram_collisions");
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (report_collisions && rd_en_i && wr_en_i && rd_addr_i == wr_addr_i) begin
+      $display("%m: read of address %0d written in the same cycle at %0t", rd_addr_i, $time);
     end
   end
 
