@@ -7,3 +7,9 @@ flatten
 opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 check -assert -noinit
+
+# Map to single-bit cells for syn/check_structure.py
+memory
+techmap
+opt_clean
+write_json build/elab/netlist.json
