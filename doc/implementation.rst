@@ -82,9 +82,44 @@ Timing constraints
 ``syn/constraint.sdc`` defines the clock ``clk`` on ``clk_i`` with a setup
 uncertainty of 50 ps and a hold uncertainty of 10 ps. Every data port has a
 maximum delay of 1,000 ps and a minimum delay of 50 ps outside the block,
-timed against a virtual clock ``clk_io`` of the same period. ``clk_io`` has a
-source latency of 150 ps, the insertion delay assumed for the flops on the
-other side of the ports, which share the clock tree of the block.
+timed against a virtual clock ``clk_io`` of the same period.
+
+``clk_io`` stands for the flops on the other side of the ports, which share
+the clock tree of the block. It has an early and a late source latency. A
+port check is never optimistic when the early latency is at most the shortest
+sink insertion delay of the block's tree and the late latency at least the
+longest, at both corners. One SDC serves both corners, so the early figure
+must hold at BC and the late one at WC.
+
+.. list-table:: Source latency of ``clk_io``
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Latency
+     - Figure
+     - Basis
+   * - Early
+     - 50 ps
+     - Below an estimated 100 ps at BC to the nearest ungated flop of a tree
+       with one gate level.
+   * - Late
+     - 450 ps
+     - Above an estimated 350 ps at WC to a gated flop, that is about 200 ps
+       through the root tree and up to 150 ps through an ``ICGx1`` and its
+       branch. The gated flops of ``yd_intake`` sat 133 ps behind its
+       ungated ones.
+
+Both figures are estimates, because the one-level tree has not been laid
+out yet, and the sign-off report fails a layout whose tree they do not
+bracket. A unit built alone has a much smaller tree, so you set its figures
+with ``YD_IO_LATENCY_EARLY`` and ``YD_IO_LATENCY_LATE`` (in ps) in the
+environment of ``make pnr``. The flow writes them into its copy of the
+constraints at synthesis, so they must be the same for every step of a run.
+
+Note that the bracket costs hold margin at the ports. An input is checked
+for hold from a launch at 50 ps to a capture at the slowest flop of the
+tree, and an output from its own flop to a capture at 450 ps, at BC as well,
+where the real tree is shorter. Hold repair pays for both with delay cells.
 
 .. list-table:: False paths
    :header-rows: 1
@@ -171,6 +206,15 @@ same configuration and constraints, for example ``YD_TOP=yd_intake make
 pnr``. ``YD_PNR_TARGET`` stops at another flow target, and ``YD_PNR_WORK``
 moves the work folder.
 
+Every file of a run, the flow's logs, objects, reports and results
+included, is written in its work folder, and ``syn/run_pnr.sh`` locks the
+folder for the length of the run. A second run on the same folder stops at
+once, so you give two runs of one unit their own ``YD_PNR_WORK``. The
+settings of the run (top, target, threads, port latencies and commit) are
+kept in ``yd_run.txt`` in the folder. The flow reruns any step whose inputs
+changed since the layout was made, so to report an existing layout you set
+``YD_PNR_REPORT_ONLY=1``, which runs the report script alone.
+
 The whole block fits the machine easily: its layout stayed under 3 GB of
 memory through global routing. It has not closed timing. Two attempts on the
 release netlist stopped on hold violations at input paths before detailed
@@ -210,6 +254,17 @@ does not parse, and when a figure is out of bounds.
    * - Clock gate setup and hold, WC and BC
      - ``6_yd_signoff.rpt``
      - an enable without a timed path, or a negative slack
+   * - Shortest and longest sink insertion delay of ``clk`` and their
+       difference (skew), WC and BC
+     - ``6_yd_signoff.rpt``, from ``report_clock_latency`` on the rising
+       edge at every flop and macro clock pin, with the sink of each
+       extreme
+     - the early latency of ``clk_io`` above the shortest, or its late
+       latency below the longest, at either corner
+   * - Early and late source latency of ``clk_io``
+     - ``6_yd_signoff.rpt``, read back from the constraints in force
+       (``6_yd_constraints.sdc``)
+     - either one missing
 
 Standard cells exclude the tap and filler cells, which are counted apart.
 

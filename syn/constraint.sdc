@@ -8,14 +8,28 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
-# The ports are timed against a virtual copy of the clock. The flops on the
-# other side of every port sit on the same clock tree, so their launch and
-# capture come after the tree's insertion delay, assumed to be 150 ps. It is a
-# source latency because the flow propagates every clock after clock tree
-# synthesis. Timed against the ideal clock instead, the inputs of yd_intake
-# fell up to 270 ps short of hold after clock tree synthesis.
+# The ports are timed against a virtual copy of the clock that stands for the
+# flops on the other side of every port. Its early source latency must not
+# exceed the shortest sink insertion delay of the block's own tree, and its
+# late latency must not fall below the longest, at WC and at BC, or a port
+# check would be optimistic. The figures are estimates for a tree with one
+# gate level: about 100 ps at BC to the nearest ungated flop, and at WC about
+# 200 ps through the root tree plus up to 150 ps through an ICGx1 and its
+# branch (the gated flops of yd_intake sat 133 ps behind the ungated ones).
+# They are margins around those estimates, and syn/report_pnr.py fails a
+# layout whose tree they do not bracket. A unit built alone has a smaller
+# tree, so YD_IO_LATENCY_EARLY and YD_IO_LATENCY_LATE override the figures.
+set io_latency_early 50
+set io_latency_late 450
+if {[info exists ::env(YD_IO_LATENCY_EARLY)]} {
+  set io_latency_early $::env(YD_IO_LATENCY_EARLY)
+}
+if {[info exists ::env(YD_IO_LATENCY_LATE)]} {
+  set io_latency_late $::env(YD_IO_LATENCY_LATE)
+}
 create_clock -name clk_io -period $clk_period
-set_clock_latency -source 150 [get_clocks clk_io]
+set_clock_latency -source -early $io_latency_early [get_clocks clk_io]
+set_clock_latency -source -late $io_latency_late [get_clocks clk_io]
 set_clock_uncertainty -setup 50 [get_clocks clk_io]
 set_clock_uncertainty -hold 10 [get_clocks clk_io]
 

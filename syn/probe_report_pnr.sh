@@ -49,6 +49,13 @@ probe negative_setup reports "sed -i 's/^slack WC setup worst [0-9.]*/slack WC s
 probe negative_total reports "sed -i 's/^slack BC hold worst \\([0-9.]*\\) total .*/slack BC hold worst \\1 total -0.50/' reports/6_yd_signoff.rpt"
 probe untimed_gate reports "sed -i 's/^clock_gates .*/clock_gates 5/' reports/6_yd_signoff.rpt"
 probe die_mismatch reports "sed -i 's/^die_area_um2 .*/die_area_um2 1.0/' reports/6_yd_signoff.rpt"
+probe missing_tree_corner reports "sed -i '/^clock_tree BC /d' reports/6_yd_signoff.rpt"
+probe missing_io_latency reports "sed -i '/^io_latency late /d' reports/6_yd_signoff.rpt"
+probe unset_io_latency reports "sed -i 's/^io_latency early .*/io_latency early none/' reports/6_yd_signoff.rpt"
+probe unparsed_tree reports "sed -i 's/^clock_tree WC min [^ ]*/clock_tree WC min fast/' reports/6_yd_signoff.rpt"
+probe early_above_tree reports "sed -i 's/^io_latency early .*/io_latency early 10000.00/' reports/6_yd_signoff.rpt"
+probe late_below_tree reports "sed -i 's/^io_latency late .*/io_latency late -1.00/' reports/6_yd_signoff.rpt"
+probe tree_skew_mismatch reports "sed -i 's/^\\(clock_tree BC .* skew \\)[^ ]*/\\1-5.00/' reports/6_yd_signoff.rpt"
 
 [[ $failed -eq 0 ]] || { echo "probe_report_pnr: FAIL"; exit 1; }
 echo "probe_report_pnr: every broken report was caught"

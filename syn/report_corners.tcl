@@ -110,6 +110,89 @@ foreach corner $::env(CORNERS) {
     puts $out "clock_gate_$label $corner timed $timed worst $worst"
   }
 }
+close $out
+
+# Measure the insertion delay of every sink of clk per corner. Only the
+# rising edge is kept, because every flop and macro samples on it.
+proc clock_tree_figures {corner} {
+  sta::redirect_string_begin
+  report_clock_latency -clocks [get_clocks clk] -scenes $corner -digits 2
+  set text [sta::redirect_string_end]
+  set edge ""
+  set figures [dict create]
+  foreach line [split $text "\n"] {
+    if {[regexp {^(rise|fall) -> } $line -> edge]} {
+      continue
+    }
+    if {$edge ne "rise"} {
+      continue
+    }
+    if {[regexp {^\s*(\S+)\s{2,}network latency (\S+)$} $line -> delay pin]} {
+      dict set figures min_sink $pin
+    } elseif {[regexp {^\s*(\S+) network latency (\S+)$} $line -> delay pin]} {
+      dict set figures max_sink $pin
+    } elseif {[regexp {^\s*(\S+)\s+(\S+) source latency$} $line -> early late]} {
+      dict set figures source "$early $late"
+    } elseif {[regexp {^\s*(\S+)\s+(\S+) latency$} $line -> early late]} {
+      dict set figures min $early
+      dict set figures max $late
+    } elseif {[regexp {^\s*(\S+) skew$} $line -> skew]} {
+      dict set figures skew $skew
+    }
+  }
+  foreach key {min max skew min_sink max_sink source} {
+    if {![dict exists $figures $key]} {
+      error "report_clock_latency gave no $key for clk at $corner:\n$text"
+    }
+  }
+  if {[dict get $figures source] ne "0.00 0.00"} {
+    error "clk has a source latency at $corner ([dict get $figures source])"
+  }
+  return $figures
+}
+
+set out [open $report_file a]
+foreach corner $::env(CORNERS) {
+  set tree [clock_tree_figures $corner]
+  puts $out [format "clock_tree %s min %s max %s skew %s min_sink %s max_sink %s" $corner \
+    [dict get $tree min] [dict get $tree max] [dict get $tree skew] \
+    [dict get $tree min_sink] [dict get $tree max_sink]]
+}
+
+# Read the port clock latencies back from the constraints in force
+set sdc_copy [file join $::env(REPORTS_DIR) 6_yd_constraints.sdc]
+write_sdc $sdc_copy
+set sdc_file [open $sdc_copy]
+set sdc_text [read $sdc_file]
+close $sdc_file
+set io_latency [dict create]
+foreach line [split $sdc_text "\n"] {
+  if {![regexp {^set_clock_latency .*-source .*\[get_clocks \{?clk_io\}?\]$} $line]} {
+    continue
+  }
+  set kinds [list]
+  set value ""
+  foreach word [lrange [split $line] 1 end] {
+    if {$word in {-early -late}} {
+      lappend kinds [string range $word 1 end]
+    } elseif {[string is double -strict $word]} {
+      set value $word
+    }
+  }
+  if {$kinds eq ""} {
+    set kinds {early late}
+  }
+  foreach kind $kinds {
+    dict set io_latency $kind $value
+  }
+}
+foreach kind {early late} {
+  if {[dict exists $io_latency $kind] && [dict get $io_latency $kind] ne ""} {
+    puts $out [format "io_latency %s %.2f" $kind [dict get $io_latency $kind]]
+  } else {
+    puts $out "io_latency $kind none"
+  }
+}
 puts $out "end"
 close $out
 puts "Sign-off figures written to $report_file"

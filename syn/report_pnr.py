@@ -11,6 +11,9 @@ CHECKS = ("setup", "hold")
 
 SLACK_LINE = re.compile(r"^slack (\S+) (setup|hold) worst (\S+) total (\S+)$")
 GATE_LINE = re.compile(r"^clock_gate_(setup|hold) (\S+) timed (\d+) worst (\S+)$")
+TREE_LINE = re.compile(r"^clock_tree (\S+) min (\S+) max (\S+) skew (\S+) "
+                       r"min_sink (\S+) max_sink (\S+)$")
+IO_LATENCY_LINE = re.compile(r"^io_latency (early|late) (\S+)$")
 DRT_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 DRC_ENTRY = re.compile(r"^\s*violation type:", re.IGNORECASE)
 
@@ -36,6 +39,8 @@ def parse_signoff(path):
     figures = {}
     slack = {}
     gates = {}
+    trees = {}
+    io_latency = {}
     ended = False
     for line in read(path).splitlines():
         line = line.strip()
@@ -54,6 +59,24 @@ def parse_signoff(path):
         if match:
             check, corner, timed, worst = match.groups()
             gates[(corner, check)] = (int(timed), worst)
+            continue
+        match = TREE_LINE.match(line)
+        if match:
+            corner, low, high, skew, low_sink, high_sink = match.groups()
+            trees[corner] = {
+                "min": number(low, f"{corner} minimum insertion delay"),
+                "max": number(high, f"{corner} maximum insertion delay"),
+                "skew": number(skew, f"{corner} skew"),
+                "min_sink": low_sink,
+                "max_sink": high_sink,
+            }
+            continue
+        match = IO_LATENCY_LINE.match(line)
+        if match:
+            kind, value = match.groups()
+            if value == "none":
+                fail(f"the constraints set no {kind} source latency on clk_io ({path})")
+            io_latency[kind] = number(value, f"{kind} source latency of clk_io")
             continue
         key, _, value = line.partition(" ")
         if key in ("std_cells", "macros", "physical_cells", "nets_routed", "nets_unrouted",
@@ -77,7 +100,12 @@ def parse_signoff(path):
                 fail(f"no {check} slack at corner {corner} in {path}")
             if (corner, check) not in gates:
                 fail(f"no clock gate {check} check at corner {corner} in {path}")
-    return figures, slack, gates
+        if corner not in trees:
+            fail(f"no clock tree insertion delay at corner {corner} in {path}")
+    for kind in ("early", "late"):
+        if kind not in io_latency:
+            fail(f"no {kind} source latency of clk_io in {path}")
+    return figures, slack, gates, trees, io_latency
 
 
 def router_violations(log_path, drc_path):
@@ -95,7 +123,7 @@ def main():
     if len(sys.argv) != 3:
         sys.exit("usage: report_pnr.py <reports dir> <logs dir>")
     reports, logs = Path(sys.argv[1]), Path(sys.argv[2])
-    figures, slack, gates = parse_signoff(reports / "6_yd_signoff.rpt")
+    figures, slack, gates, trees, io_latency = parse_signoff(reports / "6_yd_signoff.rpt")
     violations = router_violations(logs / "5_2_route.log", reports / "5_route_drc.rpt")
 
     # Cross-check the counts with the flow's own metrics
@@ -130,6 +158,13 @@ def main():
             timed, worst = gates[(corner, check)]
             text = f"{timed} timed, worst {worst} ps" if figures["clock_gates"] else "none in design"
             rows.append((f"clock gate {check} {corner}", text))
+    rows.append(("clk_io source latency", f"early {io_latency['early']:.2f} ps, "
+                                          f"late {io_latency['late']:.2f} ps"))
+    for corner in CORNERS:
+        tree = trees[corner]
+        rows.append((f"clock tree {corner}", f"min {tree['min']:.2f} ps ({tree['min_sink']}), "
+                                            f"max {tree['max']:.2f} ps ({tree['max_sink']}), "
+                                            f"skew {tree['skew']:.2f} ps"))
     for label, value in rows:
         print(f"report_pnr: {label:<24} {value}")
 
@@ -151,6 +186,18 @@ def main():
                             f"for {check} at {corner}")
         if figures["clock_gates"] and (worst == "none" or number(worst, "clock gate slack") < 0):
             problems.append(f"clock gate {check} at {corner} fails ({worst})")
+    # The port clock must bracket the tree at every corner
+    for corner in CORNERS:
+        tree = trees[corner]
+        if tree["min"] > tree["max"] or abs(tree["max"] - tree["min"] - tree["skew"]) > 0.02:
+            problems.append(f"clock tree figures at {corner} disagree (min {tree['min']:.2f}, "
+                            f"max {tree['max']:.2f}, skew {tree['skew']:.2f} ps)")
+        if io_latency["early"] > tree["min"]:
+            problems.append(f"early clk_io latency {io_latency['early']:.2f} ps is above the "
+                            f"shortest insertion delay {tree['min']:.2f} ps at {corner}")
+        if io_latency["late"] < tree["max"]:
+            problems.append(f"late clk_io latency {io_latency['late']:.2f} ps is below the "
+                            f"longest insertion delay {tree['max']:.2f} ps at {corner}")
     if problems:
         fail("; ".join(problems))
     print("report_pnr: PASS")

@@ -9,17 +9,44 @@ top=${YD_TOP:-yd_pf}
 work=${YD_PNR_WORK:-$root/build/pnr/$top}
 target=${YD_PNR_TARGET:-finish}
 flow=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}
-mkdir -p "$work"
+work=$(mkdir -p "$work" && cd "$work" && pwd)
 export TMPDIR=/tmp
 # Two threads unless NUM_CORES says otherwise, as the machine is shared
 export NUM_CORES=${NUM_CORES:-2}
 
+reports=$work/reports/asap7/$top/base
+logs=$work/logs/asap7/$top/base
+
+# Report an existing layout without calling the flow, which would otherwise
+# rerun any step whose inputs have changed since the layout was made
+if [[ ${YD_PNR_REPORT_ONLY:-0} == 1 ]]; then
+  echo "pnr: reporting the layout in $work"
+  exec python3 "$root/syn/report_pnr.py" "$reports" "$logs"
+fi
+
+# Hold the work folder for this run alone
+exec 9>"$work/.yd_pnr.lock"
+if ! flock -n 9; then
+  echo "pnr: another run is using $work; set YD_PNR_WORK to a new folder" >&2
+  exit 1
+fi
+
+# Keep the settings of the run beside its results
+{
+  echo "top $top"
+  echo "target $target"
+  echo "num_cores $NUM_CORES"
+  echo "io_latency_early ${YD_IO_LATENCY_EARLY:-sdc}"
+  echo "io_latency_late ${YD_IO_LATENCY_LATE:-sdc}"
+  echo "commit $(git -C "$root" rev-parse --short HEAD 2>/dev/null || echo unknown)"
+} >"$work/yd_run.txt"
+
 echo "pnr: running the flow's $target target on $top in $work"
 start=$(date +%s)
 make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" YD_TOP="$top" "$target"
-echo "pnr: flow finished in $(( $(date +%s) - start )) s"
+echo "pnr: flow finished in $(($(date +%s) - start)) s"
 
 # Report only a finished layout
 if [[ $target == finish ]]; then
-  python3 "$root/syn/report_pnr.py" "$work/reports/asap7/$top/base" "$work/logs/asap7/$top/base"
+  python3 "$root/syn/report_pnr.py" "$reports" "$logs"
 fi
