@@ -99,15 +99,16 @@ must hold at BC and the late one at WC.
      - Figure
      - Basis
    * - Early
-     - 50 ps
-     - Below an estimated 100 ps at BC to the nearest ungated flop of a tree
-       with one gate level.
+     - 70 ps
+     - Below the shortest sink expected at BC. Alone, ``yd_epoch_eval``
+       with four gates on ``clk_i`` had its sinks between 79 and 97 ps at BC
+       after clock tree synthesis (placement parasitics, before timing
+       repair), and the block's tree spans a die eight times as wide.
    * - Late
      - 450 ps
-     - Above an estimated 350 ps at WC to a gated flop, that is about 200 ps
-       through the root tree and up to 150 ps through an ``ICGx1`` and its
-       branch. The gated flops of ``yd_intake`` sat 133 ps behind its
-       ungated ones.
+     - Above the longest sink expected at WC, up to 250 ps through the root
+       tree and 150 ps through an ``ICGx1`` and its branch. The same unit had
+       its sinks between 149 and 183 ps at WC.
 
 Both figures are estimates, because the one-level tree has not been laid
 out yet, and the sign-off report fails a layout whose tree they do not
@@ -117,7 +118,7 @@ environment of ``make pnr``. The flow writes them into its copy of the
 constraints at synthesis, so they must be the same for every step of a run.
 
 Note that the bracket costs hold margin at the ports. An input is checked
-for hold from a launch at 50 ps to a capture at the slowest flop of the
+for hold from a launch at 70 ps to a capture at the slowest flop of the
 tree, and an output from its own flop to a capture at 450 ps, at BC as well,
 where the real tree is shorter. Hold repair pays for both with delay cells.
 
@@ -147,6 +148,38 @@ and fails on a negative slack.
 Before placement the reset tree is not buffered, so ``make synth`` times data
 pins only. It sets a false path from the reset synchronizer's flops in
 ``yd_pf``, and from ``rst_ni`` in a unit.
+
+Structural checks
+-----------------
+
+``make elab`` reads the synthesis build in Yosys, maps it to single-bit
+cells and writes it as JSON, and ``syn/check_structure.py`` then checks two
+rules that the timing constraints rely on. The target fails when either is
+broken.
+
+.. list-table:: Checks of ``syn/check_structure.py``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - How it is checked
+   * - No combinational path from an input port of ``yd_pf`` to an output
+       port
+     - A walk forward from every input bit through the combinational cells.
+       Flops, latches, register file macros and clock gate cells end the
+       walk. Each pair of ports that it joins is printed with one path.
+   * - Every clock gate is clocked by ``clk_i``
+     - The ``CLK`` pin of every ``ICGx1_ASAP7_75t_R`` instance must be the
+       net of the port ``clk_i``. A gate clocked by another gate's output,
+       or by any other net, is printed.
+
+The script prints the number of clock gates, of port bits and of cells it
+found, and it fails when it finds no clock gate, no flop or no port, or a
+cell type that it does not know. ``syn/probe_structure.sh`` runs the same
+passes and checks on a small clean design with two gates and a register
+file macro, which must pass, and on four copies with one fault each (a gate
+clocked by the other, an inverted gate clock, a port that reaches an output
+through logic and one that reaches it by a wire), which must fail.
 
 Synthesis results
 -----------------

@@ -12,14 +12,16 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 # flops on the other side of every port. Its early source latency must not
 # exceed the shortest sink insertion delay of the block's own tree, and its
 # late latency must not fall below the longest, at WC and at BC, or a port
-# check would be optimistic. The figures are estimates for a tree with one
-# gate level: about 100 ps at BC to the nearest ungated flop, and at WC about
-# 200 ps through the root tree plus up to 150 ps through an ICGx1 and its
-# branch (the gated flops of yd_intake sat 133 ps behind the ungated ones).
-# They are margins around those estimates, and syn/report_pnr.py fails a
-# layout whose tree they do not bracket. A unit built alone has a smaller
-# tree, so YD_IO_LATENCY_EARLY and YD_IO_LATENCY_LATE override the figures.
-set io_latency_early 50
+# check would be optimistic. The figures are estimates for the whole block
+# with one gate level. Alone, yd_epoch_eval with four gates on clk_i had
+# sinks from 79 to 97 ps at BC and from 149 to 183 ps at WC after clock tree
+# synthesis. The block's root tree spans a die eight times as wide, so its
+# shortest sink at BC should not come below 80 ps, and at WC its longest is
+# taken as up to 250 ps of root tree and 150 ps of gate and branch. The
+# figures keep a margin on both sides, and syn/report_pnr.py fails a layout
+# whose tree they do not bracket. A unit built alone has a smaller tree, so
+# YD_IO_LATENCY_EARLY and YD_IO_LATENCY_LATE override the figures.
+set io_latency_early 70
 set io_latency_late 450
 if {[info exists ::env(YD_IO_LATENCY_EARLY)]} {
   set io_latency_early $::env(YD_IO_LATENCY_EARLY)
