@@ -13,7 +13,6 @@ module yd_event_counters
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                  test_en_i,
     input  yd_events_t                            events_i,
-    input  logic                                  setup_i,
     input  logic                                  read_i,
     input  logic                                  clear_i,
     input  logic         [YD_COUNTER_INDEX_W-1:0] index_i,
@@ -21,11 +20,11 @@ module yd_event_counters
     output yd_reg_data_t                          image_o
 );
 
-  // Counter storage. The sweep reads one word in every cycle that is not the
-  // setup phase of a counter read, and setup phases never come back to back,
-  // so it visits every word within 2 x 32 cycles. A write that meets a read of
-  // its own word is held one cycle, so a pre-counter is emptied at least once
-  // in SweepPeriod cycles.
+  // Counter storage. The sweep reads one word in every cycle in which no
+  // counter read takes the read port, and counter reads start at least four
+  // cycles apart, so it visits every word within 2 x 32 cycles. A write that
+  // meets a read of its own word is held one cycle, so a pre-counter is
+  // emptied at least once in SweepPeriod cycles.
   localparam int unsigned RamDepth = 64;
   localparam int unsigned RamWidth = 64;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
@@ -39,6 +38,7 @@ module yd_event_counters
 
   logic                                                read_q;
   counter_index_t                                      read_index_q;
+  logic                                                read_hi_q;
   logic           [ YD_COUNTER_NUM-1:0][    StepW-1:0] step;
   logic           [ YD_COUNTER_NUM-1:0][PreCountW-1:0] pre_count;
   logic           [ YD_COUNTER_NUM-1:0]                zero_d;
@@ -153,16 +153,17 @@ module yd_event_counters
     `YD_ASSERT(step_in_range, 32'(step[k]) <= StepMax)
   end
 
-  // Read the register file for an APB setup phase, otherwise for the sweep.
-  // When the setup reads the word that the sweep is about to write, the write
-  // waits for the access phase, where the read and the write share one sum.
-  assign sweep_delay = setup_i && sweep_pending_q && (sweep_slot_q == index_i);
+  // Read the register file for a counter read, otherwise for the sweep. A
+  // read and a write of one word in one cycle return no defined word, so when
+  // the counter read takes the word that the sweep is about to write, the
+  // write waits one cycle and then shares the sum that the read returns.
+  assign sweep_delay = read_i && sweep_pending_q && (sweep_slot_q == index_i);
   assign sweep_write = sweep_pending_q && !sweep_delay;
-  assign sweep_pending_d = !setup_i || sweep_delay;
+  assign sweep_pending_d = !read_i || sweep_delay;
   assign sweep_slot_d = sweep_delay ? sweep_slot_q : sweep_index_q;
-  assign sweep_index_d = setup_i ? sweep_index_q : sweep_index_q + 1'b1;
+  assign sweep_index_d = read_i ? sweep_index_q : sweep_index_q + 1'b1;
   assign ram_read_en = rst_ni;
-  assign ram_read_addr = setup_i ? RamAddrW'(index_i) : RamAddrW'(sweep_index_q);
+  assign ram_read_addr = read_i ? RamAddrW'(index_i) : RamAddrW'(sweep_index_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,12 +172,14 @@ module yd_event_counters
       sweep_slot_q    <= '0;
       read_q          <= 1'b0;
       read_index_q    <= '0;
+      read_hi_q       <= 1'b0;
     end else begin
       sweep_index_q   <= sweep_index_d;
       sweep_pending_q <= sweep_pending_d;
       sweep_slot_q    <= sweep_slot_d;
-      read_q          <= setup_i;
+      read_q          <= read_i;
       read_index_q    <= index_i;
+      read_hi_q       <= hi_i;
     end
   end
 
@@ -194,9 +197,7 @@ module yd_event_counters
   );
 
   // Add the stored word and the pre-counter. A zero flag stands for a word
-  // never written since reset or clear. The index comes from a flop, so the
-  // address decode stays off the path to PRDATA. An access phase held through
-  // reset has no setup read, but every counter is zero in that cycle.
+  // never written since reset or clear.
   assign sum_index = read_q ? read_index_q : sweep_slot_q;
   assign sum_base = zero_q[sum_index] ? '0 : ram_read_data[YD_COUNTER_W-1:0];
   assign counter_sum = sum_base + YD_COUNTER_W'(pre_count[sum_index]);
@@ -226,14 +227,15 @@ module yd_event_counters
       latch_valid_q <= 1'b0;
     end else if (clear_i) begin
       latch_valid_q <= 1'b0;
-    end else if (read_i && !hi_i) begin
+    end else if (latch_load) begin
       latch_valid_q <= 1'b1;
     end
   end
 
-  // Clock the latched index and half only at a low read, and during reset. A
-  // clear in the same cycle cannot be a read, so the gate needs no term for it.
-  assign latch_load = read_i && !hi_i;
+  // Clock the latched index and half only in the sum cycle of a low read, and
+  // during reset. A clear cannot fall in that cycle, so the gate needs no term
+  // for it.
+  assign latch_load = read_q && !read_hi_q;
   assign latch_gate_en = latch_load || !rst_ni;
 
   yd_clock_gate u_latch_gate (
@@ -248,17 +250,17 @@ module yd_event_counters
       latch_index_q <= '0;
       latch_hi_q    <= '0;
     end else begin
-      latch_index_q <= index_i;
+      latch_index_q <= read_index_q;
       latch_hi_q    <= counter_sum[YD_COUNTER_W-1-:YD_COUNTER_HI_W];
     end
   end
 
-  // Form the counter read data
+  // Form the counter read data in the cycle after the read
   always_comb begin
     image_o = '0;
-    if (!hi_i) begin
+    if (!read_hi_q) begin
       image_o = counter_sum[YD_APB_DATA_W-1:0];
-    end else if (latch_valid_q && latch_index_q == index_i) begin
+    end else if (latch_valid_q && latch_index_q == read_index_q) begin
       image_o[YD_COUNTER_HI_W-1:0] = latch_hi_q;
     end else begin
       image_o[YD_COUNTER_HI_W-1:0] = counter_sum[YD_COUNTER_W-1-:YD_COUNTER_HI_W];
@@ -272,11 +274,12 @@ module yd_event_counters
   // Counter sweep. A stolen read slot is always followed by a sweep read,
   // and a held write always lands in the next cycle, which bounds the sweep
   // period used to size the pre-counters.
-  `YD_ASSERT(sweep_resumes, setup_i |=> !setup_i)
+  `YD_ASSERT(sweep_resumes, read_i |=> !read_i)
   `YD_ASSERT(held_write_lands, sweep_delay |=> sweep_write && read_q)
   `YD_ASSERT(read_meets_own_write, read_q && sweep_pending_q |-> sweep_slot_q == read_index_q)
-  `YD_ASSERT(read_follows_setup, read_q |-> read_i)
-  `YD_ASSERT(read_without_setup_after_reset, read_i && !read_q |-> $past(!rst_ni))
+  `YD_ASSERT_NEVER(read_meets_clear, read_q && clear_i)
+  `YD_ASSERT_NEVER(ram_collision,
+                   ram_read_en && sweep_write && ram_read_addr == RamAddrW'(sweep_slot_q))
   `YD_ASSERT_KNOWN(counter_sum_known, counter_sum)
   `YD_ASSERT_KNOWN(zero_flags_known, zero_q)
   `YD_COVER(cover_held_write, sweep_delay)
@@ -307,7 +310,7 @@ module yd_event_counters
 `endif
 
   // Latched high half holds while its gate is closed
-  `YD_ASSERT(latch_holds, !$past(latch_gate_en) && !$past(test_en_i)
-                          |-> $stable({latch_index_q, latch_hi_q}))
+  `YD_ASSERT(latch_holds, !$past(latch_gate_en) && !$past(test_en_i) |-> $stable({latch_index_q,
+                                                                                  latch_hi_q}))
 
 endmodule

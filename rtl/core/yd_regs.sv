@@ -87,39 +87,47 @@ module yd_regs
     logic [7:0] throttle_unused;
   } throttle_t;
 
-  yd_cfg_t                                             cfg_d;
-  yd_cfg_t                                             cfg_q;
-  logic           [       CfgWords-1:0]                cfg_write;
-  logic           [       CfgWords-1:0]                cfg_gate_en;
-  logic           [       CfgWords-1:0]                cfg_clk;
-  ctrl_t                                               ctrl_q;
-  thresh_t                                             thresh_q;
-  yd_degree_t                                          degree_q;
-  logic           [     YD_EPOCH_W-1:0]                epoch_q;
-  logic           [      YD_DEAD_W-1:0]                dead_q;
-  congestion_t                                         congestion_q;
-  throttle_t                                           throttle_q;
-  logic                                                md_tag_error_d;
-  logic                                                md_tag_error_q;
+  yd_cfg_t                               cfg_d;
+  yd_cfg_t                               cfg_q;
+  logic         [          CfgWords-1:0] cfg_write;
+  logic         [          CfgWords-1:0] cfg_gate_en;
+  logic         [          CfgWords-1:0] cfg_clk;
+  ctrl_t                                 ctrl_q;
+  thresh_t                               thresh_q;
+  yd_degree_t                            degree_q;
+  logic         [        YD_EPOCH_W-1:0] epoch_q;
+  logic         [         YD_DEAD_W-1:0] dead_q;
+  congestion_t                           congestion_q;
+  throttle_t                             throttle_q;
+  logic                                  md_tag_error_d;
+  logic                                  md_tag_error_q;
 
-  yd_reg_addr_t                                        reg_addr;
-  logic                                                access;
-  logic                                                reg_mapped;
-  logic                                                reg_read_only;
-  logic                                                reg_error;
-  logic                                                write_en;
-  yd_reg_data_t                                        reg_image;
-  yd_reg_data_t                                        strobe_mask;
-  yd_reg_data_t                                        merged;
+  // Bus side
+  yd_apb_req_t                           bus_q;
+  yd_reg_addr_t                          reg_addr;
+  logic                                  start;
+  logic                                  busy;
+  logic                                  count_wait_q;
+  logic                                  pready_q;
+  logic                                  tail_q;
+  logic                                  pslverr_q;
+  yd_reg_data_t                          prdata_d;
+  yd_reg_data_t                          prdata_q;
+  logic                                  reg_mapped;
+  logic                                  reg_read_only;
+  logic                                  reg_error;
+  logic                                  write_en;
+  yd_reg_data_t                          reg_image;
+  yd_reg_data_t                          strobe_mask;
+  yd_reg_data_t                          merged;
 
   // Event counter signals
-  logic                                                counter_space;
-  logic           [YD_COUNTER_INDEX_W-1:0]             counter_index;
-  logic                                                counter_hi;
-  logic                                                counter_setup;
-  logic                                                counter_read;
-  logic                                                counter_clear;
-  yd_reg_data_t                                        counter_image;
+  logic                                  counter_space;
+  logic         [YD_COUNTER_INDEX_W-1:0] counter_index;
+  logic                                  counter_hi;
+  logic                                  counter_read;
+  logic                                  counter_clear;
+  yd_reg_data_t                          counter_image;
 
   // Clamp helpers
   function automatic logic [YD_THRESH_FIELD_W-1:0] clamp_thresh(
@@ -134,9 +142,25 @@ module yd_regs
     return (value > high) ? high : value;
   endfunction
 
-  // Select the addressed word
-  assign reg_addr = {paddr_i[YD_APB_ADDR_W-1:2], 2'b00};
-  assign access   = psel_i && penable_i;
+  // Register the bus. These flops load in every cycle, reset included, and
+  // take no reset, so that a setup phase in the last cycle of reset or an
+  // access phase held through reset is seen in the first cycle after it.
+  always_ff @(posedge clk_i) begin
+    bus_q <= '{
+        sel: psel_i,
+        enable: penable_i,
+        write: pwrite_i,
+        addr: {paddr_i[YD_APB_ADDR_W-1:2], 2'b00},
+        wdata: pwdata_i,
+        strb: pstrb_i
+    };
+  end
+
+  // Start a transfer at its registered setup phase. The response and the
+  // registered copy of the last access phase keep the next start out.
+  assign reg_addr = bus_q.addr;
+  assign busy     = count_wait_q || pready_q || tail_q;
+  assign start    = bus_q.sel && !busy;
 
   // Decode and form the read image
   always_comb begin
@@ -204,17 +228,17 @@ module yd_regs
     endcase
   end
 
-  assign reg_error = !reg_mapped || (pwrite_i && reg_read_only);
-  assign write_en  = access && pwrite_i && !reg_error;
+  assign reg_error = !reg_mapped || (bus_q.write && reg_read_only);
+  assign write_en  = start && bus_q.write && !reg_error;
 
   // Merge byte lanes into the current image
   always_comb begin
     for (int lane = 0; lane < YD_APB_STRB_W; lane++) begin
-      strobe_mask[8*lane+:8] = {8{pstrb_i[lane]}};
+      strobe_mask[8*lane+:8] = {8{bus_q.strb[lane]}};
     end
   end
 
-  assign merged = (reg_image & ~strobe_mask) | (pwdata_i & strobe_mask);
+  assign merged = (reg_image & ~strobe_mask) | (bus_q.wdata & strobe_mask);
 
   // Form every field from the merged word, clamped. Only the gate of the
   // written word opens, so the fields need no hold path.
@@ -244,19 +268,19 @@ module yd_regs
         ClampMax
       );
     end
-    cfg_d.llc_threshold = merged[YD_CONGESTION_LLC_LSB+:YD_CONGESTION_LLC_W];
+    cfg_d.llc_threshold   = merged[YD_CONGESTION_LLC_LSB+:YD_CONGESTION_LLC_W];
     cfg_d.throttle_window = merged[YD_THROTTLE_WINDOW_LSB+:YD_THROTTLE_WINDOW_W];
     cfg_d.throttle_unused = merged[YD_THROTTLE_UNUSED_LSB+:YD_THROTTLE_UNUSED_W];
   end
 
-  // Open the gate of a word in the access phase of its write. The enable
-  // comes straight from the APB inputs, because every configuration word is
-  // mapped and writable. The gates also open during reset, so that a
-  // simulation that starts in reset, with no reset edge, still loads the
-  // reset values at the first clock edge.
+  // Open the gate of a word in the start cycle of its write. Every
+  // configuration word is mapped and writable, so the enable needs no error
+  // decode. The gates also open during reset, so that a simulation that
+  // starts in reset, with no reset edge, still loads the reset values at the
+  // first clock edge.
   always_comb begin
     cfg_write = '0;
-    if (access && pwrite_i) begin
+    if (start && bus_q.write) begin
       cfg_write[CfgCtrl] = (reg_addr == YD_REG_CTRL);
       cfg_write[CfgThresh] = (reg_addr == YD_REG_THRESH);
       cfg_write[CfgDegree] = (reg_addr == YD_REG_DEGREE);
@@ -377,8 +401,8 @@ module yd_regs
   // Set the sticky error after the clear, so a new error is never lost
   always_comb begin
     md_tag_error_d = md_tag_error_q;
-    if (write_en && reg_addr == YD_REG_STATUS && pstrb_i[YD_STATUS_MD_TAG_ERROR_BIT/8] &&
-        pwdata_i[YD_STATUS_MD_TAG_ERROR_BIT]) begin
+    if (write_en && reg_addr == YD_REG_STATUS && bus_q.strb[YD_STATUS_MD_TAG_ERROR_BIT/8] &&
+        bus_q.wdata[YD_STATUS_MD_TAG_ERROR_BIT]) begin
       md_tag_error_d = 1'b0;
     end
     if (md_tag_error_i) begin
@@ -398,10 +422,9 @@ module yd_regs
   assign counter_space = (reg_addr >= YD_REG_COUNTER_FIRST) && (reg_addr <= YD_REG_COUNTER_LAST);
   assign counter_index = reg_addr[3+:YD_COUNTER_INDEX_W];
   assign counter_hi = reg_addr[2];
-  assign counter_setup = rst_ni && psel_i && !penable_i && !pwrite_i && counter_space;
-  assign counter_read = access && !pwrite_i && counter_space;
+  assign counter_read = start && !bus_q.write && counter_space;
   assign counter_clear = write_en && (reg_addr == YD_REG_COUNTER_CTRL) &&
-      pstrb_i[YD_COUNTER_CTRL_CLEAR_BIT/8] && pwdata_i[YD_COUNTER_CTRL_CLEAR_BIT];
+      bus_q.strb[YD_COUNTER_CTRL_CLEAR_BIT/8] && bus_q.wdata[YD_COUNTER_CTRL_CLEAR_BIT];
 
   // Count the events and read the counters
   yd_event_counters u_counters (
@@ -409,7 +432,6 @@ module yd_regs
       .rst_ni   (rst_ni),
       .test_en_i(test_en_i),
       .events_i (events_i),
-      .setup_i  (counter_setup),
       .read_i   (counter_read),
       .clear_i  (counter_clear),
       .index_i  (counter_index),
@@ -417,16 +439,41 @@ module yd_regs
       .image_o  (counter_image)
   );
 
-  // Drive the APB response
-  assign pready_o = rst_ni;
-  assign pslverr_o = access && pready_o && reg_error;
-  assign prdata_o = !(pready_o && psel_i && !pwrite_i && !reg_error) ? '0 :
-      counter_space ? counter_image : reg_image;
-  assign cfg_o = cfg_q;
+  // Pick the read data of the response
+  always_comb begin
+    prdata_d = '0;
+    if (count_wait_q) begin
+      prdata_d = counter_image;
+    end else if (start && !bus_q.write && !reg_error && !counter_space) begin
+      prdata_d = reg_image;
+    end
+  end
+
+  // Respond one cycle after the start, or two for a counter read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_wait_q <= 1'b0;
+      pready_q     <= 1'b0;
+      tail_q       <= 1'b0;
+      pslverr_q    <= 1'b0;
+      prdata_q     <= '0;
+    end else begin
+      count_wait_q <= counter_read;
+      pready_q     <= (start && !counter_read) || count_wait_q;
+      tail_q       <= pready_q;
+      pslverr_q    <= start && reg_error;
+      prdata_q     <= prdata_d;
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o  = prdata_q;
+  assign cfg_o     = cfg_q;
 
   // PPROT and the byte offset inside the word carry no meaning here
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0], bus_q.enable};
 
   // APB handshake
   `YD_ASSERT_KNOWN(apb_sel_known, psel_i)
@@ -434,23 +481,32 @@ module yd_regs
   `YD_ASSERT(apb_write_known, psel_i && pwrite_i |-> !$isunknown(pstrb_i))
   `YD_ASSERT(apb_enable_needs_select, penable_i |-> psel_i)
   `YD_ASSERT(apb_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
+  `YD_ASSERT(apb_access_waits, psel_i && penable_i && !pready_o |=> psel_i && penable_i)
   `YD_ASSERT(apb_access_ends, psel_i && penable_i && pready_o |=> !penable_i)
   `YD_ASSERT(apb_access_stable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i)
-                              && $stable(pwdata_i) && $stable(pstrb_i))
-  `YD_ASSERT(apb_ready_out_of_reset, pready_o)
-  `YD_ASSERT_NEVER(apb_error_outside_access, pslverr_o && !access)
-  `YD_ASSERT(apb_error_reads_zero, pslverr_o && !pwrite_i |-> prdata_o == '0)
+                                && $stable(pwdata_i) && $stable(pstrb_i))
+
+  // Responses
+  `YD_ASSERT(ready_in_access, pready_o |-> psel_i && penable_i)
+  `YD_ASSERT(error_with_ready, pslverr_o |-> pready_o)
+  `YD_ASSERT(data_with_ready, prdata_o != '0 |-> pready_o && !pslverr_o && !pwrite_i)
+  `YD_ASSERT(start_at_setup, start && bus_q.enable |-> $past(!rst_ni))
+  `YD_ASSERT(counter_read_waits_two, counter_read |=> !pready_o ##1 pready_o)
+  `YD_ASSERT_ONEHOT0(one_phase, {count_wait_q, pready_q, tail_q})
+  `YD_ASSERT_KNOWN(response_known, {pready_o, pslverr_o, prdata_o})
 
   // Gated words hold while their gates are closed
   `YD_ASSERT(ctrl_holds, !$past(cfg_gate_en[CfgCtrl]) && !$past(test_en_i) |-> $stable(ctrl_q))
-  `YD_ASSERT(thresh_holds, !$past(cfg_gate_en[CfgThresh]) && !$past(test_en_i) |-> $stable(thresh_q))
-  `YD_ASSERT(degree_holds, !$past(cfg_gate_en[CfgDegree]) && !$past(test_en_i) |-> $stable(degree_q))
+  `YD_ASSERT(thresh_holds, !$past(cfg_gate_en[CfgThresh]) && !$past(test_en_i) |-> $stable(thresh_q
+                                                                                              ))
+  `YD_ASSERT(degree_holds, !$past(cfg_gate_en[CfgDegree]) && !$past(test_en_i) |-> $stable(degree_q
+                                                                                              ))
   `YD_ASSERT(epoch_holds, !$past(cfg_gate_en[CfgEpoch]) && !$past(test_en_i) |-> $stable(epoch_q))
   `YD_ASSERT(dead_holds, !$past(cfg_gate_en[CfgDead]) && !$past(test_en_i) |-> $stable(dead_q))
-  `YD_ASSERT(congestion_holds,
-             !$past(cfg_gate_en[CfgCongestion]) && !$past(test_en_i) |-> $stable(congestion_q))
-  `YD_ASSERT(throttle_holds,
-             !$past(cfg_gate_en[CfgThrottle]) && !$past(test_en_i) |-> $stable(throttle_q))
+  `YD_ASSERT(congestion_holds, !$past(cfg_gate_en[CfgCongestion]) && !$past(test_en_i) |-> $stable
+                               (congestion_q))
+  `YD_ASSERT(throttle_holds, !$past(cfg_gate_en[CfgThrottle]) && !$past(test_en_i) |-> $stable
+                             (throttle_q))
   `YD_ASSERT_ONEHOT0(one_word_written, cfg_write)
 
   // Stored limits

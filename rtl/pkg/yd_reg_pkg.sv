@@ -13,6 +13,16 @@ package yd_reg_pkg;
   typedef logic [YD_APB_DATA_W-1:0] yd_reg_data_t;
   typedef logic [YD_APB_STRB_W-1:0] yd_reg_strb_t;
 
+  // APB request as registered on entry
+  typedef struct packed {
+    logic         sel;
+    logic         enable;
+    logic         write;
+    yd_reg_addr_t addr;
+    yd_reg_data_t wdata;
+    yd_reg_strb_t strb;
+  } yd_apb_req_t;
+
   // Register offsets
   localparam yd_reg_addr_t YD_REG_ID = 12'h000;
   localparam yd_reg_addr_t YD_REG_CTRL = 12'h004;

@@ -5,7 +5,8 @@ module tb_regs;
 
   import yd_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned WatchdogCycles = 600000;
+  localparam int unsigned MaxWaits = 8;
   localparam time HalfPeriod = 5ns;
 
   // Register table, kept apart from the design's package
@@ -102,6 +103,21 @@ module tb_regs;
   logic                       monitor_on;
   realtime                    reset_fall_time;
   realtime                    last_sample_time;
+  longint unsigned            cycle;
+  longint unsigned            access_cycle;
+
+  // Transfer seen by the monitor, from its first access cycle to PREADY
+  logic                       mon_busy;
+  int unsigned                mon_age;
+  int unsigned                mon_waits;
+  logic                       mon_error;
+  logic                [31:0] mon_data;
+  int unsigned                checked_wait_states;
+
+  // Bus of the previous cycle, which the scan enable loads into every word
+  logic                [11:0] prev_paddr;
+  logic                [31:0] prev_pwdata;
+  logic                [ 3:0] prev_pstrb;
 
   // Model images
   logic                [31:0] model_ctrl;
@@ -162,6 +178,15 @@ module tb_regs;
         throttle_status = yd_throttle_status_t'({$urandom(), $urandom(), $urandom(), $urandom()});
         flush_active = 1'($urandom_range(0, 1));
       end
+    end
+  end
+
+  // Count the cycles
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
     end
   end
 
@@ -242,9 +267,14 @@ module tb_regs;
     return addr >= AddrCounterFirst && addr <= (AddrCounterLast | 12'h003);
   endfunction
 
+  // Count of the events up to the cycle before the sample
+  function automatic longint unsigned model_counter_value(int unsigned index);
+    return (model_count[index] + model_pending[index]) & ((64'd1 << CounterBits) - 1);
+  endfunction
+
   function automatic logic [31:0] model_counter_image(logic [11:0] addr);
     int unsigned     index = int'(addr[7:3]);
-    longint unsigned value = model_count[index] & ((64'd1 << CounterBits) - 1);
+    longint unsigned value = model_counter_value(index);
     if (!addr[2]) begin
       return value[31:0];
     end
@@ -324,15 +354,26 @@ module tb_regs;
     ) || ((addr & ~12'h003) >= AddrThrottleState0 && (addr & ~12'h003) <= AddrThrottleState3));
   endfunction
 
-  // Apply a completed write; STATUS set by the error pulse is applied afterwards
-  function automatic void model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+  // Merge write data into the image of a register; the counter window has none
+  function automatic logic [31:0] model_merge(logic [11:0] addr, logic [31:0] data,
+                                              logic [3:0] strb);
     logic [31:0] lanes;
-    logic [31:0] merged;
-    logic [31:0] field  [4];
+    logic [31:0] image;
     for (int lane = 0; lane < 4; lane++) begin
       lanes[8*lane+:8] = {8{strb[lane]}};
     end
-    merged = (model_image(addr) & ~lanes) | (data & lanes);
+    image = model_counter_space(addr) ? 32'd0 : model_image(addr);
+    return (image & ~lanes) | (data & lanes);
+  endfunction
+
+  // Apply a completed write; STATUS set by the error pulse is applied afterwards
+  function automatic void model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    model_store(addr, model_merge(addr, data, strb), data, strb);
+  endfunction
+
+  function automatic void model_store(logic [11:0] addr, logic [31:0] merged, logic [31:0] data,
+                                      logic [3:0] strb);
+    logic [31:0] field[4];
     case (addr & ~12'h003)
       AddrCtrl: model_ctrl = merged & 32'h7F;
       AddrThresh: begin
@@ -405,72 +446,112 @@ module tb_regs;
   end
 
   task automatic monitor_sample();
+    logic [31:0] merged;
     if (!monitor_on || !rst_n || reset_fall_time > last_sample_time) begin
       model_reset();
+      mon_busy = 1'b0;
     end
     last_sample_time = $realtime;
     if (!monitor_on) begin
+      save_bus();
       return;
     end
     if (!rst_n) begin
       checked_reset_cycles++;
       check(pready === 1'b0, "PREADY high during reset");
       check(pslverr === 1'b0, "PSLVERR high during reset");
+      check(prdata === 32'd0, "PRDATA not zero during reset");
       check(cfg === model_cfg(), "configuration not at reset values during reset");
+      save_bus();
       return;
     end
-    check(pready === 1'b1, "PREADY low outside reset");
     check(cfg === model_cfg(), $sformatf("configuration %h, expected %h", cfg, model_cfg()));
-    if (psel && penable) begin
-      if (model_error(pwrite, paddr)) begin
-        checked_errors++;
-        check(pslverr === 1'b1, $sformatf(
-              "no PSLVERR for %s of %h", pwrite ? "write" : "read", paddr));
-      end else begin
-        check(pslverr === 1'b0, $sformatf("PSLVERR for %s of %h", pwrite ? "write" : "read", paddr
-              ));
-      end
+
+    // Take a new transfer in its first access cycle: the write lands at the end
+    // of it, and a read takes its value from it
+    if (!mon_busy && psel && penable) begin
+      mon_busy  = 1'b1;
+      mon_age   = 0;
+      mon_error = model_error(pwrite, paddr);
+      mon_data  = 32'd0;
+      mon_waits = (!pwrite && model_counter_space(paddr)) ? 2 : 1;
       if (pwrite) begin
         checked_writes++;
-        if (!model_error(1'b1, paddr)) begin
+        if (!mon_error) begin
           model_write(paddr, pwdata, pstrb);
         end
       end else begin
         checked_reads++;
-        check(prdata === model_image(paddr), $sformatf(
-              "read of %h returned %h, expected %h", paddr, prdata, model_image(paddr)));
+        if (!mon_error) begin
+          mon_data = model_image(paddr);
+        end
         if (model_counter_space(paddr)) begin
           checked_counter_reads++;
-          if (u_regs.u_counters.read_q && u_regs.u_counters.sweep_write) begin
-            held_write_reads++;
-          end
           if (!paddr[2]) begin
             model_latch_valid = 1'b1;
             model_latch_index = int'(paddr[7:3]);
-            model_latch_hi    = 16'(model_count[paddr[7:3]] >> 32);
+            model_latch_hi    = 16'(model_counter_value(int'(paddr[7:3])) >> 32);
           end
         end
       end
+      if (mon_error) begin
+        checked_errors++;
+      end
+    end else if (mon_busy) begin
+      mon_age++;
+    end
+
+    // Check the response, which only the last wait cycle carries
+    if (mon_busy && mon_age == mon_waits) begin
+      checked_wait_states++;
+      check(psel === 1'b1 && penable === 1'b1, "master left the access phase before PREADY");
+      check(pready === 1'b1, $sformatf(
+            "no PREADY %0d cycles into the %s of %h", mon_waits, pwrite ? "write" : "read", paddr));
+      check(pslverr === mon_error, $sformatf(
+            "PSLVERR %b for %s of %h, expected %b",
+            pslverr,
+            pwrite ? "write" : "read",
+            paddr,
+            mon_error
+            ));
+      check(prdata === mon_data, $sformatf(
+            "%s of %h returned %h, expected %h", pwrite ? "write" : "read", paddr, prdata, mon_data
+            ));
+      mon_busy = 1'b0;
     end else begin
-      check(pslverr === 1'b0, "PSLVERR outside an access phase");
+      check(pready === 1'b0, $sformatf(
+            "PREADY high outside a response (%s of %h)", pwrite ? "write" : "read", paddr));
+      check(pslverr === 1'b0, "PSLVERR high outside a response");
+      check(prdata === 32'd0, $sformatf("PRDATA %h outside a response", prdata));
+    end
+
+    if (u_regs.u_counters.read_q && u_regs.u_counters.sweep_write) begin
+      held_write_reads++;
     end
     if (md_tag_error) begin
       model_status = 32'd1;
     end
 
-    // Load every configuration word from the bus while the scan enable holds
-    // the gates open. Full strobes make the merged word the write data.
+    // Load every configuration word from the bus of the last cycle while the
+    // scan enable holds the gates open
     if (test_en) begin
       scan_cycles++;
-      check(pstrb === 4'hF, "scan enable driven without full strobes");
+      merged = model_merge(prev_paddr, prev_pwdata, prev_pstrb);
       foreach (WritableAddr[i]) begin
         if (WritableAddr[i] != AddrCounterCtrl) begin
-          model_write(WritableAddr[i], pwdata, 4'hF);
+          model_store(WritableAddr[i], merged, prev_pwdata, 4'h0);
         end
       end
     end
+    save_bus();
     model_count_cycle();
   endtask
+
+  function automatic void save_bus();
+    prev_paddr  = paddr & ~12'h003;
+    prev_pwdata = pwdata;
+    prev_pstrb  = pstrb;
+  endfunction
 
   // APB master
 
@@ -489,13 +570,9 @@ module tb_regs;
     pprot   = '0;
   endtask
 
-  // Run one transfer; a transfer that meets the block reset is abandoned
-  task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
-                              input logic [3:0] strb, output logic [31:0] rdata, output logic err,
-                              output logic aborted);
-    rdata   = '0;
-    err     = 1'b0;
-    aborted = 1'b0;
+  // Drive a setup phase and move into the access phase
+  task automatic begin_transfer(logic write, logic [11:0] addr, logic [31:0] wdata,
+                                logic [3:0] strb);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -505,23 +582,68 @@ module tb_regs;
     pprot   = 3'($urandom_range(0, 7));
     step();
     penable = 1'b1;
+    access_cycle = cycle;
+  endtask
 
-    // Sample just before the edge that completes the access
-    #(2 * HalfPeriod - 1.1ns);
-    if (!rst_n) begin
-      aborted = 1'b1;
-    end else begin
-      rdata = prdata;
-      err   = pslverr;
-      check(pready === 1'b1, "PREADY low outside reset");
+  // Hold the access phase until PREADY, sampling just before each edge, and
+  // count the wait states. A transfer that meets the block reset is abandoned.
+  task automatic finish_transfer(output logic [31:0] rdata, output logic err, output logic aborted,
+                                 output int unsigned waits);
+    rdata   = '0;
+    err     = 1'b0;
+    aborted = 1'b0;
+    waits   = 0;
+    forever begin
+      if (!rst_n) begin
+        aborted = 1'b1;
+        break;
+      end
+      #(2 * HalfPeriod - 1.1ns);
+      if (!rst_n) begin
+        aborted = 1'b1;
+        step();
+        break;
+      end
+      if (pready === 1'b1) begin
+        rdata = prdata;
+        err   = pslverr;
+        step();
+        break;
+      end
+      waits++;
+      if (waits > MaxWaits) begin
+        check(1'b0, $sformatf("no PREADY after %0d wait states", waits));
+        step();
+        break;
+      end
+      step();
     end
-    step();
     bus_idle();
     if (aborted) begin
       aborted_transfers++;
       while (!rst_n) begin
         step();
       end
+    end
+  endtask
+
+  // Run one transfer and check its wait states against the register group
+  task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                              input logic [3:0] strb, output logic [31:0] rdata, output logic err,
+                              output logic aborted);
+    int unsigned waits;
+    int unsigned expected;
+    expected = (!write && model_counter_space(addr)) ? 2 : 1;
+    begin_transfer(write, addr, wdata, strb);
+    finish_transfer(rdata, err, aborted, waits);
+    if (!aborted) begin
+      check(waits == expected, $sformatf(
+            "%s of %h took %0d wait states, expected %0d",
+            write ? "write" : "read",
+            addr,
+            waits,
+            expected
+            ));
     end
   endtask
 
@@ -795,9 +917,10 @@ module tb_regs;
   endtask
 
   task automatic test_status();
-    logic [31:0] unused_data;
-    logic        unused_err;
-    logic        unused_aborted;
+    logic        [31:0] data;
+    logic               err;
+    logic               aborted;
+    int unsigned        waits;
     $display("[tb_regs] STATUS write-one-to-clear");
     apb_write(AddrStatus, 32'h1);
     expect_read(AddrStatus, 32'h0);
@@ -822,39 +945,48 @@ module tb_regs;
     md_tag_error = 1'b0;
     expect_read(AddrStatus, 32'h1);
 
-    // An error in the cycle of the clear wins
+    // An error in the first access cycle of the clear wins
     apb_write(AddrStatus, 32'h1);
     expect_read(AddrStatus, 32'h0);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = AddrStatus;
-    pwdata  = 32'h1;
-    pstrb   = 4'hF;
-    step();
-    penable      = 1'b1;
+    begin_transfer(1'b1, AddrStatus, 32'h1, 4'hF);
     md_tag_error = 1'b1;
     step();
-    bus_idle();
+    md_tag_error = 1'b0;
+    finish_transfer(data, err, aborted, waits);
+    check(!err && !aborted, "clear of STATUS refused");
+    expect_read(AddrStatus, 32'h1);
+
+    // An error in the wait cycle of a clear is kept
+    begin_transfer(1'b1, AddrStatus, 32'h1, 4'hF);
+    step();
+    md_tag_error = 1'b1;
+    finish_transfer(data, err, aborted, waits);
     md_tag_error = 1'b0;
     expect_read(AddrStatus, 32'h1);
 
-    // An error in the cycle of a read is seen by the next read
+    // An error in the first access cycle of a read is seen by the next read
     apb_write(AddrStatus, 32'h1);
+    begin_transfer(1'b0, AddrStatus, 32'h0, 4'h0);
+    md_tag_error = 1'b1;
+    step();
+    md_tag_error = 1'b0;
+    finish_transfer(data, err, aborted, waits);
+    check(data === 32'h0, "STATUS read saw the error of its first access cycle");
+    expect_read(AddrStatus, 32'h1);
+    apb_write(AddrStatus, 32'h1, 4'h1);
+
+    // An error in the setup cycle of a read is seen by that read
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = 1'b0;
     paddr   = AddrStatus;
-    step();
-    penable      = 1'b1;
     md_tag_error = 1'b1;
-    #1ns;
-    check(prdata === 32'h0, "STATUS read saw the error of its own cycle");
     step();
-    bus_idle();
     md_tag_error = 1'b0;
-    expect_read(AddrStatus, 32'h1);
-    apb_transfer(1'b1, AddrStatus, 32'h1, 4'h1, unused_data, unused_err, unused_aborted);
+    penable = 1'b1;
+    finish_transfer(data, err, aborted, waits);
+    check(data === 32'h1, "STATUS read missed the error of its setup cycle");
+    apb_write(AddrStatus, 32'h1, 4'h1);
   endtask
 
   // Transfers next to the end of reset
@@ -864,7 +996,7 @@ module tb_regs;
     // Setup phase in the first cycle after reset
     apb_write(AddrEpoch, 32'd40);
     apply_reset();
-    check(pready === 1'b1, "PREADY low in the first cycle after reset");
+    check(pready === 1'b0, "PREADY high in the first cycle after reset with the bus idle");
     apb_write(AddrEpoch, 32'd55);
     expect_read(AddrEpoch, 32'd55);
 
@@ -873,7 +1005,31 @@ module tb_regs;
     apply_reset();
     expect_read(AddrDead, 32'd150);
 
-    // Access phase waits through reset and completes in the first cycle after it
+    // Setup phase in the last cycle of reset, access phase in the first after it
+    apb_write(AddrDead, 32'd21);
+    #2ns;
+    rst_n = 1'b0;
+    step(2);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = AddrDead;
+    pwdata  = 32'd44;
+    pstrb   = 4'hF;
+    step();
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    #1ns;
+    check(pready === 1'b0, "PREADY high in the first access cycle after reset");
+    step();
+    check(pready === 1'b1 && pslverr === 1'b0, "write started at reset not answered");
+    check(cfg.dead_threshold == 8'd44, "write did not land at the end of the first cycle");
+    step();
+    bus_idle();
+    expect_read(AddrDead, 32'd44);
+
+    // Access phase waits through reset, lands at the end of the first cycle
+    // after it and is answered in the second
     apb_write(AddrDegree, 32'd7);
     #2ns;
     rst_n = 1'b0;
@@ -894,11 +1050,33 @@ module tb_regs;
     check(cfg.cons_degree == 4'd3, "write landed during reset");
     rst_n = 1'b1;
     #1ns;
-    check(pready === 1'b1 && pslverr === 1'b0, "held transfer not accepted after reset");
+    check(pready === 1'b0, "held transfer answered in the first cycle after reset");
+    step();
+    check(pready === 1'b1 && pslverr === 1'b0, "held transfer not answered after reset");
+    check(cfg.cons_degree == 4'd5, "held write did not land at the end of the first cycle");
     step();
     bus_idle();
-    check(cfg.cons_degree == 4'd5, "held write did not land in the first cycle after reset");
     expect_read(AddrDegree, 32'd5);
+
+    // Read held through reset
+    #2ns;
+    rst_n = 1'b0;
+    step();
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = AddrDegree;
+    step();
+    penable = 1'b1;
+    step(2);
+    rst_n = 1'b1;
+    #1ns;
+    check(pready === 1'b0, "held read answered in the first cycle after reset");
+    step();
+    check(pready === 1'b1 && prdata === 32'd3, $sformatf(
+          "held read returned %h with PREADY %b", prdata, pready));
+    step();
+    bus_idle();
   endtask
 
   // Scan enable with the bus idle. Every gate is forced open, so every
@@ -907,9 +1085,9 @@ module tb_regs;
   task automatic test_scan_enable();
     $display("[tb_regs] scan enable forces every gate open");
     bus_idle();
-    paddr  = AddrCtrl;
-    pstrb  = 4'hF;
-    pwdata = 32'h0015_A5C3;
+    paddr   = AddrCtrl;
+    pstrb   = 4'hF;
+    pwdata  = 32'h0015_A5C3;
     test_en = 1'b1;
     step(4);
     pwdata = 32'h3C0F_0F7E;
@@ -977,6 +1155,34 @@ module tb_regs;
     step();
     rst_n = 1'b1;
     expect_read(AddrCtrl, 32'h0000_002F);
+
+    // Reset in the response cycle of a write, after the write has landed
+    apb_write(AddrDead, 32'd66);
+    begin_transfer(1'b1, AddrDead, 32'd77, 4'hF);
+    step();
+    check(pready === 1'b1 && cfg.dead_threshold == 8'd77, "write not answered");
+    #2ns;
+    rst_n = 1'b0;
+    #0.5ns;
+    check(pready === 1'b0 && cfg.dead_threshold == 8'd150, "reset did not end the response");
+    step();
+    bus_idle();
+    step(2);
+    rst_n = 1'b1;
+    expect_read(AddrDead, 32'd150);
+
+    // Reset in the wait cycle of a counter read
+    begin_transfer(1'b0, AddrCounterFirst, 32'd0, 4'h0);
+    step();
+    #2ns;
+    rst_n = 1'b0;
+    #0.5ns;
+    check(pready === 1'b0 && prdata === 32'd0, "counter read answered in reset");
+    step();
+    bus_idle();
+    step(2);
+    rst_n = 1'b1;
+    apb_read_any(AddrCounterFirst);
 
     // Reset during the access phase of a read, with the master abandoning it
     apb_write(AddrEpoch, 32'd99);
@@ -1148,15 +1354,35 @@ module tb_regs;
 
   // Counter reads in the first cycles after reset
   task automatic test_counter_after_reset();
-    logic [31:0] data;
+    logic        [31:0] data;
+    logic               err;
+    logic               aborted;
+    int unsigned        waits;
     $display("[tb_regs] counter reads in the first cycle after reset");
     event_mode = 2;
     step(100);
+
+    // Setup in the last cycle of reset: the first access cycle R counts nothing
+    #2ns;
+    rst_n = 1'b0;
+    step(2);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = AddrCounterFirst;
+    step();
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    finish_transfer(data, err, aborted, waits);
+    check(!aborted && waits == 2, $sformatf("counter read at reset took %0d wait states", waits));
+    check(data == 32'd0, $sformatf("record counter read %0d with its access in R", data));
+
+    // Setup in R: the read counts the events of R
     apply_reset();
     read_counter(0, 1'b0, data);
-    check(data == 32'd0, $sformatf("record counter read %0d in the first cycle after reset", data));
+    check(data == 32'd1, $sformatf("record counter read %0d with its setup in R", data));
     read_counter(CntActivity, 1'b0, data);
-    check(data == 32'd30, $sformatf("activity counter read %0d two cycles after reset", data));
+    check(data == 32'd75, $sformatf("activity counter read %0d in R+5", data));
 
     // Access phase held through reset into the first cycle
     step(50);
@@ -1171,13 +1397,92 @@ module tb_regs;
     penable = 1'b1;
     step(2);
     rst_n = 1'b1;
-    #1ns;
-    check(prdata === 32'd0, $sformatf("held counter read returned %h after reset", prdata));
-    step();
-    bus_idle();
+    finish_transfer(data, err, aborted, waits);
+    check(!aborted && waits == 2, $sformatf("held counter read took %0d wait states", waits));
+    check(data === 32'd0, $sformatf("held counter read returned %h after reset", data));
     read_counter(CntIssued, 1'b1, data);
     check(data == 32'd0, "held low read left a stale high half");
     read_all_counters();
+  endtask
+
+  // Wait states of every register group, and transfers back to back
+  task automatic test_wait_states();
+    logic        [31:0] data;
+    logic               err;
+    logic               aborted;
+    int unsigned        waits;
+    $display("[tb_regs] wait states per register group, back to back");
+    event_mode = 1;
+
+    // One wait state for every write and for reads outside the counter window
+    expect_read(AddrId, IdValue);
+    apb_write(AddrEpoch, 32'd33);
+    expect_read(AddrEpoch, 32'd33);
+    apb_write(AddrEpoch, 32'd34);
+    apb_write(AddrEpoch, 32'd35);
+    expect_read(AddrEpoch, 32'd35);
+    expect_read(AddrEpoch, 32'd35);
+    expect_read(AddrThrottleState0 + 12'h008, model_throttle_image(2));
+    apb_read_any(AddrStatus);
+    apb_write(AddrCounterCtrl, 32'd0);
+    apb_write(AddrStatus, 32'd0);
+
+    // Errors keep the wait states of their kind
+    expect_read(12'h028, 32'd0, 1'b1);
+    apb_write(12'h028, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    apb_write(AddrCounterFirst, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    apb_write(AddrId, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    apb_write(AddrThrottleState0, 32'hFFFF_FFFF, 4'hF, 1'b1);
+
+    // Two wait states for counter reads, mixed with other transfers
+    for (int k = 0; k < NumCounters; k += 5) begin
+      apb_read_any(AddrCounterFirst + 12'(8 * k));
+      apb_read_any(AddrCounterFirst + 12'(8 * k + 4));
+      apb_read_any(AddrCtrl);
+      apb_read_any(AddrCounterFirst + 12'(8 * k + 4));
+      apb_write(AddrDegree, 32'(k % 9 + 1));
+      apb_read_any(AddrCounterFirst + 12'(8 * k));
+      expect_read(AddrDegree, 32'(k % 9 + 1));
+    end
+
+    // PREADY, PSLVERR and PRDATA stay low in the wait cycles of a read
+    begin_transfer(1'b0, AddrCounterFirst + 12'h010, 32'd0, 4'h0);
+    for (int wait_cycle = 0; wait_cycle < 2; wait_cycle++) begin
+      #1ns;
+      check(pready === 1'b0 && pslverr === 1'b0 && prdata === 32'd0, "counter read answered early");
+      step();
+    end
+    finish_transfer(data, err, aborted, waits);
+    check(waits == 0 && !err && !aborted, "counter read not answered in its third cycle");
+    event_mode = 0;
+  endtask
+
+  // Counter reads against a count kept by the cycle number. With every event
+  // raised in every cycle, RECORD after a clear in access cycle w, read with
+  // its first access cycle in a, counts the cycles w to a-1.
+  task automatic test_counter_timing();
+    logic            [31:0] low;
+    logic            [31:0] high;
+    longint unsigned        clear_cycle;
+    longint unsigned        expected;
+    $display("[tb_regs] counter reads against the cycle count");
+    event_mode = 2;
+    step(3);
+    for (int gap = 0; gap < 80; gap++) begin
+      apb_write(AddrCounterCtrl, 32'h1);
+      clear_cycle = access_cycle;
+      step(gap % 7 == 6 ? gap : gap % 7);
+      read_counter(0, 1'b0, low);
+      expected = access_cycle - clear_cycle;
+      check(64'(low) == expected, $sformatf(
+            "RECORD read %0d cycles after a clear returned %0d", expected, low));
+      read_counter(CntActivity + gap % 4, 1'b0, low);
+      expected = 64'd15 * (access_cycle - clear_cycle);
+      check(64'(low) == expected, $sformatf("ACTIVITY read %0d, expected %0d", low, expected));
+      read_counter(CntActivity + gap % 4, 1'b1, high);
+      check(high == 32'd0, $sformatf("ACTIVITY high half %h after a clear", high));
+    end
+    event_mode = 0;
   endtask
 
   // Random traffic
@@ -1233,7 +1538,9 @@ module tb_regs;
         join_none
       end
 
-      // Reset the block at a random point of a transfer now and then
+      // Reset the block at a random point of a transfer now and then. The
+      // reset lasts two edges at least, as the synchronizer of the block
+      // gives, so the master has left the bus before the first cycle after it.
       if ($urandom_range(0, 999) < 2 && rst_n) begin
         resets++;
         fork
@@ -1241,7 +1548,7 @@ module tb_regs;
             step($urandom_range(0, 2));
             repeat ($urandom_range(1, 8)) #1ns;
             rst_n = 1'b0;
-            step($urandom_range(1, 4));
+            step($urandom_range(2, 5));
             rst_n = 1'b1;
           end
         join_none
@@ -1316,7 +1623,9 @@ module tb_regs;
     test_status();
     test_after_reset();
     test_reset_in_access();
+    test_wait_states();
     test_counter_every_event();
+    test_counter_timing();
     test_counter_clear();
     test_counter_carry();
     test_counter_race();
@@ -1328,7 +1637,8 @@ module tb_regs;
 
     $display("[tb_regs] checked %0d reads, %0d writes, %0d error responses, %0d reset cycles",
              checked_reads, checked_writes, checked_errors, checked_reset_cycles);
-    $display("[tb_regs] %0d transfers abandoned at a reset", aborted_transfers);
+    $display("[tb_regs] %0d transfers abandoned at a reset, %0d responses checked for timing",
+             aborted_transfers, checked_wait_states);
     $display("[tb_regs] %0d counter reads checked, %0d of them met the sweep write of their word",
              checked_counter_reads, held_write_reads);
     check(
