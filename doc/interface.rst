@@ -361,13 +361,49 @@ during reset.
 APB4 slave
 ~~~~~~~~~~
 
-The register port is an APB4 slave with no wait states. ``pready_o`` is the
-block's synchronized reset, high from the first cycle after reset, so each
-transfer completes in its access phase. A write takes effect at the rising
-edge that ends its access phase, and a read returns the value before that
-edge. ``pslverr_o`` can be high only in an access phase with ``pready_o``
-high. ``prdata_o`` is zero unless ``psel_i`` is high, ``pwrite_i`` is low and
-the access has no error. ``PADDR[1:0]`` and ``pprot_i`` are ignored.
+The register port is an APB4 slave. Every APB input is registered on entry,
+and ``pready_o``, ``prdata_o`` and ``pslverr_o`` are driven from flops, so no
+combinational path runs from an input port to an output port. Every transfer
+therefore has at least one wait state. In the table, *a* is the first cycle of
+the access phase, which is the cycle after the setup phase.
+
+.. list-table:: Wait states per register group
+   :header-rows: 1
+   :widths: 32 12 14 42
+
+   * - Transfer
+     - Wait states
+     - ``pready_o`` high in
+     - Result
+   * - Write, to any address
+     - 1
+     - *a*\+1
+     - The write takes effect at the rising edge that ends *a*.
+   * - Read outside the counter window
+     - 1
+     - *a*\+1
+     - The value the register holds in *a*.
+   * - Read of COUNTER_LO\ *k* or COUNTER_HI\ *k*
+     - 2
+     - *a*\+2
+     - The count of the events whose event cycle is *a*\-1 or earlier.
+
+An error (an unmapped address, or a write to a read-only register) has the
+wait states of its kind. ``pslverr_o`` is then high in the ``pready_o`` cycle
+and the read data is zero. ``pslverr_o`` is high only in a ``pready_o``
+cycle, and ``prdata_o`` is zero except in the ``pready_o`` cycle of a read
+without error. ``pready_o`` is low in setup phases, in idle cycles and during
+reset. ``PADDR[1:0]`` and ``pprot_i`` are ignored.
+
+You can start the next setup phase in the cycle after ``pready_o``, so
+transfers back to back take three cycles each, or four for a counter read. A
+read that follows a write in this way returns the written value.
+
+The inputs are registered during reset too. A setup phase in the last cycle
+of reset, or an access phase held through reset, starts a transfer whose
+cycle *a* is the first cycle after reset, and you must hold such a transfer
+until ``pready_o``. A master that gives up a transfer at reset must
+therefore leave the bus idle before the last cycle of reset.
 
 Registers
 ---------
@@ -613,9 +649,9 @@ Every other offset is unmapped.
      - 0
      - Bits 47:32 of event counter *k* (see Event counters).
 
-A register write in the access phase of cycle *w* is used by every decision
-made in cycle *w*\+1 or later. The decisions that read each field are made in
-these cycles.
+A register write whose access phase begins in cycle *w* is used by every
+decision made in cycle *w*\+1 or later. The decisions that read each field
+are made in these cycles.
 
 .. list-table:: Cycle in which each field is read
    :header-rows: 1
@@ -639,11 +675,11 @@ these cycles.
    * - WINDOW, UNUSED_THRESHOLD
      - every cycle (throttle)
    * - CLEAR
-     - the access cycle of the write (see Event counters)
+     - the first access cycle of the write (see Event counters)
 
-A read of STATUS or THROTTLE_STATE\ *e* returns the state at the start of its
-access cycle, so an event in that cycle shows in the next read. Counter reads
-follow the rule in Event counters.
+A read of STATUS or THROTTLE_STATE\ *e* returns the state held in the first
+cycle of its access phase, so an event in that cycle shows in the next read.
+Counter reads follow the rule in Event counters.
 
 Feedback throttle
 ~~~~~~~~~~~~~~~~~
@@ -837,8 +873,8 @@ are in THROTTLE_STATE\ *e* for the current window.
      - A metadata response whose tag is not outstanding.
      - the response
 
-A read whose access phase is in cycle *a* returns the count of the events
-whose event cycle is *a*\-2 or earlier. Between two clears or resets, a later
+A read whose access phase begins in cycle *a* returns the count of the events
+whose event cycle is *a*\-1 or earlier, with ``pready_o`` high in *a*\+2. Between two clears or resets, a later
 read of a counter never returns less than an earlier one, unless the counter
 has wrapped from 2\ :sup:`48`\-1 to 0.
 
@@ -850,8 +886,9 @@ the next COUNTER_LO read, so a low read followed by a high read of the same
 counter always gives one 48-bit value, even while the counter moves.
 
 Reset sets every counter to zero, and the events of the first cycle after
-reset are the first to count. A read in that cycle returns zero. A write of
-COUNTER_CTRL.CLEAR in access cycle *w* discards every event of cycle *w*\-1
+reset are the first to count. A read whose access phase begins in that cycle
+returns zero. A write of COUNTER_CTRL.CLEAR whose access phase begins in cycle
+*w* discards every event of cycle *w*\-1
 and earlier, keeps the events of cycle *w* and later, and empties the high
 latch.
 

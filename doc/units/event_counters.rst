@@ -9,8 +9,9 @@ first writes it. The counter list and the read rules seen through APB are in
 the interface specification.
 
 The counters are the module ``yd_event_counters``, instanced as
-``u_counters`` in ``yd_regs``. The register block decodes the APB address
-and passes the counter access to it, and it returns the counter read data.
+``u_counters`` in ``yd_regs``. The register block decodes the registered APB
+address and passes the counter access to it, and it returns the counter read
+data one cycle later.
 
 .. list-table:: Ports of ``yd_event_counters``
    :header-rows: 1
@@ -25,22 +26,19 @@ and passes the counter access to it, and it returns the counter read data.
    * - ``events_i``
      - in
      - Events of the cycle (``yd_events_t``)
-   * - ``setup_i``
-     - in
-     - Setup phase of an APB read in the counter window, outside reset
    * - ``read_i``
      - in
-     - Access phase of an APB read in the counter window
+     - First access cycle of an APB read in the counter window
    * - ``clear_i``
      - in
-     - Write of the clear bit of COUNTER_CTRL
+     - First access cycle of a write of the clear bit of COUNTER_CTRL
    * - ``index_i``, ``hi_i``
      - in
-     - Counter index and half, from address bits 7:3 and 2
+     - Counter index and half, from registered address bits 7:3 and 2
    * - ``image_o``
      - out
-     - Counter read data, which ``yd_regs`` drives onto PRDATA for a read in
-       the counter window
+     - Counter read data in the cycle after ``read_i``, which ``yd_regs``
+       registers for PRDATA
 
 Events
 ~~~~~~
@@ -88,14 +86,14 @@ Pre-counters and sweep
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The step of each counter is registered, so an event of cycle *t* reaches its
-pre-counter at the end of *t*\+1. In every cycle that is not the setup phase
-of a counter read, the sweep reads the next word of the register file. In
+pre-counter at the end of *t*\+1. In every cycle in which no counter read
+takes the read port, the sweep reads the next word of the register file. In
 the cycle after, it adds the word, or zero while the word's zero flag is set,
 to the pre-counter, writes the sum back, clears the zero flag and reloads the
 pre-counter with that cycle's step only.
 
-APB setup phases never come back to back, so the sweep reads every word at
-least once in 64 cycles. A write is held for one cycle when it meets a read
+Counter reads take the read port at least four cycles apart, so the sweep
+reads every word at least once in 64 cycles. A write is held for one cycle when it meets a read
 of its own word (see below), so a pre-counter is emptied at least once in
 65 cycles. Each pre-counter is sized for 65 cycles of its largest step. The
 assertion ``PreCountOverflow`` checks the carry out of every pre-counter, and
@@ -129,40 +127,91 @@ assertion ``PreCountOverflow`` checks the carry out of every pre-counter, and
 Reads
 ~~~~~
 
-The setup phase of a counter read takes the register file's read port for
-its word, and the index is registered. In the access phase the same adder
-forms the word plus the pre-counter, and the low half goes to PRDATA. A low
-read also latches bits 47:32 with the counter index. A high read returns the
-latched bits when the index matches and the current bits otherwise. A clear
-or a reset empties the latch.
+``yd_regs`` registers every APB input and starts a transfer in the cycle in
+which the registered copy shows its setup phase. That cycle is *a*, the first
+access cycle at the port. Three flops follow the transfer: ``count_wait_q``
+for the wait cycle of a counter read, ``pready_q``, which drives
+``pready_o``, and ``tail_q`` for the cycle in which the registered copy still
+shows the answered access phase. No transfer starts while one of them is
+set. ``prdata_o`` and ``pslverr_o`` come from flops that are loaded in
+every cycle, with zero outside a response.
 
-If the sweep is about to write the same word in the setup cycle, the write
-waits one cycle and is made in the access phase from the same sum that the
-read returns. The read therefore never sees the old word with an emptied
-pre-counter, and a later read never returns less. An access phase held
-through reset has no setup read, but every zero flag and pre-counter is
-clear in the first cycle after reset, so it returns zero.
+.. list-table:: Transfer pipeline of ``yd_regs``
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Transfer
+     - Cycle *a*
+     - Cycle *a*\+1
+     - Cycle *a*\+2
+   * - Write
+     - Decode and write, clamped word stored at the end of *a*
+     - ``pready_o``
+     -
+   * - Read outside the counter window
+     - Decode, image loaded into the PRDATA flops
+     - ``pready_o``
+     -
+   * - Counter read
+     - ``read_i``, register file read
+     - Sum formed and loaded into the PRDATA flops, low half latched
+     - ``pready_o``
+
+A counter read takes the register file's read port in *a* for its word. In
+*a*\+1 the adder forms the word plus the pre-counter, which by then holds the
+events up to *a*\-1, and the low or high half is loaded into the PRDATA
+flops. A low read also latches bits 47:32 with the counter index in *a*\+1.
+A high read returns the latched bits when the index matches and the current
+bits otherwise. A clear or a reset empties the latch.
+
+If the sweep is about to write the same word in *a*, the write waits one
+cycle and is made in *a*\+1 from the same sum that the read returns. The
+read therefore never sees the old word with an emptied pre-counter, and a
+later read never returns less.
 
 The clear bit sets every zero flag and empties every pre-counter at the end
-of its access cycle. A sweep write in that cycle is made but is ignored,
-because the zero flag of its word is set.
+of the first access cycle of its write. A sweep write in that cycle is made
+but is ignored, because the zero flag of its word is set. A clear never falls
+in *a*\+1 of a counter read, because no transfer starts in that cycle.
+
+The bus flops take no reset and load during reset too. A transfer whose
+setup phase is in the last cycle of reset, or whose access phase is held
+through reset, therefore starts in the first cycle after reset, and a counter
+read started there returns zero because every zero flag and pre-counter is
+clear.
+
+Register-file collisions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register file returns no defined word for a read of the address that is
+written in the same cycle. Every word that the unit uses avoids that case:
+
+* The sweep writes word *i* in the cycle in which it reads word *i*\+1, so
+  its own read and write never meet.
+* A counter read that takes the read port in the cycle in which the sweep
+  writes the same word holds the write for one cycle. The held write then
+  stores the sum that the read returns, so the word read is never the one
+  being written.
+
+The assertion ``ram_collision`` checks that no read and write of one address
+fall in one cycle, and the unit testbench runs clean with ``+ram_collisions``.
 
 Clock gates
 ~~~~~~~~~~~
 
 Each configuration word of ``yd_regs`` is stored behind its own
-``yd_clock_gate``, so its fields need no hold path. The gate opens in the
-access phase of an APB write to its word, and the field values are formed
-from the merged and clamped write data whatever the address. Every gate is
-also open while the reset is asserted. The flops take their reset values
-through the asynchronous reset, but a simulation that starts with the reset
-already low sees no reset edge, and the open gate then loads the reset
-values at the first clock edge. The high half latched at a low counter read
-has a gate of its own in ``yd_event_counters``. Every gate takes
-``test_en_i``, which forces it open. The configuration words have no hold
-path, so while ``test_en_i`` is high every word loads the merged bus data at
-each edge. The unit testbench checks exactly that, and that the words hold
-again once ``test_en_i`` falls.
+``yd_clock_gate``, so its fields need no hold path. The gate opens in cycle
+*a* of an APB write to its word, and the field values are formed from the
+merged and clamped write data whatever the address. Every gate is also open
+while the reset is asserted. The flops take their reset values through the
+asynchronous reset, but a simulation that starts with the reset already low
+sees no reset edge, and the open gate then loads the reset values at the
+first clock edge. The high half latched at a low counter read has a gate of
+its own in ``yd_event_counters``. Every gate takes ``test_en_i``, which
+forces it open. The configuration words have no hold path, so while
+``test_en_i`` is high every word loads the merged data of the registered bus
+at each edge. The unit testbench checks exactly that, and that the words
+hold again once ``test_en_i`` falls.
 
 .. list-table:: Clock gates of ``yd_regs``
    :header-rows: 1
@@ -173,36 +222,40 @@ again once ``test_en_i`` falls.
      - Enable
    * - CTRL
      - 7
-     - APB write access to CTRL, or reset
+     - Start of a write to CTRL, or reset
    * - THRESH
      - 18
-     - APB write access to THRESH, or reset
+     - Start of a write to THRESH, or reset
    * - DEGREE
      - 4
-     - APB write access to DEGREE, or reset
+     - Start of a write to DEGREE, or reset
    * - EPOCH
      - 8
-     - APB write access to EPOCH, or reset
+     - Start of a write to EPOCH, or reset
    * - DEAD
      - 8
-     - APB write access to DEAD, or reset
+     - Start of a write to DEAD, or reset
    * - CONGESTION
      - 18
-     - APB write access to CONGESTION, or reset
+     - Start of a write to CONGESTION, or reset
    * - THROTTLE
      - 16
-     - APB write access to THROTTLE, or reset
+     - Start of a write to THROTTLE, or reset
    * - Latched high half and its index
      - 21
-     - Access phase of a low counter read, or reset
+     - Sum cycle (*a*\+1) of a low counter read, or reset
 
-The enables come straight from ``psel_i``, ``penable_i``, ``pwrite_i`` and the
-address, because every configuration word is mapped and writable, so no error
-decode lies on the path. Assertions check that every group holds while its
-gate is closed and that one word at most is written in a cycle.
+Every enable is formed from flops. The write enables come from the
+registered select, write and address bits, and the three transfer flops,
+through the address compare. The latch enable comes from the registered read
+and half flags, and reset is the output of the reset synchronizer. Every word
+is mapped and writable, so no error decode lies on the write enables.
+Assertions check that every group holds while its gate is closed and that one
+word at most is written in a cycle.
 
 Unit synthesis of ``yd_regs`` with its counters (``YD_TOP=yd_regs`` with
-``syn/run_synth.sh``) gives 3,216 standard cells, 463 flops and 8 clock
-gates, with a worst register to register slack of 2,130 ps at 320 MHz at
-the slow corner. Most of the cells are the 32 pre-counters with their
+``syn/run_synth.sh``) gives 3,281 standard cells, 540 flops and 8 clock
+gates, with a worst register to register slack of 2,157 ps at 320 MHz at
+the slow corner. OpenSTA finds no path from any input port of the unit to
+any of its output ports. Most of the cells are the 32 pre-counters with their
 registered steps, which change in every cycle and gain nothing from a gate.

@@ -20,7 +20,8 @@ drives the caps into the routing of the allocation table.
    * - ``fb_unused_i``, ``fb_late_i``
      - in
      - ``yd_feedback_t``
-     - Feedback ports of the block, counted in the cycle they are valid
+     - Feedback ports of the block as ``yd_pf`` registers them on entry, so
+       an event on a port in cycle *t* is counted in cycle *t*\+1
    * - ``issued_i``
      - in
      - 4
