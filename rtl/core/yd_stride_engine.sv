@@ -34,16 +34,6 @@ module yd_stride_engine
     output logic       busy_o
 );
 
-  // Engine clock
-  logic engine_clk;
-
-  yd_clock_gate u_engine_gate (
-      .clk_i    (clk_i),
-      .en_i     (clk_en_i),
-      .test_en_i(test_en_i),
-      .clk_o    (engine_clk)
-  );
-
   // Table geometry and entry fields
   localparam int unsigned Entries = 128;
   localparam int unsigned IndexW = $clog2(Entries);
@@ -99,6 +89,8 @@ module yd_stride_engine
 
   // Read stage (n+1)
   logic                              read_en;
+  logic                              read_collides;
+  logic                              table_read;
   index_t                            read_index;
   logic                              read_q;
   index_t                            read_index_q;
@@ -131,11 +123,11 @@ module yd_stride_engine
 
   // New job
   logic                              job_valid;
+  logic                              generate_wanted;
   yd_degree_t                        job_count;
   yd_offset_t                        job_first;
   job_t                              job;
   logic                              drop;
-  logic                              take;
   logic                              launch;
 
   // Table write and forwarding
@@ -147,6 +139,12 @@ module yd_stride_engine
   entry_t                            retire_entry_q;
   logic           [     Entries-1:0] entry_valid_q;
   logic           [     Entries-1:0] entry_valid_d;
+
+  // Clock gates
+  logic                              engine_clk;
+  logic                              info_enable;
+  logic                              progress_enable;
+  logic                              bypass_enable;
 
   // Generator
   logic                              cur_valid_q;
@@ -173,6 +171,8 @@ module yd_stride_engine
   logic                              buffer_full;
   logic                              wait_push;
   logic                              wait_pop;
+  logic           [  WaitCountW-1:0] wait_after_pop;
+  logic                              wait_read;
   logic           [$bits(job_t)-1:0] wait_data;
   job_t                              wait_head;
   logic                              bypass_load;
@@ -180,9 +180,22 @@ module yd_stride_engine
   logic                              bypass_valid_q;
   job_t                              bypass_q;
 
+  // Open the engine clock for the flops without a group enable
+  yd_clock_gate u_engine_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (engine_clk)
+  );
+
   // Launch the table read in n+1
   assign read_en = demand_i.valid && lookup_train_i;
   assign read_index = demand_i.pc_hash[IndexW-1:0];
+
+  // Skip the macro read of the entry written in this cycle. The training in
+  // n+2 takes that entry from the retire register instead.
+  assign read_collides = write_valid_q && (write_index_q == read_index);
+  assign table_read = read_en && !read_collides;
 
   always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,8 +213,8 @@ module yd_stride_engine
       .DEPTH(Entries),
       .WIDTH(WordW)
   ) u_table (
-      .clk_i    (engine_clk),
-      .rd_en_i  (read_en),
+      .clk_i    (clk_i),
+      .rd_en_i  (table_read),
       .rd_addr_i(read_index),
       .rd_data_o(read_data),
       .wr_en_i  (write_valid_q),
@@ -216,7 +229,8 @@ module yd_stride_engine
   assign line = routed_i.demand.line;
 
   // Forward the writes the macro read could not see. The write issued this
-  // cycle is newer than the one issued last cycle.
+  // cycle is newer than the one issued last cycle, which is also the one a
+  // skipped read would have returned.
   assign forward_new = write_valid_q && (write_index_q == index);
   assign forward_old = retire_valid_q && (retire_index_q == index);
 
@@ -260,7 +274,7 @@ module yd_stride_engine
       entry_new.stride = '0;
       entry_new.conf   = '0;
     end
-    entry_new.generated = job_valid ? clamp.reach : generated_base;
+    entry_new.generated = launch ? clamp.reach : generated_base;
   end
 
   // Generation keeps the stored stride, because it needs a confidence of two
@@ -291,7 +305,8 @@ module yd_stride_engine
   );
 
   // Size the new job
-  assign job_valid = train && generate_ok && (clamp.reach > generated_base);
+  assign generate_wanted = train && generate_ok;
+  assign job_valid = generate_wanted && (clamp.reach > generated_base);
   assign job_count = clamp.reach - generated_base;
   assign job_first = step[generated_base+1'b1];
 
@@ -305,20 +320,20 @@ module yd_stride_engine
     job.remaining = job_count;
   end
 
-  // Drop a demand whose job finds every buffer slot taken. The job on the
-  // output with two candidates after it and seven waiting fill the buffer, and
-  // so do a job ending on the output and eight waiting, of which the head has
-  // two or more candidates.
+  // Drop the job of a demand that finds every buffer slot taken. The job on
+  // the output with two candidates after it and seven waiting fill the buffer,
+  // and so do a job ending on the output and eight waiting, of which the head
+  // has two or more candidates. The demand still trains and keeps its old
+  // generated count, so its next demand regenerates the lines.
   assign cur_done = !cur_valid_q || (cur_q.remaining == '0);
   assign wait_empty = (wait_count_q == '0);
   assign buffer_full = (cur_valid_q && cur_q.remaining >= 2 &&
                       wait_count_q == WaitCountW'(WaitDepth - 1)) ||
       (cur_done && wait_count_q == WaitCountW'(WaitDepth) && wait_head.remaining >= 2);
   assign drop = job_valid && buffer_full;
-  assign take = train && !drop;
-  assign launch = job_valid && take;
+  assign launch = job_valid && !buffer_full;
 
-  assign train_drop_o = train && drop;
+  assign train_drop_o = drop;
 
   // Register the table write for n+3
   always_ff @(posedge engine_clk or negedge rst_ni) begin
@@ -326,7 +341,7 @@ module yd_stride_engine
       write_valid_q  <= 1'b0;
       retire_valid_q <= 1'b0;
     end else begin
-      write_valid_q  <= take && !(hit && delta_zero);
+      write_valid_q  <= train && !(hit && delta_zero);
       retire_valid_q <= write_valid_q;
     end
   end
@@ -343,14 +358,14 @@ module yd_stride_engine
     if (!rst_ni) begin
       page_cut_q <= '0;
     end else begin
-      page_cut_q <= (take && generate_ok) ? clamp.cut : '0;
+      page_cut_q <= (generate_wanted && !drop) ? clamp.cut : '0;
     end
   end
 
   // Set a valid bit on allocation, clear all on a flush
   always_comb begin
     entry_valid_d = entry_valid_q;
-    if (take && !hit) begin
+    if (train && !hit) begin
       entry_valid_d[index] = 1'b1;
     end
     if (flush_i) begin
@@ -398,17 +413,19 @@ module yd_stride_engine
   // demand, so they settle early in the cycle.
   assign info_load = cur_done && (train || !wait_empty);
   assign progress_load = cur_valid_q || train;
+  assign info_enable = clk_en_i && info_load;
+  assign progress_enable = clk_en_i && progress_load;
 
   yd_clock_gate u_info_gate (
-      .clk_i    (engine_clk),
-      .en_i     (info_load),
+      .clk_i    (clk_i),
+      .en_i     (info_enable),
       .test_en_i(test_en_i),
       .clk_o    (info_clk)
   );
 
   yd_clock_gate u_progress_gate (
-      .clk_i    (engine_clk),
-      .en_i     (progress_load),
+      .clk_i    (clk_i),
+      .en_i     (progress_enable),
       .test_en_i(test_en_i),
       .clk_o    (progress_clk)
   );
@@ -445,14 +462,18 @@ module yd_stride_engine
   end
 
   // Keep the waiting jobs in a register file and read the next head a cycle
-  // ahead. A job written in the cycle of that read is not seen by it, so the
-  // job that becomes the head on its push also goes to a bypass register.
+  // ahead. The job that becomes the head on its push goes to a bypass
+  // register instead, and the read is skipped, because its slot is the one
+  // being written. No read is made either while no other job waits.
+  assign wait_after_pop = wait_count_q - WaitCountW'(wait_pop);
+  assign wait_read = (wait_after_pop != '0);
+
   yd_ram_1r1w #(
       .DEPTH(WaitSlots),
       .WIDTH($bits(job_t))
   ) u_wait (
-      .clk_i    (engine_clk),
-      .rd_en_i  (1'b1),
+      .clk_i    (clk_i),
+      .rd_en_i  (wait_read),
       .rd_addr_i(wait_head_d),
       .rd_data_o(wait_data),
       .wr_en_i  (wait_push),
@@ -461,10 +482,11 @@ module yd_stride_engine
   );
 
   assign bypass_load = train && (wait_empty || (wait_count_q == WaitCountW'(1) && cur_done));
+  assign bypass_enable = clk_en_i && bypass_load;
 
   yd_clock_gate u_bypass_gate (
-      .clk_i    (engine_clk),
-      .en_i     (bypass_load),
+      .clk_i    (clk_i),
+      .en_i     (bypass_enable),
       .test_en_i(test_en_i),
       .clk_o    (bypass_clk)
   );
@@ -477,7 +499,7 @@ module yd_stride_engine
     if (!rst_ni) begin
       bypass_valid_q <= 1'b0;
     end else begin
-      bypass_valid_q <= wait_push && (wait_count_q == WaitCountW'(wait_pop));
+      bypass_valid_q <= wait_push && !wait_read;
     end
   end
 
@@ -505,7 +527,7 @@ module yd_stride_engine
   // first edge has no past sample
   logic hold_armed_q;
 
-  always_ff @(posedge engine_clk or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_armed_q <= 1'b0;
     end else begin
@@ -554,6 +576,27 @@ module yd_stride_engine
   assign engine_quiet  = !cand_valid_o && !table_write_o && (page_cut_o == '0);
   assign progress_bits = {offset_q, remaining_q};
 
+  // Collect the flops on the engine clock
+  logic [Entries-1:0] engine_valid_bits;
+  logic [$bits(write_entry_q)+$bits(retire_entry_q)-1:0] engine_entry_bits;
+  logic [2*IndexW-1:0] engine_index_bits;
+  logic [$bits(page_cut_q)+2*WaitPtrW+WaitCountW+5-1:0] engine_control_bits;
+
+  assign engine_valid_bits = entry_valid_q;
+  assign engine_entry_bits = {write_entry_q, retire_entry_q};
+  assign engine_index_bits = {write_index_q, retire_index_q};
+  assign engine_control_bits = {
+    page_cut_q,
+    wait_head_q,
+    wait_tail_q,
+    wait_count_q,
+    read_q,
+    write_valid_q,
+    retire_valid_q,
+    cur_valid_q,
+    bypass_valid_q
+  };
+
   // Keep a copy of each waiting job to check the register file read
   job_t wait_copy_q[WaitSlots];
 
@@ -589,13 +632,31 @@ module yd_stride_engine
   `YD_ASSERT(bypass_loaded, wait_push && (wait_count_q == WaitCountW'(wait_pop)) |-> bypass_load)
 
   // Gated storage holds while its gate is closed
-  `YD_ASSERT(info_hold, hold_armed_q && !$past(info_load) |-> $stable(info_q))
-  `YD_ASSERT(progress_hold, hold_armed_q && !$past(progress_load) |-> $stable(progress_bits))
-  `YD_ASSERT(bypass_hold, hold_armed_q && !$past(bypass_load) |-> $stable(bypass_q))
-  `YD_ASSERT(info_load_covers, cur_valid_d |-> cur_d.info == (info_load ? info_d : info_q))
+  `YD_ASSERT(engine_hold,
+             hold_armed_q && !$past(clk_en_i || test_en_i) |-> $stable(engine_valid_bits) &&
+                 $stable(engine_entry_bits) && $stable(engine_index_bits) &&
+                 $stable(engine_control_bits))
+  `YD_ASSERT(info_hold, hold_armed_q && !$past(info_enable || test_en_i) |-> $stable(info_q))
+  `YD_ASSERT(progress_hold,
+             hold_armed_q && !$past(progress_enable || test_en_i) |-> $stable(progress_bits))
+  `YD_ASSERT(bypass_hold, hold_armed_q && !$past(bypass_enable || test_en_i) |-> $stable(bypass_q))
+  `YD_ASSERT(info_load_covers, cur_valid_d |-> cur_d.info == (info_enable ? info_d : info_q))
   `YD_ASSERT(
       progress_load_covers,
-      cur_valid_d && !progress_load |-> {cur_d.offset, cur_d.remaining} == {offset_q, remaining_q})
+      cur_valid_d && !progress_enable |-> {cur_d.offset, cur_d.remaining} == {offset_q, remaining_q})
+
+  // Register files and work only while the engine clock runs
+  `YD_ASSERT_NEVER(busy_gated, busy_o && !clk_en_i)
+  `YD_ASSERT_NEVER(train_gated, train && !clk_en_i)
+  `YD_ASSERT_NEVER(table_enable_gated, (read_en || write_valid_q) && !clk_en_i)
+  `YD_ASSERT_NEVER(wait_enable_gated, (wait_read || wait_push) && !clk_en_i)
+
+  // No register file read meets a write of its own address
+  `YD_ASSERT_NEVER(table_collision,
+                   table_read && write_valid_q && (write_index_q == read_index))
+  `YD_ASSERT_NEVER(wait_collision, wait_read && wait_push && (wait_head_d == wait_tail_q))
+  `YD_ASSERT(skipped_read_forwarded, read_en && read_collides |=> forward_old)
+  `YD_ASSERT(wait_read_used, wait_pop && !bypass_valid_q |-> $past(wait_read))
 
   // Page cut
   `YD_ASSERT(page_cut_in_range, page_cut_o <= MaxDegree)
@@ -621,5 +682,7 @@ module yd_stride_engine
   `YD_COVER(cover_page_cut, page_cut_o != '0)
   `YD_COVER(cover_forward_new, train && forward_new)
   `YD_COVER(cover_forward_old, train && forward_old && !forward_new)
+  `YD_COVER(cover_read_skipped, read_en && read_collides)
+  `YD_COVER(cover_drop_then_train, train_drop_o ##2 train && forward_old && delta_match)
 
 endmodule

@@ -1,5 +1,7 @@
 // Stride engine unit testbench
 // Plusargs: +SEED=<n> seeds the random phases (default 1).
+// +ram_collisions makes the register-file models print each read of an
+// address written in the same cycle.
 
 module tb_stride_engine;
   import yd_pkg::*;
@@ -33,6 +35,7 @@ module tb_stride_engine;
   } model_entry_t;
 
   logic       clk_i;
+  logic       clk_en_i;
   logic       rst_ni;
   yd_demand_t demand_i;
   logic       lookup_train_i;
@@ -48,7 +51,7 @@ module tb_stride_engine;
 
   yd_stride_engine u_dut (
       .clk_i         (clk_i),
-      .clk_en_i(1'b1),
+      .clk_en_i      (clk_en_i),
       .rst_ni        (rst_ni),
       .test_en_i     (1'b0),
       .demand_i      (demand_i),
@@ -82,9 +85,31 @@ module tb_stride_engine;
   longint demands_sent;
   longint cut_seen;
   longint cut_triggers;
+  longint gated_cycles;
+  longint enabled_cycles;
   int cand_count[yd_line_t];
+  typedef struct {
+    yd_pc_t   pc;
+    yd_line_t line;
+  } drop_record_t;
+  drop_record_t drop_log[$];
+  yd_cand_t cand_log[$];
+
+  // Table writes of the PCs under watch, decoded from the entry layout
+  localparam int unsigned WatchMax = 4;
+  int watch_count;
+  yd_pc_t watch_pc[WatchMax];
+  yd_line_t watch_start[WatchMax];
+  int watch_writes[WatchMax];
+  int interleaved_runs;
   longint first_cycle[yd_line_t];
   longint demand_cycle[yd_line_t];
+
+  // Engine enable: forced high, or opened as yd_pf opens it, for a valid
+  // record in n+1, a routed stride demand in n+2, busy_o, a flush or reset,
+  // and now and then for nothing (another engine's record or CLOCK_FORCE)
+  bit clock_gated;
+  int spurious_rate;
 
   // Free-running clock
   initial begin
@@ -249,18 +274,19 @@ module tb_stride_engine;
         end
       end
     end
+    // A dropped job still trains the entry, which keeps its generated count
     drop = (cands.size() != 0) && (job_left.size() == BufferJobs) && (job_left[0] > 1);
     if (drop) begin
-      write = 1'b0;
-      cut   = 0;
-      return 1'b1;
+      e.generated = e.generated - cands.size();
+      cands.delete();
+      cut = 0;
     end
     model_table[index] = e;
     if (cands.size() != 0) begin
       job_left.push_back(cands.size());
       foreach (cands[i]) expect_queue.push_back(cands[i]);
     end
-    return 1'b0;
+    return drop;
   endfunction
 
   function automatic string describe_mismatch(yd_cand_t got, yd_cand_t want);
@@ -291,6 +317,10 @@ module tb_stride_engine;
     lookup_train_i = s.valid && s.train;
     routed_i = to_routed(routed_stim);
     flush_i = s.flush;
+    clk_en_i = !clock_gated || s.valid || (routed_stim.valid && routed_stim.train) ||
+        busy_o === 1'b1 || s.flush || !rst_ni || ($urandom_range(0, 99) < spurious_rate);
+    if (clk_en_i) enabled_cycles++;
+    else gated_cycles++;
     #1;
 
     // Check the registered outputs against last cycle's prediction
@@ -309,11 +339,13 @@ module tb_stride_engine;
     if (table_write_o !== expect_write) begin
       error($sformatf("table_write_o %b, expected %b", table_write_o, expect_write));
     end
+    if (table_write_o === 1'b1) watch_write();
     if (table_read_o !== (s.valid && s.train)) begin
       error($sformatf("table_read_o %b, expected %b", table_read_o, s.valid && s.train));
     end
     if (cand_valid_o === 1'b1) begin
       cands_seen++;
+      cand_log.push_back(cand_o);
       if (cand_count.exists(cand_o.trigger)) cand_count[cand_o.trigger]++;
       else cand_count[cand_o.trigger] = 1;
       if (!first_cycle.exists(cand_o.trigger)) first_cycle[cand_o.trigger] = cycle;
@@ -324,7 +356,10 @@ module tb_stride_engine;
     if (train_drop_o !== drop) begin
       error($sformatf("train_drop_o %b, expected %b", train_drop_o, drop));
     end
-    if (drop) drops_seen++;
+    if (drop) begin
+      drops_seen++;
+      drop_log.push_back('{pc: routed_stim.pc, line: routed_stim.line});
+    end
     if (s.flush) begin
       for (int i = 0; i < Entries; i++) model_table[i].valid = 1'b0;
     end
@@ -347,6 +382,49 @@ module tb_stride_engine;
     routed_stim = s;
   endtask
 
+  // Check a table write of a watched PC. Its k-th demand walks one line up
+  // from its start, so the k-th write holds that line, stride 1 and the
+  // confidence of k matches.
+  task automatic watch_write();
+    logic [63:0] word;
+    logic [31:0] tag;
+    logic [15:0] last;
+    int stride;
+    int conf;
+    int generated;
+    int k;
+    int want_stride;
+    int want_conf;
+    word = u_dut.u_table.wr_data_i;
+    tag = word[60:29];
+    last = word[28:13];
+    stride = int'($signed(word[12:6]));
+    conf = int'(word[5:4]);
+    generated = int'(word[3:0]);
+    for (int w = 0; w < watch_count; w++) begin
+      if (tag != watch_pc[w][31:0]) continue;
+      k = watch_writes[w];
+      watch_writes[w]++;
+      want_stride = (k == 0) ? 0 : 1;
+      want_conf = (k < 3) ? k : 3;
+      if (last != 16'(watch_start[w] + yd_line_t'(k)) || stride != want_stride ||
+          conf != want_conf || generated > 9) begin
+        error($sformatf(
+              "PC %0d write %0d: last %h stride %0d conf %0d generated %0d, expected last %h stride %0d conf %0d",
+              w,
+              k,
+              last,
+              stride,
+              conf,
+              generated,
+              16'(watch_start[w] + yd_line_t'(k)),
+              want_stride,
+              want_conf
+              ));
+      end
+    end
+  endtask
+
   task automatic idle(int n);
     repeat (n) step(no_stim());
   endtask
@@ -367,6 +445,8 @@ module tb_stride_engine;
     cand_count.delete();
     first_cycle.delete();
     demand_cycle.delete();
+    drop_log.delete();
+    cand_log.delete();
   endtask
 
   function automatic int count_of(yd_line_t trigger);
@@ -382,6 +462,7 @@ module tb_stride_engine;
     lookup_train_i = 1'b0;
     routed_i = '0;
     flush_i = 1'b0;
+    clk_en_i = 1'b1;
     model_reset();
     #1;
     if (cand_valid_o !== 1'b0) error("cand_valid_o high during reset");
@@ -422,6 +503,13 @@ module tb_stride_engine;
     idle(8);
     step(demand(pc, base + 9, 0, 4, 2));
     idle(8);
+
+    // Come back after the engine enable has been low for a long time
+    idle(60);
+    step(demand(pc, base + 12, 0, 4, 2));
+    idle(8);
+    if (count_of(base + 12) != 1)
+      error($sformatf("demand after idling gave %0d candidates, expected 1", count_of(base + 12)));
     if (count_of(base) != 0 || count_of(base + 3) != 0) error("untrained demand generated");
     if (count_of(base + 6) != 4)
       error($sformatf("training demand gave %0d candidates, expected 4", count_of(base + 6)));
@@ -728,10 +816,122 @@ module tb_stride_engine;
     if (drops_seen - drops_before != 1) begin
       error($sformatf("%0d drops, expected exactly the tenth burst", drops_seen - drops_before));
     end
-    // The dropped demand left its entry untouched, so the next one sees a double stride
+    // The dropped demand still trained, so the next one confirms the stride
+    // and makes up four of the five dropped lines. The fifth is its own line.
     step(demand(pcs[9], base[9] + 50'd12, 1, 9, 3));
     step(demand(pcs[9], base[9] + 50'd16, 1, 9, 3));
     drain();
+    if (count_of(base[9] + 50'd12) != 4 || count_of(base[9] + 50'd16) != 0) begin
+      error($sformatf(
+            "after the drop: %0d and %0d candidates, expected 4 and 0",
+            count_of(
+                base[9] + 50'd12
+            ),
+            count_of(
+                base[9] + 50'd16
+            )
+            ));
+    end
+  endtask
+
+  // Several PCs alternate every cycle over unit-stride streams at degree 9.
+  // Every demand must train, so the stride and confidence never move, and
+  // each PC gets every line its demands reach, in order and once, except a
+  // line that only a dropped job could reach.
+  task automatic test_interleaved(int pcs_count, int demands_per_pc);
+    yd_pc_t pcs[WatchMax];
+    yd_line_t start[WatchMax];
+    bit hashes[int];
+    longint drops_before;
+    int gaps;
+    $display("[%0d] %0d PCs alternating every cycle, unit stride, degree 9", cycle, pcs_count);
+    clear_stats();
+    drops_before = drops_seen;
+    // Take fresh PCs and pages on every run
+    for (int k = 0; k < pcs_count; k++) begin
+      int n;
+      n = interleaved_runs * WatchMax + k;
+      pcs[k] = 47'h0b00_1000 + 47'(n * 47'h0404) + 47'(n * 47'h1_0000_0000);
+      start[k] = 50'h0c_0000_0000 + 50'(n) * 50'h100_0000 + 50'(17 * n + 5);
+      if (hashes.exists(int'(pc_fold(pcs[k]) % Entries))) error("interleaved PCs share an entry");
+      hashes[int'(pc_fold(pcs[k]) % Entries)] = 1'b1;
+      watch_pc[k] = pcs[k];
+      watch_start[k] = start[k];
+      watch_writes[k] = 0;
+    end
+    watch_count = pcs_count;
+    interleaved_runs++;
+
+    // Send one demand a cycle, round robin
+    for (int i = 0; i < demands_per_pc; i++) begin
+      for (int k = 0; k < pcs_count; k++) begin
+        step(demand(pcs[k], start[k] + yd_line_t'(i), 0, 9, 4 + k));
+      end
+    end
+    drain();
+    watch_count = 0;
+
+    // Compare each PC's candidate lines with the lines its demands reach
+    gaps = 0;
+    for (int k = 0; k < pcs_count; k++) begin
+      bit reached[yd_line_t];
+      bit dropped[yd_line_t];
+      yd_line_t previous;
+      bit have_previous;
+      int seen;
+      int missing;
+      if (watch_writes[k] != demands_per_pc) begin
+        error($sformatf("PC %0d: %0d table writes for %0d demands", k, watch_writes[k],
+                        demands_per_pc));
+      end
+
+      // The third demand is the first with confidence two
+      for (int i = 2; i < demands_per_pc; i++) begin
+        yd_line_t trigger;
+        trigger = start[k] + yd_line_t'(i);
+        for (int j = 1; j <= 9; j++) begin
+          if (same_page(trigger + yd_line_t'(j), trigger, 1'b0)) reached[trigger+yd_line_t'(j)] = 1'b1;
+        end
+      end
+      foreach (drop_log[d]) begin
+        if (drop_log[d].pc != pcs[k]) continue;
+        for (int j = 1; j <= 9; j++) begin
+          yd_line_t target;
+          target = drop_log[d].line + yd_line_t'(j);
+          if (same_page(target, drop_log[d].line, 1'b0)) dropped[target] = 1'b1;
+        end
+      end
+
+      // Lines in order, once, and only lines the demands reach
+      have_previous = 1'b0;
+      seen = 0;
+      foreach (cand_log[c]) begin
+        yd_line_t target;
+        if (cand_log[c].pc_hash != pc_fold(pcs[k])) continue;
+        target = cand_log[c].trigger + yd_line_t'(longint'($signed(cand_log[c].offset)));
+        seen++;
+        if (have_previous && target <= previous) begin
+          error($sformatf("PC %0d: line %h after %h", k, target, previous));
+        end
+        if (!reached.exists(target)) error($sformatf("PC %0d: line %h not reached", k, target));
+        else reached.delete(target);
+        previous = target;
+        have_previous = 1'b1;
+      end
+
+      // A line left out must lie in the reach of a dropped job
+      missing = 0;
+      foreach (reached[line]) begin
+        missing++;
+        if (!dropped.exists(line)) begin
+          error($sformatf("PC %0d: line %h skipped without a drop", k, line));
+        end
+      end
+      gaps += missing;
+      $display("[%0d]   PC %0d: %0d lines, %0d left out by drops", cycle, k, seen, missing);
+    end
+    $display("[%0d]   %0d demands, %0d drops", cycle, pcs_count * demands_per_pc,
+             drops_seen - drops_before);
   endtask
 
   task automatic test_flush();
@@ -825,6 +1025,12 @@ module tb_stride_engine;
     cut_seen = 0;
     cut_triggers = 0;
     demands_sent = 0;
+    gated_cycles = 0;
+    enabled_cycles = 0;
+    watch_count = 0;
+    interleaved_runs = 0;
+    clock_gated = 1'b1;
+    spurious_rate = 5;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("tb_stride_engine: seed %0d", seed);
 
@@ -833,6 +1039,7 @@ module tb_stride_engine;
     lookup_train_i = 1'b0;
     routed_i = '0;
     flush_i = 1'b0;
+    clk_en_i = 1'b1;
     model_reset();
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
@@ -846,14 +1053,26 @@ module tb_stride_engine;
     test_huge_pages();
     test_drop_rule();
     test_flush();
+    test_interleaved(2, 1500);
+    test_interleaved(3, 1500);
     reset_mid(2);
     test_first_timing();
+
+    // Alternate a forced and a gated engine enable over the random runs
     for (int r = 0; r < 4; r++) begin
+      clock_gated = (r % 2) == 1;
+      $display("[%0d] engine enable %s", cycle, clock_gated ? "gated" : "forced");
       test_random(seed * 1000 + r, 40000, r >= 2, 1'b0);
     end
+    clock_gated = 1'b1;
     test_random(seed * 1000 + 4, 20000, 1'b1, 1'b1);
+    clock_gated = 1'b0;
+    test_interleaved(2, 500);
 
     if (drops_seen == 0) error("no demand was dropped in the whole run");
+    if (gated_cycles == 0) error("the engine enable was never low");
+    $display("tb_stride_engine: engine enable low in %0d cycles, high in %0d", gated_cycles,
+             enabled_cycles);
     $display("tb_stride_engine: page cut %0d lines over %0d triggers", cut_seen, cut_triggers);
     if (errors != 0) begin
       $display("FAIL stride_engine: %0d errors", errors);
