@@ -723,11 +723,12 @@ module tb_top;
         flushes_applied++;
       end
       routed = routed_log[i].routed;
-      if (!routed.route.eng[YD_ENG_STRIDE].train || routed_log[i].train_drop) continue;
+      if (!routed.route.eng[YD_ENG_STRIDE].train) continue;
       index = routed.demand.pc_hash[6:0];
       if (stride_table[index] == null) stride_table[index] = new();
       stride_table[index].train(routed.demand.pc, routed.demand.line, routed.demand.huge,
-                                routed.route.eng[YD_ENG_STRIDE].degree, offsets);
+                                routed.route.eng[YD_ENG_STRIDE].degree, offsets,
+                                routed_log[i].train_drop);
       foreach (offsets[j]) begin
         yd_cand_t cand;
         cand.trigger = routed.demand.line;

@@ -120,9 +120,10 @@ package yd_tb_pkg;
       valid = 1'b0;
     endfunction
 
-    // Train on one routed demand and return the offsets it generates, nearest first
+    // Train on one routed demand and return the offsets it generates, nearest
+    // first. A dropped job generates nothing and keeps the generated count.
     function void train(yd_pc_t pc, yd_line_t line, logic huge_page, int unsigned degree,
-                        ref longint offsets[$]);
+                        ref longint offsets[$], input bit dropped = 1'b0);
       logic signed [15:0] delta;
       offsets.delete();
       if (!valid || tag != pc[31:0]) begin
@@ -152,7 +153,7 @@ package yd_tb_pkg;
         end
       end
       last = line[15:0];
-      if (conf < 2 || stride == 0) return;
+      if (conf < 2 || stride == 0 || dropped) return;
       for (int j = generated + 1; j <= int'(degree); j++) begin
         if (!same_page(line, line_add(line, longint'(j) * stride), huge_page)) break;
         offsets.push_back(longint'(j) * stride);

@@ -887,11 +887,11 @@ package yd_model_pkg;
       return drop_rule(trial(demand, degree, level));
     endfunction
 
-    // Train a routed demand that was taken and queue its job
+    // Train a routed demand and queue its job, unless the job is dropped
     function void take(yd_demand_t demand, int unsigned degree, yd_level_t level,
-                       ref yd_cand_t cands[$]);
+                       ref yd_cand_t cands[$], input bit dropped = 1'b0);
       cands.delete();
-      train(demand, degree, level, cands);
+      train(demand, degree, level, cands, dropped);
       if (wrote) writes++;
       if (cands.size() == 0) return;
       jobs.push_back(cands.size());
@@ -912,9 +912,10 @@ package yd_model_pkg;
       return pending.size() + 32'(out_valid);
     endfunction
 
-    // Train on one routed demand and append its candidates in order
+    // Train on one routed demand and append its candidates in order. A dropped
+    // job generates nothing and leaves the generated count at the base.
     function void train(yd_demand_t demand, int unsigned degree, yd_level_t level,
-                        ref yd_cand_t cands[$]);
+                        ref yd_cand_t cands[$], input bit dropped = 1'b0);
       int unsigned index;
       logic signed [15:0] delta16;
       int delta;
@@ -964,6 +965,7 @@ package yd_model_pkg;
 
       // Reach: the largest j up to the degree whose line stays in the trigger's page
       base  = generated[index];
+      if (dropped) return;
       reach = 0;
       for (int unsigned j = 1; j <= degree; j++) begin
         if (same_page(add_offset(demand.line, longint'(j) * stride[index]), demand.line,
@@ -1656,12 +1658,12 @@ package yd_model_pkg;
       );
     endfunction
 
-    // Routed demand of n+2 trained, unless dropped
+    // Routed demand of n+2 trained, its job generated unless dropped
     function void stride_train(yd_routed_t routed, bit dropped, ref yd_cand_t cands[$]);
       cands.delete();
-      if (!routed.demand.valid || !routed.route.eng[YD_ENG_STRIDE].train || dropped) return;
+      if (!routed.demand.valid || !routed.route.eng[YD_ENG_STRIDE].train) return;
       stride.take(routed.demand, 32'(routed.route.eng[YD_ENG_STRIDE].degree),
-                  routed.route.eng[YD_ENG_STRIDE].level, cands);
+                  routed.route.eng[YD_ENG_STRIDE].level, cands, dropped);
       page_cut_d[YD_ENG_STRIDE] = stride.cut;
     endfunction
 

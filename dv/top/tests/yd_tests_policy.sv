@@ -327,7 +327,7 @@ task automatic test_o1_stride_steady();
     bit steady;
     int seen;
     routed = routed_log[i].routed;
-    if (!routed.route.eng[YD_ENG_STRIDE].train || routed_log[i].train_drop) continue;
+    if (!routed.route.eng[YD_ENG_STRIDE].train) continue;
     index  = routed.demand.pc_hash[6:0];
     degree = routed.route.eng[YD_ENG_STRIDE].degree;
     if (stride_table[index] == null) stride_table[index] = new();
@@ -343,8 +343,8 @@ task automatic test_o1_stride_steady();
         routed.demand.huge
     );
     stride_table[index].train(routed.demand.pc, routed.demand.line, routed.demand.huge, degree,
-                              offsets);
-    if (!steady) continue;
+                              offsets, routed_log[i].train_drop);
+    if (!steady || routed_log[i].train_drop) continue;
     seen = 0;
     foreach (cand_log[c]) begin
       if (cand_log[c].cand.trigger == routed.demand.line &&
