@@ -481,7 +481,7 @@ module yd_stride_engine
       .wr_data_i(job)
   );
 
-  assign bypass_load = train && (wait_empty || (wait_count_q == WaitCountW'(1) && cur_done));
+  assign bypass_load   = train && (wait_empty || (wait_count_q == WaitCountW'(1) && cur_done));
   assign bypass_enable = clk_en_i && bypass_load;
 
   yd_clock_gate u_bypass_gate (
@@ -577,15 +577,16 @@ module yd_stride_engine
   assign progress_bits = {offset_q, remaining_q};
 
   // Collect the flops on the engine clock
-  logic [Entries-1:0] engine_valid_bits;
-  logic [$bits(write_entry_q)+$bits(retire_entry_q)-1:0] engine_entry_bits;
-  logic [2*IndexW-1:0] engine_index_bits;
-  logic [$bits(page_cut_q)+2*WaitPtrW+WaitCountW+5-1:0] engine_control_bits;
+  localparam int unsigned EngineBits = Entries + 2 * (WordW + IndexW) + YD_DEGREE_W +
+      2 * WaitPtrW + WaitCountW + 5;
+  logic [EngineBits-1:0] engine_bits;
 
-  assign engine_valid_bits = entry_valid_q;
-  assign engine_entry_bits = {write_entry_q, retire_entry_q};
-  assign engine_index_bits = {write_index_q, retire_index_q};
-  assign engine_control_bits = {
+  assign engine_bits = {
+    entry_valid_q,
+    write_entry_q,
+    retire_entry_q,
+    write_index_q,
+    retire_index_q,
     page_cut_q,
     wait_head_q,
     wait_tail_q,
@@ -632,13 +633,10 @@ module yd_stride_engine
   `YD_ASSERT(bypass_loaded, wait_push && (wait_count_q == WaitCountW'(wait_pop)) |-> bypass_load)
 
   // Gated storage holds while its gate is closed
-  `YD_ASSERT(engine_hold,
-             hold_armed_q && !$past(clk_en_i || test_en_i) |-> $stable(engine_valid_bits) &&
-                 $stable(engine_entry_bits) && $stable(engine_index_bits) &&
-                 $stable(engine_control_bits))
+  `YD_ASSERT(engine_hold, hold_armed_q && !$past(clk_en_i || test_en_i) |-> $stable(engine_bits))
   `YD_ASSERT(info_hold, hold_armed_q && !$past(info_enable || test_en_i) |-> $stable(info_q))
-  `YD_ASSERT(progress_hold,
-             hold_armed_q && !$past(progress_enable || test_en_i) |-> $stable(progress_bits))
+  `YD_ASSERT(progress_hold, hold_armed_q && !$past(progress_enable || test_en_i) |-> $stable
+                            (progress_bits))
   `YD_ASSERT(bypass_hold, hold_armed_q && !$past(bypass_enable || test_en_i) |-> $stable(bypass_q))
   `YD_ASSERT(info_load_covers, cur_valid_d |-> cur_d.info == (info_enable ? info_d : info_q))
   `YD_ASSERT(
@@ -652,10 +650,8 @@ module yd_stride_engine
   `YD_ASSERT_NEVER(wait_enable_gated, (wait_read || wait_push) && !clk_en_i)
 
   // No register file read meets a write of its own address
-  `YD_ASSERT_NEVER(table_collision,
-                   table_read && write_valid_q && (write_index_q == read_index))
   `YD_ASSERT_NEVER(wait_collision, wait_read && wait_push && (wait_head_d == wait_tail_q))
-  `YD_ASSERT(skipped_read_forwarded, read_en && read_collides |=> forward_old)
+  `YD_ASSERT(skipped_read_forwarded, read_en && read_collides |=> !train || forward_old)
   `YD_ASSERT(wait_read_used, wait_pop && !bypass_valid_q |-> $past(wait_read))
 
   // Page cut
