@@ -593,9 +593,10 @@ Training
 ~~~~~~~~
 
 The engine trains in *n*\+2 on every routed demand whose stride train bit is
-set and whose training is not dropped (see Generation buffer and drop rule),
-in the order the demands arrive, each on the entry as the previous training
-left it. With *L* the demand's line:
+set, in the order the demands arrive, each on the entry as the previous
+training left it. This holds at one demand a cycle from any number of PCs and
+whatever the generation buffer holds. A demand whose job is dropped (see
+Generation buffer and drop rule) still trains. With *L* the demand's line:
 
 * Miss (entry invalid or tag differs): the entry is written with the tag,
   last = *L*\[15:0], stride 0, confidence 0, generated 0, and its valid bit
@@ -613,10 +614,11 @@ left it. With *L* the demand's line:
   * last = *L*\[15:0] on every hit.
 
 The table read is launched in *n*\+1 for every demand whose stride train bit
-is set in ``lookup_route_o``, including one whose training is later dropped.
-The entry is written in *n*\+3 on every miss and every hit with a nonzero
-delta. A read in a later cycle gets the written entry by forwarding, so
-back-to-back demands of one PC train exactly as if they came far apart.
+is set in ``lookup_route_o``. The entry is written in *n*\+3 on every miss and
+every hit with a nonzero delta, including a demand whose job is dropped. A
+read in a later cycle gets the written entry by forwarding (see Stride
+storage), so demands of one PC one or two cycles apart train exactly as if
+they came far apart.
 ``table_read_o`` is high in the cycle of each read and ``table_write_o`` in
 the cycle of each write.
 
@@ -637,9 +639,21 @@ stride for *j* = base + 1 up to *K*, nearest first, and writes the generated
 count as *K*. If *K* is at or below the base, nothing is generated and the
 base is written.
 
+The generated count therefore covers only lines that were pushed or sit in
+the generation buffer. When a job is dropped, the base is written instead of
+*K*. The next demand of the PC on the same stride then starts at the dropped
+job's first line, so it makes up every dropped line that lies within its own
+reach and never generates a line twice. A dropped line is lost only when no
+later demand reaches it, for example the line of that next demand itself or a
+line that a stride change or a page edge leaves behind. For example, a
+dropped job of lines *L* + 1 to *L* + 9 at a unit stride and degree 9 is made
+up by the demand at *L* + 1, which generates *L* + 2 to *L* + 10. Only *L* + 1,
+the demand's own line, is not prefetched.
+
 The page cut of a generating demand is the number of *j* from base + 1 to *D*
 that lie beyond *K*, that is max(0, *D* - max(base, *K*)). A demand that does
-not generate, misses, repeats its last line or is dropped has a page cut of 0.
+not generate, misses, repeats its last line or has its job dropped has a page
+cut of 0.
 The page cut is registered with the first candidate and is on ``page_cut_o``
 in *n*\+3, whether or not a candidate is generated, and PAGE_DROP counts it.
 For example, a trained stride of +8 at degree 8 from position 40 of a 4 KB
@@ -661,17 +675,27 @@ jobs, the job being pushed and up to 7 waiting, and a demand that generates
 no line makes no job. Jobs are pushed in arrival order, one candidate a
 cycle, and the candidates of a job nearest first.
 
-A routed training demand is dropped in its *n*\+2 only if all three of these
-hold at the start of that cycle:
+The job of a routed training demand is dropped in its *n*\+2 only if all
+three of these hold at the start of that cycle:
 
-* Trained as if it were taken, it would generate at least one line.
+* The demand generates at least one line.
 * The job being pushed has two or more candidates left.
 * Seven jobs are waiting.
 
-A dropped training changes nothing. The entry is not written, no valid bit is
-set, no candidate is generated, and ``train_drop_o`` pulses in *n*\+2. The
-table read of *n*\+1 has still been made. A dropped training is never
-retried, and a demand that would generate nothing is never dropped.
+Only the generation is dropped. The demand trains as given under Training,
+writes its entry with the base as the generated count, and sets the valid
+bit of a miss. It pushes no candidate and has a page cut of 0.
+``train_drop_o`` pulses in *n*\+2 for every dropped job, and the event
+counter TRAIN_DROP1 counts these pulses, so for the stride engine it counts
+dropped jobs, not lost trainings. A demand that would generate nothing is
+never dropped.
+
+The buffer falls behind when the demands ask for more than one line a cycle
+over a stretch. Two or three PCs on unit strides at degree 9, one demand a
+cycle, ask for one line a cycle in steady state, and the bursts of 9 at each
+page start build a backlog that does not drain. Jobs are then dropped now and
+then and made up by the next demand of their PC, while the stride and
+confidence of every PC keep training as if the buffer were empty.
 ``busy_o`` is high while the engine holds work of a demand from its *n*\+2
 on: the training, the table write, or a job being pushed or waiting.
 The flush controller relies on this when it counts quiet cycles, and two
@@ -685,8 +709,16 @@ Stride storage
 
 The entries are one ``yd_ram_1r1w`` of 128 x 64. The read of *n*\+1 cannot
 see the writes of *n*\+2 and *n*\+3 that are still on their way, so the
-engine keeps the last two written entries in registers and forwards them,
-the newer first.
+engine keeps the last two written entries in a write register and a retire
+register and forwards them, the newer first.
+
+A ``yd_ram_1r1w`` read of an address that is written in the same cycle has
+no defined result, and the engine never makes one. The table read of a
+demand in *n*\+1 meets the table write of the demand trained in *n*, because
+that write is issued in *n*\+1. When the write register holds the same index,
+the macro read enable stays low, and the training in *n*\+2 takes the entry
+from the retire register, which holds that write by then. The read still
+counts on ``table_read_o``, so the table activity does not change.
 
 The candidate on ``cand_o`` is driven straight from the job it belongs to,
 which holds the job fields, the offset of that candidate and the number of
@@ -694,17 +726,30 @@ candidates after it. A job whose last candidate is on the output still
 occupies the buffer in that cycle, so up to eight jobs wait behind it and the
 drop rule above counts the job at the head as the one being pushed. The
 waiting jobs are a second ``yd_ram_1r1w`` of 8 x 85 (two 32 x 46 tiles),
-written at the tail and read at the head one cycle ahead of the pop. A job
-that becomes the head in the cycle it is written would be read too early, so
-it is also loaded into a bypass register and taken from there.
+written at the tail and read at the head one cycle ahead of the pop. The
+file is read only when a job will still wait after the cycle's pop, not
+counting a job pushed in the cycle. A job that becomes the head in the cycle
+it is written would be read from the slot being written, so the read is
+skipped, and the job is loaded into a bypass register and taken from there.
 
-The flops that share a write enable sit behind a ``yd_clock_gate``. Each
-enable is formed from registered state and the routed demand, so it settles
-early in the cycle. A gate may open in a cycle without a write, and the
-flops then load a value that is not read. ``test_en_i`` opens every gate for
-scan and reads low where it is not connected.
+Stride clock gates
+~~~~~~~~~~~~~~~~~~
 
-.. list-table:: Stride engine clock gates
+The engine takes the free-running ``clk_i`` and the engine enable
+``clk_en_i`` from ``yd_pf``. It has four clock gates, all ``yd_clock_gate``
+on ``clk_i``, so every flop is one gate level from the clock root. The
+engine gate is enabled by ``clk_en_i`` alone and clocks the flops that have
+no group enable: the valid bits, the read flag, the write and retire
+registers, the page cut, the valid flags of the job on the output and of the
+bypass register, and the buffer pointers and count. The valid bits, flags,
+pointers and count are reset. Each group gate is enabled by ``clk_en_i`` and
+the group's own enable. A group enable is formed from registered state and
+the routed demand, never from ``lookup_train_i``, so it settles early in the
+cycle. A gate may open in a cycle without a write, and the flops then load a
+value that is not read. ``test_en_i`` opens every gate for scan and reads low
+where it is not connected.
+
+.. list-table:: Stride engine group gates (each also needs ``clk_en_i``)
    :header-rows: 1
    :widths: 24 10 66
 
@@ -724,8 +769,19 @@ scan and reads low where it is not connected.
      - A routed stride training arrives while no job waits, or one waits and
        no candidate follows the one on the output
 
-The valid bits, the write and forwarding registers and the buffer pointers
-are on the engine clock. The valid bits and pointers are reset.
+Both register files take ``clk_i`` directly and have no gate. Their enables
+are never high while ``clk_en_i`` is low. A table read needs a demand in
+*n*\+1, and a table write, a push or a read of the waiting jobs needs a
+routed demand in *n*\+2 or ``busy_o``, and ``yd_pf`` raises ``clk_en_i`` for
+each of these. ``lookup_train_i`` drives only the table read enable and
+``table_read_o``. ``busy_o`` is the OR of the read flag, the table write flag
+and the valid flag of the job on the output.
+
+Assertions on ``clk_i`` check that every gated group, the engine group
+included, holds its value in a cycle after one with its gate enable low, that
+no register file enable, training or ``busy_o`` is high while ``clk_en_i`` is
+low, and that no read of either register file meets a write of its own
+address.
 
 Unit synthesis of ``yd_stride_engine`` (``YD_TOP=yd_stride_engine bash
 syn/run_synth.sh``) gives 3,467 standard cells and three register file
