@@ -245,14 +245,22 @@ stays low.
 Clock gates
 ~~~~~~~~~~~
 
-The flops that share a write enable sit behind a ``yd_clock_gate``, because
-an ASAP7 flop has no enable and a held bit would otherwise cost a hold
-multiplexer. A dropped training always hits, so an allocation is known from
-the routed demand and the registered lookup alone, and every enable below
-is formed from registered state and the routed demand. It therefore settles
-early in the cycle. A gate may open in a cycle without a write, and its flops
-then load a value that is never read. ``test_en_i`` opens every gate for scan
-and reads low where it is not connected.
+The engine takes the free-running ``clk_i`` and the engine enable
+``clk_en_i`` from ``yd_pf``. Every ``yd_clock_gate`` of the engine is driven
+by ``clk_i`` itself, so the clock tree sees one gate level. The flops that
+have no write enable of their own sit behind one gate enabled by
+``clk_en_i``. Each other group has a gate whose enable is ``clk_en_i`` ANDed
+with the group's own enable, because an ASAP7 flop has no enable and a held
+bit would otherwise cost a hold multiplexer.
+
+Every group enable is formed from flops and the routed demand, which the
+allocation table registers. The victim of the next allocation is kept
+one-hot in 32 flops, loaded from the next valid bits and order, so the tag
+gates need no search of the valid bits in their own cycle. A dropped training
+always hits, so an allocation is known from the routed demand and the
+registered lookup alone. A gate may open in a cycle without a write, and its
+flops then load a value that is never read. ``test_en_i`` opens every gate
+for scan and reads low where it is not connected.
 
 .. list-table:: Stream engine clock gates
    :header-rows: 1
@@ -261,21 +269,45 @@ and reads low where it is not connected.
    * - Group
      - Flops
      - Enable
+   * - Valid bits, order, next victim, lookup, write and forwarding
+       registers, page cut, job distance, buffer pointers
+     - 357
+     - ``clk_en_i``
    * - Tag and page size of tracker *i*, one gate each
      - 32 x 17
-     - A routed stream training misses and tracker *i* is the victim
+     - ``clk_en_i`` and a routed stream training misses with tracker *i* as
+       the victim
    * - Waiting job slot *k*, one gate each
      - 3 x 73
-     - A routed stream training arrives, the tail points at slot *k*, and
-       the buffer is not full or the job being pushed ends in the cycle
+     - ``clk_en_i`` and a routed stream training arrives, the tail points at
+       slot *k*, and the buffer is not full or the job being pushed ends in
+       the cycle
    * - Job fields of the job being pushed (trigger, page size, PC hash,
        level, direction, last distance)
      - 69
-     - No job is being pushed or it pushes its last candidate, and a routed
-       stream training arrives or a job waits
+     - ``clk_en_i`` and no job is being pushed or it pushes its last
+       candidate, and a routed stream training arrives or a job waits
 
-The valid bits, the order, the lookup and write registers, the distance of
-the job being pushed and the buffer pointers stay on the engine clock.
+Each group carries an assertion, sampled on ``clk_i``, that its flops keep
+their value in a cycle that follows one with its gate enable low.
+
+The word register file takes ``clk_i`` without a gate. Its read enable is the
+lookup of *n*\+1 and its write enable the write register of *n*\+3, and both
+are counted in ``activity_o``, so ``yd_pf`` checks them against
+``clk_en_i``. The engine also asserts that a read, a write, a training and a
+flush come only with ``clk_en_i`` high. ``busy_o`` is an OR of five flops.
+
+Register-file collisions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lookup read of *n*\+1 and the word write of an earlier training can name
+the same tracker in one cycle, and the read word is then undefined. The
+engine never uses such a word. The training in the next cycle takes the word
+of that tracker from the retire register, which holds the colliding write,
+or from the write register when a newer write of the same tracker is under
+way. A miss reads tracker 0 and may collide as well, but a miss uses no field
+of the word. ``+ram_collisions`` therefore can report collisions of
+``u_words``, and none of them reaches a tracker field.
 
 Cost
 ~~~~

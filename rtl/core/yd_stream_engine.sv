@@ -33,7 +33,9 @@ module yd_stream_engine
     output logic         busy_o
 );
 
-  // Engine clock
+  // Engine clock of the flops that load on every engine cycle. The group
+  // gates below also take the free clock, with clk_en_i in their enables, so
+  // the tree has one gate level.
   logic engine_clk;
 
   yd_clock_gate u_engine_gate (
@@ -97,8 +99,11 @@ module yd_stream_engine
   logic           [  Trackers-1:0] huge_q;
   tag_t           [  Trackers-1:0] tag_q;
   logic           [  Trackers-1:0] tracker_load;
+  logic           [  Trackers-1:0] tracker_gate_en;
   logic           [  Trackers-1:0] tracker_clk;
   logic           [  Trackers-1:0] victim_hot;
+  logic           [  Trackers-1:0] victim_hot_q;
+  logic           [  Trackers-1:0] victim_hot_d;
   index_t         [  Trackers-1:0] order_q;
   index_t         [  Trackers-1:0] order_d;
   logic           [  Trackers-1:0] order_match;
@@ -182,10 +187,12 @@ module yd_stream_engine
   job_info_t                       info_d;
   job_info_t                       info_q;
   logic                            info_load;
+  logic                            info_gate_en;
   logic                            info_clk;
   yd_degree_t                      next_q;
   job_t           [ WaitDepth-1:0] wait_q;
   logic           [ WaitDepth-1:0] wait_load;
+  logic           [ WaitDepth-1:0] wait_gate_en;
   logic           [ WaitDepth-1:0] wait_clk;
   logic           [  WaitPtrW-1:0] wait_head_q;
   logic           [  WaitPtrW-1:0] wait_tail_q;
@@ -249,7 +256,7 @@ module yd_stream_engine
       .DEPTH(Trackers),
       .WIDTH(WordW)
   ) u_words (
-      .clk_i    (engine_clk),
+      .clk_i    (clk_i),
       .rd_en_i  (read_en),
       .rd_addr_i(lookup_index),
       .rd_data_o(read_data),
@@ -382,24 +389,40 @@ module yd_stream_engine
     end
   end
 
-  // Clock each tracker's tag when it is the victim of an allocation. A drop
-  // needs a hit, so an allocation is known from the routed demand and the
-  // registered lookup, early in the cycle.
-  always_comb begin
-    victim_hot = '0;
-    if (any_invalid) begin
-      victim_hot = ~valid_q & (valid_q + 1'b1);
+  // Keep the next victim one-hot in flops, so the tag gate enables need no
+  // search of the valid bits or the order in their own cycle
+  function automatic logic [Trackers-1:0] victim_of(logic [Trackers-1:0] valid, index_t lru);
+    logic [Trackers-1:0] hot;
+    hot = '0;
+    if (!(&valid)) begin
+      hot = ~valid & (valid + 1'b1);
     end else begin
-      victim_hot[order_q[Trackers-1]] = 1'b1;
+      hot[lru] = 1'b1;
+    end
+    return hot;
+  endfunction
+
+  assign victim_hot_d = victim_of(valid_d, order_d[Trackers-1]);
+  assign victim_hot = victim_hot_q;
+
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_hot_q <= Trackers'(1);
+    end else begin
+      victim_hot_q <= victim_hot_d;
     end
   end
 
+  // Clock each tracker's tag when it is the victim of an allocation. A drop
+  // needs a hit, so an allocation is known from the routed demand and the
+  // registered lookup.
   for (genvar i = 0; i < Trackers; i++) begin : g_tracker
     assign tracker_load[i] = train && !hit && victim_hot[i];
+    assign tracker_gate_en[i] = clk_en_i && tracker_load[i];
 
     yd_clock_gate u_tracker_gate (
-        .clk_i    (engine_clk),
-        .en_i     (tracker_load[i]),
+        .clk_i    (clk_i),
+        .en_i     (tracker_gate_en[i]),
         .test_en_i(test_en_i),
         .clk_o    (tracker_clk[i])
     );
@@ -529,9 +552,11 @@ module yd_stream_engine
   assign info_load = (!cur_valid_q || cur_last) && (train || !wait_empty);
   assign info_d = (cur_valid_q && !wait_empty) ? wait_q[wait_head_q].info : job.info;
 
+  assign info_gate_en = clk_en_i && info_load;
+
   yd_clock_gate u_info_gate (
-      .clk_i    (engine_clk),
-      .en_i     (info_load),
+      .clk_i    (clk_i),
+      .en_i     (info_gate_en),
       .test_en_i(test_en_i),
       .clk_o    (info_clk)
   );
@@ -568,10 +593,11 @@ module yd_stream_engine
   // push only in the cycle it pops.
   for (genvar k = 0; k < WaitDepth; k++) begin : g_wait
     assign wait_load[k] = train && (wait_tail_q == WaitPtrW'(k)) && (!wait_full || cur_last);
+    assign wait_gate_en[k] = clk_en_i && wait_load[k];
 
     yd_clock_gate u_wait_gate (
-        .clk_i    (engine_clk),
-        .en_i     (wait_load[k]),
+        .clk_i    (clk_i),
+        .en_i     (wait_gate_en[k]),
         .test_en_i(test_en_i),
         .clk_o    (wait_clk[k])
     );
@@ -611,7 +637,7 @@ module yd_stream_engine
   // first edge has no past sample
   logic hold_armed_q;
 
-  always_ff @(posedge engine_clk or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_armed_q <= 1'b0;
     end else begin
@@ -725,18 +751,39 @@ module yd_stream_engine
   `YD_ASSERT(current_in_order, cur_valid_q |-> current_ok)
   `YD_ASSERT(job_size, launch |-> job.next <= job.info.last && job.info.last <= MaxDegree)
 
+  // Engine clock enable covers every table access and every input that trains
+  `YD_ASSERT(read_in_engine_clock, read_en |-> clk_en_i)
+  `YD_ASSERT(write_in_engine_clock, write_valid_q |-> clk_en_i)
+  `YD_ASSERT(train_in_engine_clock, train |-> clk_en_i)
+  `YD_ASSERT(flush_in_engine_clock, flush_i |-> clk_en_i)
+
   // Gated storage holds while its gate is closed, and opens for every write
-  `YD_ASSERT(info_hold, hold_armed_q && !$past(info_load) |-> $stable(info_q))
+  `YD_ASSERT(engine_table_hold,
+             hold_armed_q && !$past(clk_en_i || test_en_i) |->
+                 $stable({valid_q, order_q, victim_hot_q, alloc_valid_q, alloc_index_q}))
+  `YD_ASSERT(engine_pipe_hold,
+             hold_armed_q && !$past(clk_en_i || test_en_i) |->
+                 $stable({read_q, lookup_hit_q, lookup_index_q, same_region_q, write_valid_q,
+                          write_index_q, write_word_q, retire_valid_q, retire_index_q,
+                          retire_word_q}))
+  `YD_ASSERT(engine_job_hold,
+             hold_armed_q && !$past(clk_en_i || test_en_i) |->
+                 $stable({page_cut_q, cur_valid_q, next_q, wait_head_q, wait_tail_q,
+                          wait_count_q}))
+  `YD_ASSERT(info_hold, hold_armed_q && !$past(info_gate_en || test_en_i) |-> $stable(info_q))
   `YD_ASSERT(info_load_covers, cur_valid_d |-> cur_d.info == (info_load ? info_d : info_q))
   `YD_ASSERT(allocate_early, allocate == (train && !hit))
   `YD_ASSERT(victim_hot_select, allocate |-> victim_hot == (Trackers'(1) << select))
+  `YD_ASSERT(victim_hot_current, victim_hot_q == victim_of(valid_q, order_q[Trackers-1]))
   `YD_ASSERT(wait_push_loads, wait_push |-> wait_load[wait_tail_q])
   for (genvar i = 0; i < Trackers; i++) begin : g_tracker_check
     `YD_ASSERT(tracker_hold,
-               hold_armed_q && !$past(tracker_load[i]) |-> $stable({huge_q[i], tag_q[i]}))
+               hold_armed_q && !$past(tracker_gate_en[i] || test_en_i) |->
+                   $stable({huge_q[i], tag_q[i]}))
   end
   for (genvar k = 0; k < WaitDepth; k++) begin : g_wait_check
-    `YD_ASSERT(wait_hold, hold_armed_q && !$past(wait_load[k]) |-> $stable(wait_q[k]))
+    `YD_ASSERT(wait_hold,
+               hold_armed_q && !$past(wait_gate_en[k] || test_en_i) |-> $stable(wait_q[k]))
     `YD_ASSERT(wait_load_free, wait_load[k] && !wait_push |-> !wait_full || wait_pop)
   end
 
@@ -757,6 +804,7 @@ module yd_stream_engine
   `YD_ASSERT_KNOWN(activity_known, activity_o)
   `YD_ASSERT_KNOWN(busy_known, busy_o)
 
+  `YD_COVER(cover_engine_gate_closed, !clk_en_i && (|valid_q))
   `YD_COVER(cover_drop, train_drop_o)
   `YD_COVER(cover_wait_full, wait_full)
   `YD_COVER(cover_alloc_same, train && alloc_same)

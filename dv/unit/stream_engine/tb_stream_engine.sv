@@ -34,7 +34,6 @@ module tb_stream_engine;
   } model_tracker_t;
 
   logic         clk_i;
-  logic         clk_gated;
   logic         gate_en;
   logic         force_clock;
   logic         rst_ni;
@@ -49,21 +48,14 @@ module tb_stream_engine;
   yd_activity_t activity_o;
   logic         busy_o;
 
-  // Gate the engine clock the way the top does
+  // Drive the engine clock enable the way the top does
   assign gate_en = (demand_i.valid && lookup_train_i) ||
       (routed_i.demand.valid && routed_i.route.eng[YD_ENG_STREAM].train) || busy_o || flush_i ||
-      force_clock;
-
-  yd_clock_gate u_gate (
-      .clk_i    (clk_i),
-      .en_i     (gate_en),
-      .test_en_i(1'b0),
-      .clk_o    (clk_gated)
-  );
+      force_clock || !rst_ni;
 
   yd_stream_engine u_dut (
-      .clk_i         (clk_gated),
-      .clk_en_i(1'b1),
+      .clk_i         (clk_i),
+      .clk_en_i      (gate_en),
       .rst_ni        (rst_ni),
       .test_en_i     (1'b0),
       .demand_i      (demand_i),
