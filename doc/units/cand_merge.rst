@@ -1,13 +1,20 @@
 Merge storage
 ~~~~~~~~~~~~~
 
-Each engine's FIFO is four slots of 63 bits (line, PC hash and level), with a
-head pointer, a tail pointer and a count in reset flops. The engine ID is not stored, because the FIFO index
-names it. Each slot is a data register without reset behind its own
-``yd_clock_gate``, which a push into that slot opens. An ASAP7 flop has no
-enable, so a held bit would otherwise cost a hold multiplexer beside its
-flop. ``test_en_i`` opens every gate for scan, and it reads low where it is
-not connected.
+Each engine's FIFO holds four candidates in five slots of 63 bits (line, PC
+hash and level), with a head pointer, a tail pointer and a count in reset
+flops. The pointers run from 0 to 4 and wrap. The engine ID is not stored,
+because the FIFO index names it. Each slot is a data register without reset
+behind its own ``yd_clock_gate`` on ``clk_i``.
+
+The fifth slot keeps the slot at the tail free in every cycle, a full FIFO
+included. The tail slot therefore loads every arrival of its engine, and the
+gate enable is the engine's ``cand_valid_i``, which each engine drives from a
+flop, decoded with the tail pointer. Only a push moves the tail, so an
+arrival that is picked on arrival or dropped leaves a word in the free slot
+that is never read. The push itself depends on the arbitration of the same
+cycle, which is too deep for a gate enable. ``test_en_i`` opens every gate
+for scan, and it reads low where it is not connected.
 
 .. list-table:: Merge clock gates
    :header-rows: 1
@@ -17,8 +24,11 @@ not connected.
      - Flops
      - Enable
    * - Slot *k* of engine *e*, one gate each
-     - 16 x 63
-     - A candidate of engine *e* is stored and the tail points at slot *k*
+     - 20 x 63
+     - A candidate of engine *e* arrives and the tail points at slot *k*
+
+Each slot carries an assertion that it keeps its value in a cycle that
+follows one with its gate enable low. The merge has no register file.
 
 The merge checks by assertion that every candidate lies in its trigger's
 page, because the line is formed from the page offset bits alone.
@@ -29,6 +39,10 @@ and the PC hash.
 
 Cost
 ~~~~
+
+The figures below were measured with four slots per engine, each loaded only
+by a push. The fifth slot adds 252 flops, four clock gates and the pick terms
+of four more slots.
 
 Unit synthesis of ``yd_cand_merge`` (``YD_TOP=yd_cand_merge bash
 syn/run_synth.sh``) gives 3,019 standard cells against a share of 3,000, with

@@ -87,16 +87,29 @@ output register or the slot of the oldest entry that is dropped. The read of
 the next pick always names an entry that stays, so a slot is never read and
 written in one cycle. The release copy is read a cycle ahead for the entry
 that will be the oldest, and the staging register stands in for it when that
-entry is the push of the previous cycle. Assertions check that neither
-register file is read and written at one address in one cycle, because the
-register file would then return the old word.
+entry is the push of the previous cycle.
+
+Register-file collisions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read of the address written in the same cycle returns an undefined word.
+The queue avoids every such collision instead of forwarding. The pick read
+names an entry that stays, and the push takes a free slot or the slot that
+leaves in its cycle, so the two payload files are never read and written at
+one slot in one cycle. The release copy is read for the entry that will be
+the oldest, which is never the slot of the push. Assertions
+(``read_write_same_slot``, ``oldest_read_write_same_slot``) check both, and
+``+ram_collisions`` reports nothing for the three files.
 
 Clock gates
 ~~~~~~~~~~~
 
-The output register loads only when the pick moves in, so its payload and
-fill level sit behind one ``yd_clock_gate`` and need no hold path. The gate
-takes ``test_en_i``, which forces it open.
+``pf_valid_o`` and ``pf_o`` come straight from the output register and its
+valid flop. The register loads when the pick moves in (``take``), which
+depends on ``pf_ready_i``. A block port must not reach a gate enable, so the
+register sits behind one ``yd_clock_gate`` that is open while an entry is
+held, and keeps a hold multiplexer for the cycles in which the issue port
+stalls. The gate takes ``test_en_i``, which forces it open.
 
 .. list-table:: Clock gates of ``yd_pf_queue``
    :header-rows: 1
@@ -107,8 +120,11 @@ takes ``test_en_i``, which forces it open.
      - Enable
    * - Output register payload and fill level
      - 71
-     - ``take``: the output register is empty or accepted, and an entry is
-       held (``out_valid_q``, ``pf_ready_i``, ``occupied_q[0]``)
+     - ``occupied_q[0]``: an entry is held
+
+Assertions check that the register keeps its value in a cycle that follows
+one with its gate enable low, and in every cycle that follows one without a
+``take``.
 
 The order positions keep their hold multiplexers. A position is written by a
 shift or by the push, and both depend on ``push_valid_i``, which the sandbox
@@ -119,6 +135,9 @@ occupied and slot masks are reset control state.
 
 Cost
 ~~~~
+
+The figures below were measured with ``take`` as the gate enable and no hold
+multiplexer on the output register.
 
 Unit synthesis of ``yd_pf_queue`` (``YD_TOP=yd_pf_queue`` with
 ``syn/run_synth.sh``) gives 4,483 standard cells, 464 flops, one clock gate and

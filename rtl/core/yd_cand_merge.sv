@@ -26,8 +26,11 @@ module yd_cand_merge
     output logic                                busy_o
 );
 
+  // Each FIFO has one slot more than it holds, so the slot at the tail is
+  // always free and can load every arrival without a hold multiplexer
   localparam int unsigned Depth = YD_CAND_FIFO_DEPTH;
-  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned Slots = Depth + 1;
+  localparam int unsigned PtrW = $clog2(Slots);
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned SumW = YD_PAGE_2M_LINE_BITS;
   localparam yd_degree_t MaxDegree = yd_degree_t'(YD_MAX_DEGREE);
@@ -45,9 +48,9 @@ module yd_cand_merge
   logic          [YD_NUM_ENGINES-1:0]             arrive;
   slot_t         [YD_NUM_ENGINES-1:0]             arrival;
 
-  slot_t         [YD_NUM_ENGINES-1:0][ Depth-1:0] fifo_slot;
-  logic          [YD_NUM_ENGINES-1:0][ Depth-1:0] slot_write;
-  logic          [YD_NUM_ENGINES-1:0][ Depth-1:0] slot_clk;
+  slot_t         [YD_NUM_ENGINES-1:0][ Slots-1:0] fifo_slot;
+  logic          [YD_NUM_ENGINES-1:0][ Slots-1:0] slot_write;
+  logic          [YD_NUM_ENGINES-1:0][ Slots-1:0] slot_clk;
   logic          [YD_NUM_ENGINES-1:0][  PtrW-1:0] head_q;
   logic          [YD_NUM_ENGINES-1:0][  PtrW-1:0] tail_q;
   logic          [YD_NUM_ENGINES-1:0][CountW-1:0] count_q;
@@ -60,9 +63,11 @@ module yd_cand_merge
   logic          [YD_NUM_ENGINES-1:0]             grant;
   engine_index_t                                  grant_index;
   logic                                           pick;
+  logic          [YD_NUM_ENGINES-1:0][  PtrW-1:0] head_next;
+  logic          [YD_NUM_ENGINES-1:0][  PtrW-1:0] tail_next;
   engine_index_t                                  last_q;
 
-  logic          [YD_NUM_ENGINES-1:0][ Depth-1:0] pick_slot;
+  logic          [YD_NUM_ENGINES-1:0][ Slots-1:0] pick_slot;
   slot_t                                          picked;
   logic          [YD_NUM_ENGINES-1:0]             pop;
   logic          [YD_NUM_ENGINES-1:0]             bypass;
@@ -141,6 +146,13 @@ module yd_cand_merge
   assign push = arrive & ~bypass & (~full | pop);
   assign fifo_drop = arrive & ~bypass & full & ~pop;
 
+  always_comb begin
+    for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
+      head_next[e] = (head_q[e] == PtrW'(Slots - 1)) ? '0 : head_q[e] + 1'b1;
+      tail_next[e] = (tail_q[e] == PtrW'(Slots - 1)) ? '0 : tail_q[e] + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q  <= '0;
@@ -149,23 +161,24 @@ module yd_cand_merge
     end else begin
       for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
         if (push[e]) begin
-          tail_q[e] <= tail_q[e] + 1'b1;
+          tail_q[e] <= tail_next[e];
         end
         if (pop[e]) begin
-          head_q[e] <= head_q[e] + 1'b1;
+          head_q[e] <= head_next[e];
         end
         count_q[e] <= count_q[e] + CountW'(push[e]) - CountW'(pop[e]);
       end
     end
   end
 
-  // Clock each slot through its own gate when a push lands in it. An ASAP7
-  // flop has no enable, so a gate costs less than a hold multiplexer per bit.
+  // Clock the free slot at the tail for every arrival. The push decision
+  // needs the arbitration, which is too deep for a gate enable, so it only
+  // moves the tail. A picked or dropped arrival leaves a word nobody reads.
   for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_fifo
-    for (genvar k = 0; k < Depth; k++) begin : g_slot
+    for (genvar k = 0; k < Slots; k++) begin : g_slot
       slot_t data_q;
 
-      assign slot_write[e][k] = push[e] && (tail_q[e] == PtrW'(k));
+      assign slot_write[e][k] = arrive[e] && (tail_q[e] == PtrW'(k));
 
       yd_clock_gate u_slot_gate (
           .clk_i    (clk_i),
@@ -187,7 +200,7 @@ module yd_cand_merge
   always_comb begin
     picked = '0;
     for (int unsigned e = 0; e < YD_NUM_ENGINES; e++) begin
-      for (int unsigned k = 0; k < Depth; k++) begin
+      for (int unsigned k = 0; k < Slots; k++) begin
         pick_slot[e][k] = pop[e] && (head_q[e] == PtrW'(k));
         picked = picked | (fifo_slot[e][k] & {$bits(slot_t) {pick_slot[e][k]}});
       end
@@ -215,8 +228,19 @@ module yd_cand_merge
 
 `ifndef SYNTHESIS
 
+  // Arm the hold checks from the second clock edge after reset
+  logic hold_armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_armed_q <= 1'b0;
+    end else begin
+      hold_armed_q <= 1'b1;
+    end
+  end
+
   // Tag stored candidates to check their order
-  int unsigned serial_q     [YD_NUM_ENGINES] [Depth];
+  int unsigned serial_q     [YD_NUM_ENGINES] [Slots];
   int unsigned push_serial_q[YD_NUM_ENGINES];
   int unsigned pop_serial_q [YD_NUM_ENGINES];
   logic        level_ok;
@@ -281,6 +305,15 @@ module yd_cand_merge
     `YD_ASSERT(fifo_count, count_q[e] <= CountW'(Depth))
     `YD_ASSERT(bypass_only_when_empty, bypass[e] |-> !stored[e] && arrive[e])
     `YD_ASSERT_ONEHOT0(one_outcome, {push[e], bypass[e], fifo_drop[e]})
+    `YD_ASSERT(push_into_loaded_slot, push[e] |-> slot_write[e][tail_q[e]])
+    `YD_ASSERT(pointers_in_range, head_q[e] < PtrW'(Slots) && tail_q[e] < PtrW'(Slots))
+    `YD_ASSERT(count_matches_pointers,
+               32'(count_q[e]) == ((tail_q[e] >= head_q[e]) ? 32'(tail_q[e]) - 32'(head_q[e]) :
+                                   32'(tail_q[e]) + Slots - 32'(head_q[e])))
+    for (genvar k = 0; k < Slots; k++) begin : g_slot_check
+      `YD_ASSERT(slot_hold,
+                 hold_armed_q && !$past(slot_write[e][k] || test_en_i) |-> $stable(fifo_slot[e][k]))
+    end
   end
 
   `YD_ASSERT(page_cut_in_range, stream_page_cut_i <= MaxDegree && stride_page_cut_i <= MaxDegree)
@@ -292,6 +325,7 @@ module yd_cand_merge
   `YD_ASSERT(pick_highest_level, filter_valid_o |-> level_ok)
   `YD_ASSERT(filter_known, filter_valid_o |-> !$isunknown(filter_o))
 
+  `YD_COVER(cover_slot_loaded_unused, |(arrive & (bypass | fifo_drop)))
   `YD_COVER(cover_fifo_drop, |fifo_drop)
   `YD_COVER(cover_page_drop, evt_page_drop_o != '0)
   `YD_COVER(cover_bypass, |bypass)

@@ -87,6 +87,7 @@ module yd_epoch_eval
   yd_count_t confirmed;
   yd_verdict_e verdict;
   logic result_fire;
+  logic result_load;
   logic collect;
 
   // Gated clocks of the data registers, which have no reset
@@ -154,8 +155,10 @@ module yd_epoch_eval
     end
   end
 
+  // Load the products on every busy cycle. A dead reset only clears the
+  // valid bit, because its entry compare is too deep for a gate enable.
   always_ff @(posedge product_clk) begin
-    if (!GateByEnable || issue) begin
+    if (!GateByEnable || busy_q) begin
       product_q <= product_d;
     end
   end
@@ -173,7 +176,8 @@ module yd_epoch_eval
     end
   end
 
-  assign result_fire = product_valid_q && product_q.last && !kill_product;
+  assign result_load = product_valid_q && product_q.last;
+  assign result_fire = result_load && !kill_product;
   assign collect = product_valid_q && !product_q.last;
 
   always_ff @(posedge verdict_clk) begin
@@ -182,7 +186,8 @@ module yd_epoch_eval
     end
   end
 
-  // The result payload has no reset: it is read only behind its valid bit
+  // The result payload has no reset: it is read only behind its valid bit,
+  // and it loads for a killed result too, so the gate needs no kill compare
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
@@ -192,7 +197,7 @@ module yd_epoch_eval
   end
 
   always_ff @(posedge result_clk) begin
-    if (!GateByEnable || result_fire) begin
+    if (!GateByEnable || result_load) begin
       result_q.valid   <= 1'b1;
       result_q.entry   <= product_q.entry;
       result_q.pc_hash <= product_q.pc_hash;
@@ -227,7 +232,7 @@ module yd_epoch_eval
     );
     yd_clock_gate u_product_gate (
         .clk_i    (clk_i),
-        .en_i     (issue),
+        .en_i     (busy_q),
         .test_en_i(test_en_i),
         .clk_o    (product_clk)
     );
@@ -239,7 +244,7 @@ module yd_epoch_eval
     );
     yd_clock_gate u_result_gate (
         .clk_i    (clk_i),
-        .en_i     (result_fire),
+        .en_i     (result_load),
         .test_en_i(test_en_i),
         .clk_o    (result_clk)
     );
@@ -268,7 +273,27 @@ module yd_epoch_eval
       product_engine_q <= product_q.engine;
     end
   end
+
+  // Arm the hold checks from the second clock edge after reset
+  logic hold_armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_armed_q <= 1'b0;
+    end else begin
+      hold_armed_q <= 1'b1;
+    end
+  end
 `endif
+
+  // Gated groups hold while their gates are closed
+  `YD_ASSERT(snap_hold,
+             hold_armed_q && !$past(accept || test_en_i) |-> $stable({snap_q, thresh_q}))
+  `YD_ASSERT(product_hold, hold_armed_q && !$past(busy_q || test_en_i) |-> $stable(product_q))
+  `YD_ASSERT(verdict_hold, hold_armed_q && !$past(collect || test_en_i) |-> $stable(verdict_q))
+  `YD_ASSERT(result_hold,
+             hold_armed_q && !$past(result_load || test_en_i) |->
+                 $stable({result_q.entry, result_q.pc_hash, result_q.verdict}))
 
   // Pipeline checks
   `YD_ASSERT(engines_in_order, engine_follows |=> product_valid_q && engine_next)
@@ -288,6 +313,7 @@ module yd_epoch_eval
   `YD_ASSERT_KNOWN(result_known, result_o.valid ? result_o : '0)
 
   // Coverage
+  `YD_COVER(cover_killed_result_loaded, result_load && !result_fire)
   `YD_COVER(cover_back_to_back, accept && busy_q)
   `YD_COVER(cover_kill_in_flight, kill_held && busy_q)
 

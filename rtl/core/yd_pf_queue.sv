@@ -391,18 +391,21 @@ module yd_pf_queue
     end
   end
 
-  // Clock the payload and fill level only when the pick moves in. The enable
-  // comes from flops and the issue port's ready.
+  // Clock the payload and fill level while an entry is held, and hold them
+  // with a multiplexer otherwise. The issue port's ready decides the load,
+  // and a block port must not reach a gate enable.
   yd_clock_gate u_out_gate (
       .clk_i    (clk_i),
-      .en_i     (take),
+      .en_i     (occupied_q[0]),
       .test_en_i(test_en_i),
       .clk_o    (out_clk)
   );
 
   always_ff @(posedge out_clk) begin
-    out_q      <= pick_payload;
-    out_fill_q <= fill;
+    if (take) begin
+      out_q      <= pick_payload;
+      out_fill_q <= fill;
+    end
   end
 
   // Drive the issue port and the reports
@@ -430,7 +433,9 @@ module yd_pf_queue
   // Payload holds until accepted
   `YD_ASSERT(pf_hold, pf_valid_o && !pf_ready_i |=> pf_valid_o && $stable(pf_o))
   `YD_ASSERT(out_hold, pf_valid_o && !pf_ready_i |=> $stable(out_q))
-  `YD_ASSERT(out_gate_holds, !$past(take) && !$past(test_en_i) |-> $stable({out_q, out_fill_q}))
+  `YD_ASSERT(out_gate_holds,
+             !$past(occupied_q[0]) && !$past(test_en_i) |-> $stable({out_q, out_fill_q}))
+  `YD_ASSERT(out_loads_only_on_take, !$past(take) |-> $stable({out_q, out_fill_q}))
 
   // A new prefetch always comes from a queued entry
   `YD_ASSERT(load_from_entry, out_load |=> (pf_valid_o == $past(occupied_q[0])))
@@ -565,6 +570,7 @@ module yd_pf_queue
 
 `endif
 
+  `YD_COVER(cover_out_gate_open_stalled, occupied_q[0] && out_valid_q && !pf_ready_i)
   `YD_COVER(cover_drop, drop)
   `YD_COVER(cover_full_push_on_take, push_valid_i && occupied_q[DEPTH-1] && take)
   `YD_COVER(cover_overtake, take && !select[0])
