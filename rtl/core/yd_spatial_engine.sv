@@ -30,16 +30,6 @@ module yd_spatial_engine
     output logic         busy_o
 );
 
-  // Engine clock
-  logic engine_clk;
-
-  yd_clock_gate u_engine_gate (
-      .clk_i    (clk_i),
-      .en_i     (clk_en_i),
-      .test_en_i(test_en_i),
-      .clk_o    (engine_clk)
-  );
-
   // Accumulation table
   localparam int unsigned Entries = 32;
   localparam int unsigned EntryW = $clog2(Entries);
@@ -123,6 +113,7 @@ module yd_spatial_engine
   logic          [      Entries-1:0]               entry_valid_q;
   tag_t          [      Entries-1:0]               entry_tag_q;
   logic          [      Entries-1:0]               entry_write;
+  logic          [      Entries-1:0]               entry_clk_en;
   logic          [      Entries-1:0]               entry_clk;
 
   // Recency order, most recent entry first
@@ -130,6 +121,7 @@ module yd_spatial_engine
   logic          [      Entries-1:0]               order_match;
   logic          [      Entries-1:0]               order_at_or_after;
   logic          [      Entries-1:0]               order_write;
+  logic          [      Entries-1:0]               order_clk_en;
   logic          [      Entries-1:0]               order_clk;
 
   // Lookup stage (n+1)
@@ -204,16 +196,28 @@ module yd_spatial_engine
   logic          [       OrderW-1:0]               cur_order_q;
   job_t                                            cur_d;
   logic                                            cur_load;
+  logic                                            cur_clk_en;
   logic                                            cur_clk;
   logic                                            wait_valid_q;
   logic                                            wait_valid_d;
   job_t                                            wait_q;
+  logic                                            wait_clk_en;
   logic                                            wait_clk;
   logic          [       OrderW-1:0]               cur_rest;
   logic          [       OrderW-1:0]               cur_lowest;
   logic          [    OrderIdxW-1:0]               cur_index;
   logic                                            cur_last;
   yd_offset_t                                      cur_offset;
+
+  // Engine flops without a group enable
+  logic plain_clk;
+
+  yd_clock_gate u_plain_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (plain_clk)
+  );
 
   // Take the oldest entry and the one behind it from the end of the order
   assign oldest_entry = order_q[Entries-1];
@@ -273,7 +277,7 @@ module yd_spatial_engine
   assign lookup_entry = lookup_hit ? lookup_hit_entry :
       (touch_oldest ? next_oldest_entry : oldest_entry);
 
-  always_ff @(posedge engine_clk or negedge rst_ni) begin
+  always_ff @(posedge plain_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_q <= 1'b0;
     end else begin
@@ -281,7 +285,7 @@ module yd_spatial_engine
     end
   end
 
-  always_ff @(posedge engine_clk) begin
+  always_ff @(posedge plain_clk) begin
     hit_q <= lookup_hit;
     entry_q <= lookup_entry;
     lookup_tag_q <= lookup_tag;
@@ -293,7 +297,7 @@ module yd_spatial_engine
       .DEPTH(Entries),
       .WIDTH(WordW)
   ) u_words (
-      .clk_i    (engine_clk),
+      .clk_i    (clk_i),
       .rd_en_i  (lookup),
       .rd_addr_i(lookup_entry),
       .rd_data_o(word_read_data),
@@ -339,7 +343,7 @@ module yd_spatial_engine
     end
   end
 
-  always_ff @(posedge engine_clk or negedge rst_ni) begin
+  always_ff @(posedge plain_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       word_write_q <= 1'b0;
     end else begin
@@ -347,25 +351,26 @@ module yd_spatial_engine
     end
   end
 
-  always_ff @(posedge engine_clk) begin
+  always_ff @(posedge plain_clk) begin
     word_entry_q <= entry_q;
     word_q <= word_write_data;
   end
 
   // Clock each entry at its allocation and at a flush. A flush clears the
   // valid bit, which wins over an allocation in the same cycle, and leaves a
-  // tag that is never compared. Like the engine gates, the gates of reset
-  // flops also open in reset, so that the flops see a clock edge in reset
-  // even when the reset is low from the start of simulation.
+  // tag that is never compared. The gates of reset flops also open in reset,
+  // so that the flops see a clock edge in reset even when the reset is low
+  // from the start of simulation.
   for (genvar i = 0; i < Entries; i++) begin : g_entry
     logic valid_q;
     tag_t tag_q;
 
     assign entry_write[i] = (allocate && (entry_q == entry_idx_t'(i))) || flush_i || !rst_ni;
+    assign entry_clk_en[i] = clk_en_i && entry_write[i];
 
     yd_clock_gate u_entry_gate (
-        .clk_i    (engine_clk),
-        .en_i     (entry_write[i]),
+        .clk_i    (clk_i),
+        .en_i     (entry_clk_en[i]),
         .test_en_i(test_en_i),
         .clk_o    (entry_clk[i])
     );
@@ -386,7 +391,7 @@ module yd_spatial_engine
     assign entry_tag_q[i]   = tag_q;
 
     `YD_ASSERT(entry_hold,
-               !$past(entry_write[i]) && !$past(test_en_i) |->
+               !$past(entry_clk_en[i]) && !$past(test_en_i) |->
                {entry_valid_q[i], entry_tag_q[i]} == $past({entry_valid_q[i], entry_tag_q[i]}))
   end
 
@@ -397,10 +402,11 @@ module yd_spatial_engine
     entry_idx_t position_q;
 
     assign order_write[p] = (take && order_at_or_after[p]) || !rst_ni;
+    assign order_clk_en[p] = clk_en_i && order_write[p];
 
     yd_clock_gate u_order_gate (
-        .clk_i    (engine_clk),
-        .en_i     (order_write[p]),
+        .clk_i    (clk_i),
+        .en_i     (order_clk_en[p]),
         .test_en_i(test_en_i),
         .clk_o    (order_clk[p])
     );
@@ -427,7 +433,7 @@ module yd_spatial_engine
     assign order_q[p] = position_q;
 
     `YD_ASSERT(order_hold,
-               !$past(order_write[p]) && !$past(test_en_i) |-> order_q[p] == $past(order_q[p]))
+               !$past(order_clk_en[p]) && !$past(test_en_i) |-> order_q[p] == $past(order_q[p]))
   end
 
   // Take the lines whose counter is 2 or more, leaving out the trigger
@@ -471,7 +477,8 @@ module yd_spatial_engine
       .Rows       (Rows),
       .RegionLines(RegionLines)
   ) u_pattern (
-      .clk_i             (engine_clk),
+      .clk_i             (clk_i),
+      .clk_en_i          (clk_en_i),
       .rst_ni            (rst_ni),
       .test_en_i         (test_en_i),
       .flush_i           (flush_i),
@@ -531,7 +538,7 @@ module yd_spatial_engine
     end
   end
 
-  always_ff @(posedge engine_clk or negedge rst_ni) begin
+  always_ff @(posedge plain_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q  <= 1'b0;
       wait_valid_q <= 1'b0;
@@ -543,14 +550,16 @@ module yd_spatial_engine
 
   // Clock the order and the count every cycle, the other job fields only
   // when a job is loaded
+  assign cur_clk_en = clk_en_i && cur_load;
+
   yd_clock_gate u_cur_gate (
-      .clk_i    (engine_clk),
-      .en_i     (cur_load),
+      .clk_i    (clk_i),
+      .en_i     (cur_clk_en),
       .test_en_i(test_en_i),
       .clk_o    (cur_clk)
   );
 
-  always_ff @(posedge engine_clk) begin
+  always_ff @(posedge plain_clk) begin
     cur_left_q  <= cur_d.left;
     cur_order_q <= cur_d.order;
   end
@@ -573,9 +582,11 @@ module yd_spatial_engine
 
   // Write the waiting job at each launch. A launch that does not wait leaves
   // the waiting slot invalid, so its contents are unused.
+  assign wait_clk_en = clk_en_i && launch;
+
   yd_clock_gate u_wait_gate (
-      .clk_i    (engine_clk),
-      .en_i     (launch),
+      .clk_i    (clk_i),
+      .en_i     (wait_clk_en),
       .test_en_i(test_en_i),
       .clk_o    (wait_clk)
   );
@@ -616,6 +627,18 @@ module yd_spatial_engine
              !arrive && !(lookup_hit ? issue_on_hit : issue_on_miss) && !pattern_write &&
              !word_write)
 
+  // Plain flops hold while the engine is closed
+  `YD_ASSERT(plain_hold,
+             !$past(clk_en_i) && !$past(test_en_i) |->
+             {lookup_q, hit_q, entry_q, lookup_tag_q, lookup_offset_q, word_write_q, word_entry_q,
+              word_q, cur_valid_q, wait_valid_q, cur_left_q, cur_order_q} ==
+             $past({lookup_q, hit_q, entry_q, lookup_tag_q, lookup_offset_q, word_write_q,
+                    word_entry_q, word_q, cur_valid_q, wait_valid_q, cur_left_q, cur_order_q}))
+
+  // The word table runs on the free clock, so it must stay idle while the
+  // engine is closed
+  `YD_ASSERT_NEVER(words_idle_when_closed, !clk_en_i && (lookup || word_write))
+
   // Lookup and training order
   `YD_ASSERT(train_after_lookup, train |-> lookup_q)
   `YD_ASSERT(train_same_line, train |-> line == $past(demand_i.line))
@@ -636,10 +659,10 @@ module yd_spatial_engine
 
   // Generation buffer
   `YD_ASSERT(cur_hold,
-             !$past(cur_load) && !$past(test_en_i) |->
+             !$past(cur_clk_en) && !$past(test_en_i) |->
              {cur_q.trigger, cur_q.huge_page, cur_q.pc_hash, cur_q.level} ==
              $past({cur_q.trigger, cur_q.huge_page, cur_q.pc_hash, cur_q.level}))
-  `YD_ASSERT(wait_hold, !$past(launch) && !$past(test_en_i) |-> wait_q == $past(wait_q))
+  `YD_ASSERT(wait_hold, !$past(wait_clk_en) && !$past(test_en_i) |-> wait_q == $past(wait_q))
   `YD_ASSERT(wait_behind_current, wait_valid_q |-> cur_valid_q)
   `YD_ASSERT(current_not_empty, cur_valid_q |-> (cur_q.order != '0) && (cur_q.left != '0))
   `YD_ASSERT(wait_not_empty, wait_valid_q |-> (wait_q.order != '0) && (wait_q.left != '0))

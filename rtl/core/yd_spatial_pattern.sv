@@ -10,6 +10,7 @@ module yd_spatial_pattern #(
     localparam int unsigned PatternW = 2 * RegionLines
 ) (
     input logic clk_i,
+    input logic clk_en_i,
     // The assertion macros also sample the reset for their disable condition
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
@@ -70,6 +71,8 @@ module yd_spatial_pattern #(
   update_t                                  arrive_update;
   update_t [ UpdateDepth-1:0]               update_q;
   logic    [ UpdateDepth-1:0]               update_write;
+  logic    [ UpdateDepth-1:0]               update_open;
+  logic    [ UpdateDepth-1:0]               update_clk_en;
   logic    [ UpdateDepth-1:0]               update_clk;
   logic    [UpdateCountW-1:0]               update_count_q;
   update_t [   UpdateDepth:0]               contender;
@@ -88,8 +91,20 @@ module yd_spatial_pattern #(
   logic                                     update_drop;
   logic                                     write_pending_q;
   update_t                                  write_update_q;
+  logic    [    PatternW-1:0]               predict_word;
+  logic    [    PatternW-1:0]               write_word;
   logic    [    PatternW-1:0]               write_old;
   logic    [    PatternW-1:0]               write_new;
+
+  // Flops without a group enable
+  logic plain_clk;
+
+  yd_clock_gate u_plain_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (plain_clk)
+  );
 
   // Read the prediction on a lookup that misses the accumulation table
   assign predict_read = lookup_i && !lookup_hit_i;
@@ -182,7 +197,7 @@ module yd_spatial_pattern #(
   // Sample the row valid flops with the reads. A read in a flush cycle sees
   // its row invalid. An update also notes whether its row index is written
   // in its read cycle, which sets the flop it will find at its own write.
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge plain_clk) begin
     predict_bank_q  <= lookup_row_i[BankW-1:0];
     predict_valid_q <= row_valid_q[lookup_row_i[RowW-1:BankW]] && !flush_i;
     update_valid_q  <= row_valid_q[head.row[RowW-1:BankW]] && !flush_i;
@@ -201,7 +216,7 @@ module yd_spatial_pattern #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge plain_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       row_valid_q <= '0;
     end else begin
@@ -210,7 +225,8 @@ module yd_spatial_pattern #(
   end
 
   // Return the predicted row, zero when it was never written
-  assign predict_data_o = predict_valid_q ? bank_read_data[predict_bank_q] : '0;
+  assign predict_word   = bank_read_data[predict_bank_q];
+  assign predict_data_o = predict_valid_q ? predict_word : '0;
 
   // Queue updates that cannot read at once, drop one that finds no room
   assign update_drop = arrive_i && (update_count_q == UpdateCountW'(UpdateDepth)) &&
@@ -218,7 +234,7 @@ module yd_spatial_pattern #(
   assign arrive_enters = arrive_i && !pick[UpdateDepth] && !update_drop;
   assign tail = update_count_q - UpdateCountW'(issue_from_buffer);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge plain_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       update_count_q <= '0;
     end else if (flush_i) begin
@@ -229,17 +245,24 @@ module yd_spatial_pattern #(
     end
   end
 
-  // Close the gap left by a read, then append the arrival. Each slot is
-  // clocked only when it changes.
+  // Close the gap left by a read, then append the arrival
   assign update_write[0] = pick[0] || (arrive_enters && (tail == '0));
   assign update_write[1] = arrive_enters && (tail == UpdateCountW'(1));
+
+  // Open a slot's gate in every cycle in which it may change. Whether it
+  // does depends on the lookup's bank and tag compare, which must not reach
+  // a gate enable, so the slots keep hold multiplexers.
+  assign update_open[0]  = (update_count_q != '0) || arrive_i;
+  assign update_open[1]  = (update_count_q != '0) && arrive_i;
 
   for (genvar u = 0; u < UpdateDepth; u++) begin : g_update
     update_t slot_q;
 
+    assign update_clk_en[u] = clk_en_i && update_open[u];
+
     yd_clock_gate u_update_gate (
         .clk_i    (clk_i),
-        .en_i     (update_write[u]),
+        .en_i     (update_clk_en[u]),
         .test_en_i(test_en_i),
         .clk_o    (update_clk[u])
     );
@@ -247,22 +270,29 @@ module yd_spatial_pattern #(
     // The front slot also takes the one behind it
     if (u == 0) begin : g_front
       always_ff @(posedge update_clk[u]) begin
-        slot_q <= (arrive_enters && (tail == '0)) ? arrive_update : update_q[1];
+        if (arrive_enters && (tail == '0)) begin
+          slot_q <= arrive_update;
+        end else if (pick[0]) begin
+          slot_q <= update_q[1];
+        end
       end
     end else begin : g_behind
       always_ff @(posedge update_clk[u]) begin
-        slot_q <= arrive_update;
+        if (update_write[u]) begin
+          slot_q <= arrive_update;
+        end
       end
     end
 
     assign update_q[u] = slot_q;
 
     `YD_ASSERT(update_hold,
-               !$past(update_write[u]) && !$past(test_en_i) |-> update_q[u] == $past(update_q[u]))
+               !$past(update_clk_en[u]) && !$past(test_en_i) |-> update_q[u] == $past(update_q[u]))
+    `YD_ASSERT(update_write_open, update_write[u] |-> update_open[u])
   end
 
   // Write the updated row the cycle after its read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge plain_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       write_pending_q <= 1'b0;
     end else begin
@@ -270,11 +300,12 @@ module yd_spatial_pattern #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge plain_clk) begin
     write_update_q <= head;
   end
 
-  assign write_old = update_valid_q ? bank_read_data[write_bank] : '0;
+  assign write_word = bank_read_data[write_bank];
+  assign write_old  = update_valid_q ? write_word : '0;
 
   always_comb begin
     for (int unsigned i = 0; i < RegionLines; i++) begin
@@ -287,6 +318,18 @@ module yd_spatial_pattern #(
       end
     end
   end
+
+  // Plain flops hold while the engine is closed
+  `YD_ASSERT(plain_hold,
+             !$past(clk_en_i) && !$past(test_en_i) |->
+             {predict_bank_q, predict_valid_q, update_valid_q, update_fill_q, row_valid_q,
+              update_count_q, write_pending_q, write_update_q} ==
+             $past({predict_bank_q, predict_valid_q, update_valid_q, update_fill_q, row_valid_q,
+                    update_count_q, write_pending_q, write_update_q}))
+
+  // The banks run on the free clock. The zero writes are not counted as
+  // activity, so every bank must stay idle while the engine is closed.
+  `YD_ASSERT_NEVER(banks_idle_when_closed, !clk_en_i && ((bank_read != '0) || (bank_write != '0)))
 
   // Drive the outputs
   assign issue_on_hit_o = issue_on_hit;

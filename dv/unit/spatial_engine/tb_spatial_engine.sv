@@ -39,9 +39,12 @@ module tb_spatial_engine;
   } model_update_t;
 
   logic         clk_i;
-  logic         gated_clk;
   logic         gate_en;
   logic         force_clock;
+  // Open the engine for every valid record, as the top does, or only for a
+  // record with the spatial train bit
+  logic         enable_on_record;
+  logic         enable_on_record_next;
   logic         test_en;
   // Applied by step() with the inputs, so the gate state it records holds
   // until the next edge
@@ -60,22 +63,15 @@ module tb_spatial_engine;
   yd_activity_t activity_o;
   logic         busy_o;
 
-  // Gate the engine clock as the top does, open in reset so that the engine
-  // sees clock edges while it is held
-  assign gate_en = (demand_i.valid && lookup_train_i) ||
+  // Enable the engine as the top does, also in reset so that the engine sees
+  // clock edges while it is held
+  assign gate_en = (demand_i.valid && (enable_on_record || lookup_train_i)) ||
       (routed_i.demand.valid && routed_i.route.eng[YD_ENG_SPATIAL].train) || busy_o || flush_i ||
       force_clock || !rst_ni;
 
-  yd_clock_gate u_gate (
-      .clk_i    (clk_i),
-      .en_i     (gate_en),
-      .test_en_i(test_en),
-      .clk_o    (gated_clk)
-  );
-
   yd_spatial_engine u_dut (
-      .clk_i         (gated_clk),
-      .clk_en_i(1'b1),
+      .clk_i         (clk_i),
+      .clk_en_i      (gate_en),
       .rst_ni        (rst_ni),
       .test_en_i     (test_en),
       .demand_i      (demand_i),
@@ -136,6 +132,17 @@ module tb_spatial_engine;
     if (test_en) scan_edges[2]++;
   end
 
+  // Count the edges of the plain flop gates with the engine closed
+  longint closed_edges;
+
+  always @(posedge u_dut.u_plain_gate.clk_o) begin
+    if (!gate_en && !test_en) closed_edges++;
+  end
+
+  always @(posedge u_dut.u_pattern.u_plain_gate.clk_o) begin
+    if (!gate_en && !test_en) closed_edges++;
+  end
+
   // Scoreboard and statistics
   longint cycle;
   int errors;
@@ -144,6 +151,7 @@ module tb_spatial_engine;
   longint update_drops_seen;
   longint conflicts_seen;
   longint passes_seen;
+  longint record_only_cycles;
   int model_bank_writes[4];
   longint evictions_seen;
   longint gated_cycles;
@@ -164,6 +172,11 @@ module tb_spatial_engine;
       @(posedge clk_i);
       cycle++;
       if (!gate_en) gated_cycles++;
+      if (enable_on_record && rst_ni && demand_i.valid && !lookup_train_i && !busy_o &&
+          !force_clock && !flush_i &&
+          !(routed_i.demand.valid && routed_i.route.eng[YD_ENG_SPATIAL].train)) begin
+        record_only_cycles++;
+      end
       if (cycle > longint'(MaxCycles)) begin
         $display("FAIL spatial_engine: watchdog expired after %0d cycles", cycle);
         $fatal(1, "spatial_engine watchdog");
@@ -525,6 +538,7 @@ module tb_spatial_engine;
     routed_i = to_routed(routed_stim);
     flush_i = s.flush;
     force_clock = force_clock_next;
+    enable_on_record = enable_on_record_next;
     #1;
 
     had_work = model_holds_work();
@@ -976,6 +990,64 @@ module tb_spatial_engine;
              train_drops_seen - drops_before);
   endtask
 
+  // The engine is closed while idle, opened for a record of any engine and
+  // kept open while busy. Nothing changes while it is closed, and a record
+  // that does not train the engine leaves it as it was.
+  task automatic test_clock_enable();
+    yd_pc_t pc;
+    int want[$];
+    longint closed_before;
+    longint gated_before;
+    $display("[%0d] engine enable closed while idle and opened by records", cycle);
+    pc = 47'h0345_6780;
+    enable_on_record_next = 1'b1;
+    force_clock_next = 1'b0;
+    teach(pc, 5, '{6, 7, 3, 12}, 520_000, 47'h0777_0000);
+
+    // Idle with the engine closed
+    closed_before = closed_edges;
+    gated_before  = gated_cycles;
+    idle(200);
+    gated_before = gated_cycles - gated_before;
+    if (gated_before < 199) begin
+      error($sformatf("engine closed for only %0d of 200 idle cycles", gated_before));
+    end
+    if (closed_edges != closed_before) error("a plain gate pulsed with the engine closed");
+
+    // Records for other engines open the engine and must change nothing
+    for (int i = 0; i < 20; i++) begin
+      stim_t s;
+      s = demand(pc, region_line(500_000 + i, i));
+      s.train = 1'b0;
+      step(s);
+      if (!gate_en) error("a valid record left the engine closed");
+      if (busy_o) error("a record without training made the engine busy");
+      if (i % 3 == 0) idle(7);
+    end
+
+    // A learned pattern after a long idle still starts in n+3
+    idle(300);
+    clear_seen();
+    step(demand(pc, region_line(501_000, 5), 9, 3));
+    drain();
+    want = '{1, 2, -2, 7};
+    if (offsets_seen != want) begin
+      error($sformatf("offsets after idle%s, expected%s", list_text(offsets_seen), list_text(want)
+            ));
+    end
+    if (first_cand_cycle != lookup_cycle + 2) begin
+      error($sformatf("first candidate at %0d, lookup at %0d", first_cand_cycle, lookup_cycle));
+    end
+
+    // Demands with gaps of every length up to 40 cycles
+    for (int gap = 0; gap <= 40; gap++) begin
+      step(demand(pc, region_line(502_000 + gap / 4, (gap * 7) % 32)));
+      idle(gap);
+    end
+    drain();
+    if (closed_edges != closed_before) error("a plain gate pulsed with the engine closed");
+  endtask
+
   //--------------------------------------------------------------------------
   // Random traffic
   //--------------------------------------------------------------------------
@@ -1017,12 +1089,14 @@ module tb_spatial_engine;
       if (c % 1000 == 999) begin
         rate = $urandom_range(30, 100);
         force_clock_next = $urandom_range(0, 3) == 0;
+        enable_on_record_next = $urandom_range(0, 3) != 0;
       end
       if (with_reset && c % 7919 == 7918) begin
         reset_mid($urandom_range(1, 3));
       end
     end
     force_clock_next = 1'b0;
+    enable_on_record_next = 1'b1;
     drain();
   endtask
 
@@ -1093,9 +1167,11 @@ module tb_spatial_engine;
       if (c % 1000 == 999) begin
         rate = $urandom_range(40, 100);
         force_clock_next = $urandom_range(0, 3) == 0;
+        enable_on_record_next = $urandom_range(0, 3) != 0;
       end
     end
     force_clock_next = 1'b0;
+    enable_on_record_next = 1'b1;
     drain();
     $display("[%0d] %0d candidates from patterned traffic", cycle, cands_seen - cands_before);
     if (cands_seen == cands_before) error("patterned traffic produced no candidate");
@@ -1114,6 +1190,10 @@ module tb_spatial_engine;
     update_drops_seen = 0;
     conflicts_seen = 0;
     passes_seen = 0;
+    record_only_cycles = 0;
+    closed_edges = 0;
+    enable_on_record = 1'b1;
+    enable_on_record_next = 1'b1;
     model_bank_writes = '{0, 0, 0, 0};
     evictions_seen = 0;
     gated_cycles = 0;
@@ -1141,6 +1221,7 @@ module tb_spatial_engine;
     test_bank_conflicts();
     test_column_walk();
     test_train_drop();
+    test_clock_enable();
 
     // A demand in the first cycle after a reset in mid-traffic
     $display("[%0d] reset in mid-traffic", cycle);
@@ -1159,7 +1240,11 @@ module tb_spatial_engine;
         "spatial_engine: %0d evictions, %0d bank or row conflicts, %0d reads past a blocked update, %0d gated cycles",
         evictions_seen, conflicts_seen, passes_seen, gated_cycles);
     $display("spatial_engine: outputs held across %0d closed-gate edges", hold_checks);
+    $display("spatial_engine: %0d cycles open for a record without training", record_only_cycles);
     if (hold_checks == 0) error("no edge with the gate closed was checked");
+    if (closed_edges != 0)
+      error($sformatf("%0d plain gate edges with the engine closed", closed_edges));
+    if (record_only_cycles == 0) error("no cycle was open for a record without training");
     if (errors != 0) begin
       $display("FAIL spatial_engine: %0d errors", errors);
       $fatal(1, "spatial_engine failed");
