@@ -60,6 +60,7 @@ module yd_spatial_pattern #(
   logic    [    BankRows-1:0]               row_valid_q;
   logic    [    BankRows-1:0]               row_valid_d;
   logic                                     predict_read;
+  logic                                     predict_forward;
   logic    [       BankW-1:0]               predict_bank_q;
   logic                                     predict_valid_q;
   logic                                     update_valid_q;
@@ -108,6 +109,12 @@ module yd_spatial_pattern #(
 
   // Read the prediction on a lookup that misses the accumulation table
   assign predict_read = lookup_i && !lookup_hit_i;
+
+  // A prediction read of the row that is written in the same cycle would get
+  // an undefined word, so it is not made. The bank then still holds the word
+  // that the update read of that row returned in the cycle before, which is
+  // the row the prediction must see.
+  assign predict_forward = predict_read && write_pending_q && (lookup_row_i == write_update_q.row);
 
   assign arrive_update.row = arrive_row_i;
   assign arrive_update.footprint = arrive_footprint_i;
@@ -168,7 +175,7 @@ module yd_spatial_pattern #(
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
       if (predict_read && (lookup_row_i[BankW-1:0] == BankW'(b))) begin
-        bank_read[b] = 1'b1;
+        bank_read[b] = !predict_forward;
         bank_read_row[b] = lookup_row_i[RowW-1:BankW];
       end else begin
         bank_read[b] = issue && (head.row[BankW-1:0] == BankW'(b));
@@ -196,10 +203,12 @@ module yd_spatial_pattern #(
 
   // Sample the row valid flops with the reads. A read in a flush cycle sees
   // its row invalid. An update also notes whether its row index is written
-  // in its read cycle, which sets the flop it will find at its own write.
+  // in its read cycle, which sets the flop it will find at its own write. A
+  // forwarded prediction takes the validity that the update read saw.
   always_ff @(posedge plain_clk) begin
     predict_bank_q  <= lookup_row_i[BankW-1:0];
-    predict_valid_q <= row_valid_q[lookup_row_i[RowW-1:BankW]] && !flush_i;
+    predict_valid_q <= row_valid_q[lookup_row_i[RowW-1:BankW]] && !flush_i &&
+        !(predict_forward && !update_valid_q);
     update_valid_q  <= row_valid_q[head.row[RowW-1:BankW]] && !flush_i;
     update_fill_q   <= !row_valid_q[head.row[RowW-1:BankW]] &&
         !(write_pending_q && (write_row == head.row[RowW-1:BankW]));
@@ -363,7 +372,9 @@ module yd_spatial_pattern #(
   `YD_ASSERT(write_data_known, write_pending_q |-> !$isunknown(write_new))
   `YD_ASSERT(fill_high_bits_clear,
              write_pending_q && update_fill_q |-> (write_new & CounterHighBits) == '0)
-  `YD_ASSERT(bank_reads_counted, $countones(bank_read) == 32'(predict_read) + 32'(issue))
+  `YD_ASSERT(bank_reads_counted,
+             $countones(bank_read) == 32'(predict_read && !predict_forward) + 32'(issue))
+  `YD_ASSERT(forward_word_held, predict_forward |=> predict_word == $past(write_word))
   `YD_ASSERT(issue_split, issue == (lookup_hit_i ? issue_on_hit : issue_on_miss))
 
   `YD_COVER(cover_bank_conflict, contender_valid[0] && contender_blocked[0])

@@ -151,6 +151,7 @@ module tb_spatial_engine;
   longint update_drops_seen;
   longint conflicts_seen;
   longint passes_seen;
+  longint forwards_seen;
   longint record_only_cycles;
   int model_bank_writes[4];
   longint evictions_seen;
@@ -422,6 +423,7 @@ module tb_spatial_engine;
         r = model_row_of(pc_fold(lookup.pc), int'(lookup.line[4:0]));
         predict_read = 1'b1;
         predict_bank = r % 4;
+        if (model_write_valid && model_write_row == r) forwards_seen++;
         predict_next = (model_row_valid[r] && !flush) ? model_row[r] : '0;
         activity++;
       end
@@ -990,6 +992,52 @@ module tb_spatial_engine;
              train_drops_seen - drops_before);
   endtask
 
+  // A prediction read of the row whose update writes in the same cycle must
+  // see the row as it was before that write. The update of the evicted
+  // region reads its row in the cycle after the evicting lookup and writes it
+  // in the next, which is the lookup cycle of the probe.
+  task automatic test_predict_during_write();
+    yd_pc_t pc;
+    yd_pc_t filler;
+    int want[$];
+    longint forwards_before;
+    $display("[%0d] prediction read of a row written in the same cycle", cycle);
+    pc = 47'h0471_5a00;
+    filler = 47'h0c0f_f000;
+    step(flush_stim());
+    teach(pc, 12, '{13, 9, 20}, 400_000, filler);
+
+    // Open the region whose eviction updates the taught row, then age it
+    step(demand(pc, region_line(410_000, 12)));
+    drain();
+    for (int f = 0; f < Entries - 1; f++) begin
+      idle(2);
+      step(demand(filler, region_line(411_000 + f, f % 32)));
+    end
+    drain();
+    if (model_entry[model_oldest()].tag != model_tag(region_line(410_000, 12))) begin
+      error("the taught region is not the oldest entry");
+    end
+
+    // Evict it, let its update read, and probe the row in its write cycle
+    forwards_before = forwards_seen;
+    clear_seen();
+    step(demand(filler, region_line(412_000, 0)));
+    idle(1);
+    step(demand(pc, region_line(413_000, 12), 9, 2));
+    drain();
+    forwards_before = forwards_seen - forwards_before;
+    if (forwards_before != 1) begin
+      error($sformatf("%0d prediction reads met their row's write", forwards_before));
+    end
+
+    // The counters of 13, 9 and 20 stood at 2 before the write
+    want = '{1, -3, 8};
+    if (offsets_seen != want) begin
+      error($sformatf("offsets%s, expected%s", list_text(offsets_seen), list_text(want)));
+    end
+  endtask
+
   // The engine is closed while idle, opened for a record of any engine and
   // kept open while busy. Nothing changes while it is closed, and a record
   // that does not train the engine leaves it as it was.
@@ -1190,6 +1238,7 @@ module tb_spatial_engine;
     update_drops_seen = 0;
     conflicts_seen = 0;
     passes_seen = 0;
+    forwards_seen = 0;
     record_only_cycles = 0;
     closed_edges = 0;
     enable_on_record = 1'b1;
@@ -1221,6 +1270,7 @@ module tb_spatial_engine;
     test_bank_conflicts();
     test_column_walk();
     test_train_drop();
+    test_predict_during_write();
     test_clock_enable();
 
     // A demand in the first cycle after a reset in mid-traffic
@@ -1240,6 +1290,7 @@ module tb_spatial_engine;
         "spatial_engine: %0d evictions, %0d bank or row conflicts, %0d reads past a blocked update, %0d gated cycles",
         evictions_seen, conflicts_seen, passes_seen, gated_cycles);
     $display("spatial_engine: outputs held across %0d closed-gate edges", hold_checks);
+    $display("spatial_engine: %0d prediction reads of a row in its write cycle", forwards_seen);
     $display("spatial_engine: %0d cycles open for a record without training", record_only_cycles);
     if (hold_checks == 0) error("no edge with the gate closed was checked");
     if (closed_edges != 0)
