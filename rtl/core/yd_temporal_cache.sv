@@ -9,10 +9,9 @@ module yd_temporal_cache
     parameter int unsigned ActivityW = 5
 ) (
     input logic clk_i,
-    // The reset is sampled by the assertions only
-    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk_en_i,
     input logic rst_ni,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic test_en_i,
 
     // Line states, read by one reader a cycle and written once a cycle
     input  logic              line_rd_en_i,
@@ -27,10 +26,7 @@ module yd_temporal_cache
     input yd_tp_line_t  fill_line_i,
     input logic [7:0]   fill_mask_i,
     input logic         rsp_fill_i,
-    // The response tag is checked by the tracker
-    /* verilator lint_off UNUSEDSIGNAL */
-    input yd_md_rsp_t   md_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [YD_MD_DATA_W-1:0] rsp_data_i,
 
     // Pair slot macros
     input  logic        rec_write_i,
@@ -43,7 +39,8 @@ module yd_temporal_cache
     input  yd_tp_line_t walk_line_i,
     input  yd_tp_slot_t walk_slot_i,
     output yd_tp_word_t rd_data_o    [YD_TP_SLOTS],
-    input  logic        wdata_en_i,
+    input  logic        wb_capture_i,
+    input  logic        req_empty_i,
     output logic [YD_MD_DATA_W-1:0] wdata_o,
 
     // Written-line map, cleared a row a cycle after reset
@@ -65,12 +62,28 @@ module yd_temporal_cache
   yd_tp_word_t                   slot_wr_data  [YD_TP_SLOTS];
   yd_tp_word_t                   shared_word;
 
+  // Write data register
+  logic                          cache_clk;
+  logic                          wdata_clk;
+  logic                          wdata_en;
+  logic                          wdata_full_q;
+  logic        [YD_MD_DATA_W-1:0] victim;
+  logic        [YD_MD_DATA_W-1:0] wdata_q;
+
   // Written-line map
   yd_tp_index_t                  map_index_q;
   yd_tp_word_t                   map_row;
   logic                          map_wr_en;
   yd_tp_word_t                   map_wr_data;
   yd_tp_map_row_t                map_wr_row;
+
+  // Gate the flops that have no enable of their own
+  yd_clock_gate u_cache_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (cache_clk)
+  );
 
   // Keep the tag, valid, pending and dirty bits of every line in a register
   // file. Its readers follow every later write to their line themselves.
@@ -103,7 +116,7 @@ module yd_temporal_cache
       slot_rd_en[k] = wb_start_i || (walk_read_i && walk_slot_i == yd_tp_slot_t'(k));
       slot_wr_en[k] = (fill_i && !fill_mask_i[k]) ||
           (rec_write_i && rec_slot_i == yd_tp_slot_t'(k));
-      slot_wr_data[k] = rsp_fill_i ? md_rsp_i.rdata[k*YD_TP_WORD_W+:YD_TP_WORD_W] : shared_word;
+      slot_wr_data[k] = rsp_fill_i ? rsp_data_i[k*YD_TP_WORD_W+:YD_TP_WORD_W] : shared_word;
     end
   end
 
@@ -121,11 +134,37 @@ module yd_temporal_cache
         .wr_data_i(slot_wr_data[k])
     );
 
-    // Send a slot only while a write holds the port and the slot is valid.
-    // The macro output holds, because no macro is read while a write waits.
-    assign wdata_o[k*YD_TP_WORD_W+:YD_TP_WORD_W] =
-        (wdata_en_i && rd_data_o[k][YD_TP_WORD_W-1]) ? rd_data_o[k] : '0;
+    // Send a victim's slot only when it is valid
+    assign victim[k*YD_TP_WORD_W+:YD_TP_WORD_W] =
+        (wb_capture_i && rd_data_o[k][YD_TP_WORD_W-1]) ? rd_data_o[k] : '0;
   end
+
+  // Register the victim's words in the cycle after its read, and clear them
+  // in the first empty cycle of the request register after the write. The
+  // register holds while a request waits, and reads zero for every read.
+  // It also clears after reset, whatever it held before.
+  assign wdata_en = clk_en_i && req_empty_i && (wb_capture_i || wdata_full_q);
+
+  always_ff @(posedge cache_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdata_full_q <= 1'b1;
+    end else if (req_empty_i) begin
+      wdata_full_q <= wb_capture_i;
+    end
+  end
+
+  yd_clock_gate u_wdata_gate (
+      .clk_i    (clk_i),
+      .en_i     (wdata_en),
+      .test_en_i(test_en_i),
+      .clk_o    (wdata_clk)
+  );
+
+  always_ff @(posedge wdata_clk) begin
+    wdata_q <= victim;
+  end
+
+  assign wdata_o = wdata_q;
 
   // Read the written-line map for one miss a cycle. A read is never made in
   // the cycle of a map write, so it needs no forwarding.
@@ -142,7 +181,7 @@ module yd_temporal_cache
       .wr_data_i(map_wr_data)
   );
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge cache_clk) begin
     if (map_rd_en_i) begin
       map_index_q <= map_rd_index_i;
     end
@@ -178,7 +217,8 @@ module yd_temporal_cache
       if (line_wr_en_i) begin
         state_known_q[line_wr_line_i] <= 1'b1;
       end
-      read_check_q <= line_rd_en_i && state_known_q[line_rd_line_i];
+      read_check_q <= line_rd_en_i && state_known_q[line_rd_line_i] &&
+          !(line_wr_en_i && line_wr_line_i == line_rd_line_i);
     end
   end
 
@@ -201,6 +241,15 @@ module yd_temporal_cache
   `YD_ASSERT_NEVER(pending_valid, line_wr_en_i && line_wr_state_i.pending &&
                    line_wr_state_i.valid)
 `endif
+
+  // Write data
+  `YD_ASSERT(wdata_hold, $past(rst_ni) && !$past(wdata_en) |-> $stable(wdata_q))
+  `YD_ASSERT(wdata_capture_empty, wb_capture_i |-> req_empty_i)
+  `YD_ASSERT(cache_hold, $past(rst_ni) && !$past(clk_en_i) |-> $stable({wdata_full_q, map_index_q}))
+
+  // The macros are enabled only while the engine is clocked
+  `YD_ASSERT_NEVER(macro_while_gated, !clk_en_i && (line_rd_en_i || line_wr_en_i || map_rd_en_i ||
+                   map_wr_en || (|slot_rd_en) || (|slot_wr_en)))
 
   // Macro port sharing
   `YD_ASSERT_NEVER(write_conflict, rec_write_i && fill_i)

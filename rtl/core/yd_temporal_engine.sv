@@ -8,10 +8,7 @@ module yd_temporal_engine
 (
     input logic clk_i,
     input logic clk_en_i,
-    // The response check and the assertion macros sample the reset
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input logic test_en_i,
 
     // Only the routed temporal fields, the demand and the PC hash are used
@@ -35,16 +32,6 @@ module yd_temporal_engine
     output logic       md_tag_error_o
 );
 
-  // Engine clock
-  logic engine_clk;
-
-  yd_clock_gate u_engine_gate (
-      .clk_i    (clk_i),
-      .en_i     (clk_en_i),
-      .test_en_i(test_en_i),
-      .clk_o    (engine_clk)
-  );
-
   localparam int unsigned Entries = 64;
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned PcTagW = 36;
@@ -61,6 +48,13 @@ module yd_temporal_engine
     RecCheck,
     RecMap
   } rec_state_e;
+
+  // Clocks and the registered response
+  logic                                  engine_clk;
+  logic                                  take_clk;
+  logic                                  prev_clk;
+  logic                                  rsp_valid_q;
+  yd_md_rsp_t                            rsp_q;
 
   // Intake of the routed demand
   yd_eng_route_t                         route;
@@ -83,6 +77,9 @@ module yd_temporal_engine
   logic                                  walk_table_wr_en;
   yd_tp_walk_word_t                      walk_table_wr_word;
   logic                                  fwd_clear_q;
+  logic                                  fwd_prev_q;
+  logic                                  fwd_hit_q;
+  logic                                  fwd_prev_now;
   logic             [     Entries-1:0]   entry_valid_q;
   logic                                  rec_entry_valid_q;
   logic                                  fwd_walk_q;
@@ -95,7 +92,7 @@ module yd_temporal_engine
   logic             [      PcTagW-1:0]   rec_pc_tag_q;
   yd_line_t                              rec_demand_q;
   yd_tp_key_t                            rec_key_q;
-  logic                                  take_clk;
+  yd_tp_key_t                            rec_prev_q;
   yd_tp_key_t                            rec_prev;
   logic                                  rec_entry_hit;
   logic                                  rec_need_pair;
@@ -138,6 +135,7 @@ module yd_temporal_engine
   logic                                  line_wr_en;
   yd_tp_line_t                           line_wr_line;
   yd_tp_line_state_t                     line_wr_state;
+  yd_tp_line_state_t                     line_wr_old;
   logic                                  alloc_block;
 
   // Cache, map and tracker
@@ -167,7 +165,8 @@ module yd_temporal_engine
   logic             [ YD_MD_TAG_W-1:0]   req_tag;
   logic                                  req_write;
   yd_tp_index_t                          req_index;
-  logic                                  wb_held;
+  logic                                  wb_capture;
+  logic                                  req_empty;
   logic                                  tracker_busy;
   logic [YD_TP_TRACKERS-1:0]             slot_busy;
   yd_tp_index_t                          slot_index       [YD_TP_TRACKERS];
@@ -200,6 +199,28 @@ module yd_temporal_engine
   logic             [   ActivityW-1:0]   activity_sum;
   yd_activity_t                          activity_q;
 
+  // Gate the flops that have no enable of their own
+  yd_clock_gate u_engine_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (engine_clk)
+  );
+
+  // Register the metadata response on the free clock. The payload loads in
+  // every cycle and is read only while the registered valid is set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= md_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsp_q <= md_rsp_i;
+  end
+
   // Qualify and take the routed demand in n+2
   assign route = routed_i.route.eng[YD_ENG_TEMPORAL];
   assign qualify = routed_i.demand.valid && route.train &&
@@ -215,12 +236,12 @@ module yd_temporal_engine
       .DEPTH(Entries),
       .WIDTH(YD_TP_WORD_W)
   ) u_prev_table (
-      .clk_i    (engine_clk),
+      .clk_i    (clk_i),
       .rd_en_i  (train_rd_en),
       .rd_addr_i(take_entry),
       .rd_data_o(prev_rd_data),
       .wr_en_i  (prev_wr_en),
-      .wr_addr_i(take_entry),
+      .wr_addr_i(rec_entry_q),
       .wr_data_i(prev_wr_word)
   );
 
@@ -228,7 +249,7 @@ module yd_temporal_engine
       .DEPTH(Entries),
       .WIDTH(YD_TP_WORD_W)
   ) u_walk_table (
-      .clk_i    (engine_clk),
+      .clk_i    (clk_i),
       .rd_en_i  (train_rd_en),
       .rd_addr_i(take_entry),
       .rd_data_o(walk_rd_data),
@@ -237,9 +258,9 @@ module yd_temporal_engine
       .wr_data_i(walk_table_wr_word)
   );
 
-  // A walk word written in the cycle it is read comes from the walk
-  // registers that wrote it, because the macro returns the old word for that
-  // read. Those registers do not change before the reader's n+3.
+  // Take a walk word written in the cycle it is read from the walk registers
+  // that wrote it, because the macro returns no defined word for that read.
+  // Those registers do not change before the reader's n+3.
   always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fwd_walk_q <= 1'b0;
@@ -257,16 +278,43 @@ module yd_temporal_engine
   assign walk_table_wr_en = walk_wr_en || walk_clear;
   assign walk_table_wr_word = walk_wr_en ? walk_wr_word : '0;
 
-  assign prev_rd_word = prev_word_t'(prev_rd_data);
-  assign rec_prev = prev_rd_word.prev;
-  assign rec_entry_hit = rec_entry_valid_q && prev_rd_word.pc_tag == rec_pc_tag_q;
+  // Write the prev word in n+3, because the read of n+2 needs the old word
+  // of the same address. A trigger taken in that n+3 on the same entry gets
+  // the new word from the write port: its PC tag compare is registered, and
+  // its prev is the writer's key, held in the prev register.
+  assign prev_wr_en = rec_valid_q && rec_first_q;
+  assign prev_wr_word = '{pc_tag: rec_pc_tag_q, prev: rec_key_q};
+  assign fwd_prev_now = prev_wr_en && rec_entry_q == take_entry;
 
-  // Write the prev word in n+2, in the cycle it is read. The read returns the
-  // old word, and a trigger of the same PC in the next cycle reads the new
-  // one. The table is read only at a take, so the old word holds on the
-  // macro output until the record stage is done with it.
-  assign prev_wr_en = take;
-  assign prev_wr_word = '{pc_tag: take_pc_tag, prev: take_key};
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_prev_q <= 1'b0;
+    end else begin
+      fwd_prev_q <= fwd_prev_now;
+    end
+  end
+
+  always_ff @(posedge engine_clk) begin
+    fwd_hit_q <= rec_pc_tag_q == take_pc_tag;
+  end
+
+  // Keep the prev key from n+3 on, or the writer's key for a forwarded read.
+  // The writer's record stage ends in the cycle of that take.
+  yd_clock_gate u_prev_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i && rec_first_q),
+      .test_en_i(test_en_i),
+      .clk_o    (prev_clk)
+  );
+
+  always_ff @(posedge prev_clk) begin
+    rec_prev_q <= (take && fwd_prev_now) ? rec_key_q : rec_prev;
+  end
+
+  assign prev_rd_word = prev_word_t'(prev_rd_data);
+  assign rec_prev = (rec_first_q && !fwd_prev_q) ? prev_rd_word.prev : rec_prev_q;
+  assign rec_entry_hit = rec_entry_valid_q &&
+      (fwd_prev_q ? fwd_hit_q : prev_rd_word.pc_tag == rec_pc_tag_q);
 
   // Keep the state of the last trigger's own line, which its walk read in
   // n+2, and follow every write to it. The prev of a trigger is most often
@@ -397,20 +445,25 @@ module yd_temporal_engine
     end
   end
 
-  // Clock the trigger fields at a take
+  // Clock the trigger fields for a qualifying demand, and load them at a
+  // take. The take waits for the record stage's completion, which is too
+  // deep for a gate enable, so a dropped demand keeps them by the hold
+  // multiplexer.
   yd_clock_gate u_take_gate (
-      .clk_i    (engine_clk),
-      .en_i     (take),
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i && qualify),
       .test_en_i(test_en_i),
       .clk_o    (take_clk)
   );
 
   always_ff @(posedge take_clk) begin
-    rec_entry_q  <= take_entry;
-    rec_pc_tag_q <= take_pc_tag;
-    rec_demand_q <= routed_i.demand.line;
-    rec_key_q    <= take_key;
-    rec_entry_valid_q <= entry_valid_q[take_entry];
+    if (take) begin
+      rec_entry_q       <= take_entry;
+      rec_pc_tag_q      <= take_pc_tag;
+      rec_demand_q      <= routed_i.demand.line;
+      rec_key_q         <= take_key;
+      rec_entry_valid_q <= entry_valid_q[take_entry];
+    end
   end
 
   // Set the entry valid bits, and clear them all on a flush
@@ -444,7 +497,6 @@ module yd_temporal_engine
   assign alloc_victim_dirty = rec_alloc ? (rec_line_now.valid && rec_line_now.dirty) :
       walk_victim_dirty;
   assign map_set = rec_alloc && !alloc_written;
-  assign wb_held = md_req_valid_o && req_write;
 
   // Clear every line state and map row, one a cycle, after reset
   always_ff @(posedge engine_clk or negedge rst_ni) begin
@@ -485,11 +537,18 @@ module yd_temporal_engine
     end
   end
 
+  // Give the walk the state a record write replaces, for a probe that reads
+  // the line in the same cycle. A fill or a cancellation replaces a pending
+  // state, and the walk's own allocation never meets its probe.
+  assign line_wr_old = (rec_state_write || rec_alloc) ? rec_line_now : '0;
+
   yd_temporal_cache #(
       .ActivityW(ActivityW)
   ) u_cache (
-      .clk_i           (engine_clk),
+      .clk_i           (clk_i),
+      .clk_en_i        (clk_en_i),
       .rst_ni          (rst_ni),
+      .test_en_i       (test_en_i),
       .line_rd_en_i    (line_rd_en),
       .line_rd_line_i  (line_rd_line),
       .line_rd_state_o (line_rd_state),
@@ -500,7 +559,7 @@ module yd_temporal_engine
       .fill_line_i     (fill_line),
       .fill_mask_i     (fill_mask),
       .rsp_fill_i      (rsp_fill),
-      .md_rsp_i        (md_rsp_i),
+      .rsp_data_i      (rsp_q.rdata),
       .rec_write_i     (rec_write),
       .rec_line_i      (rec_line),
       .rec_slot_i      (yd_tp_key_slot(rec_target)),
@@ -511,7 +570,8 @@ module yd_temporal_engine
       .walk_line_i     (walk_line),
       .walk_slot_i     (walk_slot),
       .rd_data_o       (cache_rd_data),
-      .wdata_en_i      (wb_held),
+      .wb_capture_i    (wb_capture),
+      .req_empty_i     (req_empty),
       .wdata_o         (md_req_o.wdata),
       .map_clear_i     (sweep_q),
       .map_clear_row_i (sweep_line_q),
@@ -528,10 +588,12 @@ module yd_temporal_engine
       .PairSlots(YD_TP_SLOTS),
       .Trackers (YD_TP_TRACKERS)
   ) u_tracker (
-      .clk_i               (engine_clk),
+      .clk_i               (clk_i),
+      .clk_en_i            (clk_en_i),
       .rst_ni              (rst_ni),
       .test_en_i           (test_en_i),
       .flush_active_i      (flush_active_i),
+      .rec_active_i        (rec_valid_q),
       .port_busy_i         (rec_state_write),
       .alloc_i             (alloc),
       .alloc_index_i       (alloc_index),
@@ -547,6 +609,7 @@ module yd_temporal_engine
       .rec_write_i         (rec_write),
       .wb_start_o          (wb_start),
       .wb_line_o           (wb_line),
+      .wb_capture_o        (wb_capture),
       .rsp_fill_o          (rsp_fill),
       .fill_o              (fill),
       .fill_line_o         (fill_line),
@@ -560,8 +623,9 @@ module yd_temporal_engine
       .req_tag_o           (req_tag),
       .req_write_o         (req_write),
       .req_index_o         (req_index),
-      .md_rsp_valid_i      (md_rsp_valid_i),
-      .md_rsp_tag_i        (md_rsp_i.tag),
+      .req_empty_o         (req_empty),
+      .rsp_valid_i         (rsp_valid_q),
+      .rsp_tag_i           (rsp_q.tag),
       .md_tag_error_o      (md_tag_error_o),
       .busy_o              (tracker_busy),
       .slot_busy_o         (slot_busy),
@@ -581,9 +645,11 @@ module yd_temporal_engine
   assign init_overwritten = rec_need_pair && (rec_prev.fold == rec_key_q.fold);
 
   yd_temporal_walk u_walk (
-      .clk_i             (engine_clk),
+      .clk_i             (clk_i),
+      .clk_en_i          (clk_en_i),
       .rst_ni            (rst_ni),
       .test_en_i         (test_en_i),
+      .qualify_i         (qualify),
       .take_i            (take),
       .take_key_i        (take_key),
       .take_pc_hash_i    (routed_i.demand.pc_hash),
@@ -602,7 +668,6 @@ module yd_temporal_engine
       .rec_target_i      (rec_target),
       .rec_miss_busy_i   (rec_map_read || rec_in_map),
       .wb_start_i        (wb_start),
-      .wb_held_i         (wb_held),
       .sweep_i           (sweep_q),
       .rec_reads_i       (rec_line_rd),
       .line_o            (walk_line),
@@ -613,6 +678,7 @@ module yd_temporal_engine
       .line_wr_en_i      (line_wr_en),
       .line_wr_line_i    (line_wr_line),
       .line_wr_state_i   (line_wr_state),
+      .line_wr_old_i     (line_wr_old),
       .read_o            (walk_read),
       .slot_o            (walk_slot),
       .rd_data_i         (cache_rd_data),
@@ -644,9 +710,9 @@ module yd_temporal_engine
 
   assign activity_o = activity_q;
 
-  // Report pending work of any kind
+  // Report pending work of any kind, including a response to take
   assign busy_o = rec_valid_q || walk_active || cand_valid_o || tracker_busy || sweep_q ||
-      (activity_q != '0);
+      rsp_valid_q || (activity_q != '0);
 
   // With busy_o low and no trigger taken in this cycle or the one before,
   // the engine shows no candidate, uses no table and sends no request. The
@@ -654,17 +720,30 @@ module yd_temporal_engine
   `YD_ASSERT(idle_is_quiet, !busy_o && !take && !$past(take) |->
              !cand_valid_o && activity_sum == '0 && !md_req_valid_o)
 
-  // Gated groups hold while their gates are closed
-  `YD_ASSERT(take_hold, $past(rst_ni) && !$past(take) |->
+  // Gated groups hold while their gates are closed, and the trigger fields
+  // also hold in a cycle without a take
+  `YD_ASSERT(engine_hold, $past(rst_ni) && !$past(clk_en_i) |->
+             $stable({rec_valid_q, rec_first_q, rec_state_q, sweep_q, sweep_line_q, entry_valid_q,
+                      known_valid_q, rec_line_fresh_q, fwd_walk_q, fwd_clear_q, fwd_prev_q,
+                      activity_q}))
+  `YD_ASSERT(prev_hold, $past(rst_ni) && !$past(clk_en_i && rec_first_q) |-> $stable(rec_prev_q))
+  `YD_ASSERT(take_hold, $past(rst_ni) && !$past(clk_en_i && qualify) |->
              $stable({rec_entry_q, rec_pc_tag_q, rec_demand_q, rec_key_q, rec_entry_valid_q}))
+  `YD_ASSERT(take_load, $past(rst_ni) && !$past(take) |->
+             $stable({rec_entry_q, rec_pc_tag_q, rec_demand_q, rec_key_q, rec_entry_valid_q}))
+
+  // The engine is clocked whenever it uses a table or takes a response
+  `YD_ASSERT_NEVER(table_while_gated, !clk_en_i && (train_rd_en || prev_wr_en || walk_table_wr_en))
+  `YD_ASSERT(response_clocked, rsp_valid_q |-> clk_en_i)
+  `YD_ASSERT(take_clocked, qualify |-> clk_en_i)
 
   // One allocation and one map read a cycle
   `YD_ASSERT_NEVER(two_allocs, rec_alloc && walk_alloc)
   `YD_ASSERT_NEVER(alloc_on_line_write, alloc && (fill || rec_state_write || cancel || sweep_q))
   `YD_ASSERT_NEVER(cancel_on_line_write, cancel && (fill || rec_state_write || sweep_q))
   `YD_ASSERT_NEVER(map_read_conflict, rec_map_read && walk_map_read)
-  `YD_ASSERT_NEVER(read_while_write_held,
-                   wb_held && !md_req_ready_i && (walk_read || wb_start))
+  `YD_ASSERT_NEVER(start_while_write_held,
+                   md_req_valid_o && req_write && !md_req_ready_i && wb_start)
   `YD_ASSERT(activity_fits, activity_sum < ActivityW'(2 ** YD_ACT_W))
 
   // A reserved line stays pending for its slot until the slot is freed
@@ -687,6 +766,7 @@ module yd_temporal_engine
   `YD_COVER(cover_mask_insert, rec_mask)
   `YD_COVER(cover_take_back_to_back, take && $past(take))
   `YD_COVER(cover_walk_forward, init_now && fwd_walk_q)
+  `YD_COVER(cover_prev_forward, rec_valid_q && rec_first_q && fwd_prev_q)
   `YD_COVER(cover_drop, train_drop_o)
   `YD_COVER(cover_known_line_used, rec_valid_q && rec_first_q && rec_need_pair && rec_known)
   `YD_COVER(cover_record_follows_write, rec_valid_q && !rec_first_q && rec_line_written)

@@ -10,12 +10,11 @@ module yd_temporal_tracker
     parameter int unsigned Trackers = 8
 ) (
     input logic clk_i,
-    // The response check and the assertion macros sample the reset
-    /* verilator lint_off SYNCASYNCNET */
+    input logic clk_en_i,
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input logic test_en_i,
     input logic flush_active_i,
+    input logic rec_active_i,
     input logic port_busy_i,
 
     input  logic                           alloc_i,
@@ -34,6 +33,7 @@ module yd_temporal_tracker
     input  logic                 rec_write_i,
     output logic                 wb_start_o,
     output logic [    LineW-1:0] wb_line_o,
+    output logic                 wb_capture_o,
     output logic                 rsp_fill_o,
     output logic                 fill_o,
     output logic [    LineW-1:0] fill_line_o,
@@ -48,8 +48,9 @@ module yd_temporal_tracker
     output logic [  YD_MD_TAG_W-1:0] req_tag_o,
     output logic                     req_write_o,
     output logic [YD_MD_INDEX_W-1:0] req_index_o,
-    input  logic                     md_rsp_valid_i,
-    input  logic [  YD_MD_TAG_W-1:0] md_rsp_tag_i,
+    output logic                     req_empty_o,
+    input  logic                     rsp_valid_i,
+    input  logic [  YD_MD_TAG_W-1:0] rsp_tag_i,
     output logic                     md_tag_error_o,
     output logic                     busy_o,
     output logic [     Trackers-1:0] slot_busy_o,
@@ -82,10 +83,11 @@ module yd_temporal_tracker
   slot_e                        phase_d       [Trackers];
   logic     [    PairSlots-1:0] mask_q        [Trackers];
   logic     [    PairSlots-1:0] mask_d        [Trackers];
+  logic                         tracker_clk;
+  logic     [     Trackers-1:0] slot_en;
   logic     [     Trackers-1:0] slot_clk;
   logic     [     Trackers-1:0] mask_clk;
   logic     [     Trackers-1:0] mask_en;
-  logic                         req_clk;
   logic     [     Trackers-1:0] is_free;
   logic     [     Trackers-1:0] is_startable;
   logic     [     Trackers-1:0] is_empty_fill;
@@ -99,6 +101,7 @@ module yd_temporal_tracker
   tracker_t                     cancel_slot;
   tracker_t                     line_slot;
   logic                         req_valid_q;
+  logic                         wb_stage_q;
   logic                         req_write_q;
   tracker_t                     req_slot_q;
   logic     [YD_MD_INDEX_W-1:0] req_index_q;
@@ -107,6 +110,14 @@ module yd_temporal_tracker
   logic                         rsp_in_range;
   logic                         rsp_expected;
   logic                         rsp_ack;
+
+  // Gate the flops that have no enable of their own
+  yd_clock_gate u_tracker_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (tracker_clk)
+  );
 
   // Classify every slot
   always_comb begin
@@ -133,8 +144,11 @@ module yd_temporal_tracker
     end
   end
 
+  // Start an access while the request register is empty, or transfers a
+  // read. A write's data register clears in the empty cycle after the write,
+  // so no read enters in the cycle a write transfers.
   assign free_any_o = |is_free;
-  assign req_free = !req_valid_q || md_req_ready_i;
+  assign req_free = (!req_valid_q || (md_req_ready_i && !req_write_q)) && !wb_stage_q;
   assign start = req_free && |is_startable;
   assign wb_start_o = start && phase_q[start_slot] == SlotWbRead;
   assign wb_line_o = slot_q[start_slot].index[LineW-1:0];
@@ -142,16 +156,15 @@ module yd_temporal_tracker
   assign free_slot_o = free_slot;
   assign rec_mask_ok_o = phase_q[rec_slot_i] != SlotWbRead;
 
-  // Check the response tag against the outstanding accesses
-  assign rsp_slot = md_rsp_tag_i[TrackerW-1:0];
-  assign rsp_in_range = md_rsp_tag_i < YD_MD_TAG_W'(Trackers);
+  // Check the registered response tag against the outstanding accesses
+  assign rsp_slot = rsp_tag_i[TrackerW-1:0];
+  assign rsp_in_range = rsp_tag_i < YD_MD_TAG_W'(Trackers);
   assign rsp_expected = rsp_in_range &&
       (phase_q[rsp_slot] == SlotWbWait || phase_q[rsp_slot] == SlotRdWait) &&
-      !(req_valid_q && req_slot_q == rsp_slot);
-  assign rsp_fill_o = rst_ni && md_rsp_valid_i && rsp_expected &&
-      phase_q[rsp_slot] == SlotRdWait;
-  assign rsp_ack = rst_ni && md_rsp_valid_i && rsp_expected && phase_q[rsp_slot] == SlotWbWait;
-  assign md_tag_error_o = rst_ni && md_rsp_valid_i && !rsp_expected;
+      !((req_valid_q || wb_stage_q) && req_slot_q == rsp_slot);
+  assign rsp_fill_o = rsp_valid_i && rsp_expected && phase_q[rsp_slot] == SlotRdWait;
+  assign rsp_ack = rsp_valid_i && rsp_expected && phase_q[rsp_slot] == SlotWbWait;
+  assign md_tag_error_o = rsp_valid_i && !rsp_expected;
 
   // Fill from the response, or an empty line when the macros are free
   assign empty_any = |is_empty_fill;
@@ -195,7 +208,7 @@ module yd_temporal_tracker
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge tracker_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < Trackers; s++) begin
         phase_q[s] <= SlotFree;
@@ -210,9 +223,11 @@ module yd_temporal_tracker
   // Load the allocation fields of every free slot, so that the slot taken
   // holds them from its allocation on. The gate opens on the registered phase.
   for (genvar s = 0; s < Trackers; s++) begin : g_slot
+    assign slot_en[s] = clk_en_i && is_free[s];
+
     yd_clock_gate u_slot_gate (
         .clk_i    (clk_i),
-        .en_i     (is_free[s]),
+        .en_i     (slot_en[s]),
         .test_en_i(test_en_i),
         .clk_o    (slot_clk[s])
     );
@@ -226,8 +241,10 @@ module yd_temporal_tracker
     assign slot_q[s] = fields_q;
 
     // Clear the mask while the slot is free, and mark the record stage's
-    // pairs while its line is pending
-    assign mask_en[s] = is_free[s] || rec_slot_i == tracker_t'(s);
+    // pairs while its line is pending. The gate opens for every slot while
+    // the record stage holds a trigger, because the slot of its line comes
+    // from a table read.
+    assign mask_en[s] = clk_en_i && (is_free[s] || rec_active_i);
 
     always_comb begin
       mask_d[s] = is_free[s] ? '0 : mask_q[s];
@@ -257,33 +274,35 @@ module yd_temporal_tracker
 
   end
 
-  // Hold the request register until the transfer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Hold the request register until the transfer. A write enters it one
+  // cycle after its start, once the cache has the victim's words registered.
+  always_ff @(posedge tracker_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
-    end else if (start) begin
-      req_valid_q <= 1'b1;
-    end else if (md_req_ready_i) begin
-      req_valid_q <= 1'b0;
+      wb_stage_q  <= 1'b0;
+    end else begin
+      wb_stage_q <= wb_start_o;
+      if (wb_stage_q || (start && !wb_start_o)) begin
+        req_valid_q <= 1'b1;
+      end else if (md_req_ready_i) begin
+        req_valid_q <= 1'b0;
+      end
     end
   end
 
-  // Load the request payload whenever the register is free. It is read only
-  // while valid, and holds until the transfer.
-  yd_clock_gate u_req_gate (
-      .clk_i    (clk_i),
-      .en_i     (req_free),
-      .test_en_i(test_en_i),
-      .clk_o    (req_clk)
-  );
-
-  always_ff @(posedge req_clk) begin
-    req_slot_q  <= start_slot;
-    req_write_q <= wb_start_o;
-    req_index_q <= wb_start_o ? {slot_q[start_slot].victim_tag, wb_line_o} :
-        slot_q[start_slot].index;
+  // Load the request payload at a start. Its enable waits for the port's
+  // ready, so the payload keeps hold multiplexers.
+  always_ff @(posedge tracker_clk) begin
+    if (start) begin
+      req_slot_q  <= start_slot;
+      req_write_q <= wb_start_o;
+      req_index_q <= wb_start_o ? {slot_q[start_slot].victim_tag, wb_line_o} :
+          slot_q[start_slot].index;
+    end
   end
 
+  assign wb_capture_o = wb_stage_q;
+  assign req_empty_o = !req_valid_q;
   assign md_req_valid_o = req_valid_q;
   assign req_tag_o = YD_MD_TAG_W'(req_slot_q);
   assign req_write_o = req_write_q;
@@ -336,13 +355,16 @@ module yd_temporal_tracker
   `YD_ASSERT_NEVER(alloc_without_slot, alloc_i && !free_any_o)
   `YD_ASSERT_NEVER(fill_and_record_write, fill_o && rec_write_i)
   `YD_ASSERT_NEVER(fill_and_cancel, fill_o && cancel_o)
-  `YD_ASSERT(rsp_always_taken, md_rsp_valid_i |-> rsp_fill_o || rsp_ack || md_tag_error_o)
+  `YD_ASSERT(rsp_always_taken, rsp_valid_i |-> rsp_fill_o || rsp_ack || md_tag_error_o)
   `YD_ASSERT(mask_on_busy_slot, mask_set_i |-> !is_free[rec_slot_i])
   `YD_ASSERT(req_hold, md_req_valid_o && !md_req_ready_i |=> md_req_valid_o && $stable
                       ({req_tag_o, req_write_o, req_index_o}))
   `YD_ASSERT_KNOWN(req_valid_known, md_req_valid_o)
   `YD_ASSERT(req_no_read_in_flush, start && !wb_start_o |-> !flush_active_i)
   `YD_ASSERT(tag_of_slot, md_req_valid_o |-> phase_q[req_slot_q] inside {SlotWbWait, SlotRdWait})
+  `YD_ASSERT(write_after_stage, wb_stage_q |-> !req_valid_q && phase_q[req_slot_q] == SlotWbWait &&
+             req_write_q)
+  `YD_ASSERT(write_enters, wb_stage_q |=> md_req_valid_o && req_write_o)
 
   // Check the gated slot fields and masks as one vector, because the
   // simulator shares one $past among the iterations of a generate loop
@@ -352,12 +374,22 @@ module yd_temporal_tracker
   always_comb begin
     for (int unsigned s = 0; s < Trackers; s++) begin
       slot_flat[s*SlotW+:SlotW] = {slot_q[s], mask_q[s]};
-      slot_open[s*SlotW+:SlotW] = {{$bits(slot_t){is_free[s]}}, {PairSlots{mask_en[s]}}};
+      slot_open[s*SlotW+:SlotW] = {{$bits(slot_t){slot_en[s]}}, {PairSlots{mask_en[s]}}};
     end
   end
 
   `YD_ASSERT(slot_hold, $past(rst_ni) |-> ((slot_flat ^ $past(slot_flat)) & ~$past(slot_open)) == '0)
-  `YD_ASSERT(req_payload_hold, $past(rst_ni) && !$past(req_free) |-> $stable({req_slot_q, req_write_q, req_index_q}))
+  `YD_ASSERT(req_payload_hold, $past(rst_ni) && !$past(start) |-> $stable({req_slot_q, req_write_q, req_index_q}))
+  localparam int unsigned PhaseW = $bits(slot_e);
+  logic [Trackers*PhaseW-1:0] phase_flat;
+  always_comb begin
+    for (int unsigned s = 0; s < Trackers; s++) begin
+      phase_flat[s*PhaseW+:PhaseW] = phase_q[s];
+    end
+  end
+
+  `YD_ASSERT(tracker_hold, $past(rst_ni) && !$past(clk_en_i) |->
+             $stable({phase_flat, req_valid_q, wb_stage_q}))
 
   `YD_COVER(cover_write_back, wb_start_o)
   `YD_COVER(cover_record_waits_write_back, !is_free[rec_slot_i] && phase_q[rec_slot_i] == SlotWbRead)

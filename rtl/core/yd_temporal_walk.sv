@@ -7,10 +7,12 @@ module yd_temporal_walk
   import yd_temporal_pkg::*;
 (
     input logic clk_i,
+    input logic clk_en_i,
     input logic rst_ni,
     input logic test_en_i,
 
-    // Taken trigger in n+2
+    // Qualifying demand and taken trigger in n+2
+    input logic        qualify_i,
     input logic        take_i,
     input yd_tp_key_t  take_key_i,
     input yd_pc_hash_t take_pc_hash_i,
@@ -39,7 +41,6 @@ module yd_temporal_walk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       rec_miss_busy_i,
     input logic       wb_start_i,
-    input logic       wb_held_i,
 
     // Cache lookup
     input  logic              sweep_i,
@@ -52,6 +53,10 @@ module yd_temporal_walk
     input  logic              line_wr_en_i,
     input  yd_tp_line_t       line_wr_line_i,
     input  yd_tp_line_state_t line_wr_state_i,
+    // Only the tag and valid bit of the replaced state are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  yd_tp_line_state_t line_wr_old_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic              read_o,
     output yd_tp_slot_t       slot_o,
     input  yd_tp_word_t       rd_data_i      [YD_TP_SLOTS],
@@ -89,6 +94,12 @@ module yd_temporal_walk
   } walk_state_e;
 
   // State and trigger
+  logic                            walk_clk;
+  logic                            trigger_en;
+  logic                            x_en;
+  logic                            pred_en;
+  logic                            end_en;
+  logic                            resume_en;
   walk_state_e                     state_q;
   walk_state_e                     state_d;
   walk_state_e                     state;
@@ -111,6 +122,8 @@ module yd_temporal_walk
   logic                            line_held_q;
   logic                            line_written;
   logic                            line_hit;
+  logic                            probe_old_hit_q;
+  logic                            probe_hit;
   logic                            line_pending_same;
   logic                            blocked;
 
@@ -143,6 +156,7 @@ module yd_temporal_walk
   logic                            resume_clk;
   yd_tp_index_t                    pushed_q      [Pushes];
   logic          [       Pushes-1:0] pushed_clk;
+  logic          [       Pushes-1:0] pushed_en;
   count_t                          count_q;
   count_t                          count_d;
 
@@ -162,6 +176,14 @@ module yd_temporal_walk
   logic                            cand_valid_q;
   yd_line_t                        cand_line_q;
 
+  // Gate the flops that have no enable of their own
+  yd_clock_gate u_walk_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (walk_clk)
+  );
+
   // Take the walk's key, restarting with every taken trigger
   assign state = take_i ? WalkProbe : state_q;
   assign x = take_i ? take_key_i : x_q;
@@ -174,7 +196,7 @@ module yd_temporal_walk
   assign line_written = line_wr_en_i && line_wr_line_i == line_o;
   assign line_now = (line_fresh_q && !line_held_q) ? line_state_i : line_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge walk_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       line_fresh_q <= 1'b0;
     end else begin
@@ -182,9 +204,13 @@ module yd_temporal_walk
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    line_held_q <= line_written;
-    line_q      <= line_written ? line_wr_state_i : line_now;
+  // Keep whether the line held the key's index at the start of the probe
+  // cycle when the line is also written in that cycle, because the read
+  // word of that cycle is not defined
+  always_ff @(posedge walk_clk) begin
+    line_held_q     <= line_written;
+    line_q          <= line_written ? line_wr_state_i : line_now;
+    probe_old_hit_q <= line_wr_old_i.valid && line_wr_old_i.tag == yd_tp_key_cache_tag(x);
   end
 
   assign line_fresh_o = line_fresh_q;
@@ -192,8 +218,7 @@ module yd_temporal_walk
 
   assign line_hit = line_now.valid && (line_now.tag == yd_tp_key_cache_tag(x));
   assign line_pending_same = line_now.pending && (line_now.tag == yd_tp_key_cache_tag(x));
-  assign blocked = wb_start_i || wb_held_i ||
-      (rec_pair_pending_i && rec_target_i.fold == x.fold);
+  assign blocked = wb_start_i || (rec_pair_pending_i && rec_target_i.fold == x.fold);
 
   // Take the start values from the entry in n+3
   always_comb begin
@@ -225,8 +250,9 @@ module yd_temporal_walk
   assign match = pair.valid && (pair.tag == x_q.tag);
   assign succ_key = yd_tp_line_key(pair.successor);
   assign succ_index = yd_tp_key_index(succ_key);
-  assign spec_miss = spec_q && !(line_state_i.valid &&
-      line_state_i.tag == yd_tp_key_cache_tag(x_q));
+  assign probe_hit = line_held_q ? probe_old_hit_q :
+      (line_state_i.valid && line_state_i.tag == yd_tp_key_cache_tag(x_q));
+  assign spec_miss = spec_q && !probe_hit;
   assign lookup = (state == WalkLookup) || (state == WalkRead && spec_miss);
 
   // The trigger's own record goes ahead of its first pair, so a pair recorded
@@ -357,7 +383,7 @@ module yd_temporal_walk
   // free, so that a line that misses can be allocated in the next cycle. The
   // read is left out in a cycle that writes a line state, which keeps the
   // cycle's macro enables within the activity count's 15.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge walk_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       map_ready_q <= 1'b0;
     end else begin
@@ -397,7 +423,7 @@ module yd_temporal_walk
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge walk_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= WalkIdle;
       step0_q <= 1'b0;
@@ -409,7 +435,7 @@ module yd_temporal_walk
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge walk_clk) begin
     spec_q        <= state == WalkProbe;
     resume_q      <= resume_d;
     overwritten_q <= overwritten_d;
@@ -417,24 +443,33 @@ module yd_temporal_walk
     ahead_q       <= ahead_d;
   end
 
-  // Clock the trigger fields at a take
+  // Clock the trigger fields for a qualifying demand and load them at a
+  // take. The take is too deep for a gate enable, so a dropped demand keeps
+  // them by the hold multiplexer.
+  assign trigger_en = clk_en_i && qualify_i;
+
   yd_clock_gate u_trigger_gate (
       .clk_i    (clk_i),
-      .en_i     (take_i),
+      .en_i     (trigger_en),
       .test_en_i(test_en_i),
       .clk_o    (trigger_clk)
   );
 
   always_ff @(posedge trigger_clk) begin
-    pc_hash_q <= take_pc_hash_i;
-    level_q   <= take_level_i;
-    degree_q  <= take_degree_i;
+    if (take_i) begin
+      pc_hash_q <= take_pc_hash_i;
+      level_q   <= take_level_i;
+      degree_q  <= take_degree_i;
+    end
   end
 
-  // Clock the key at a take and after every read
+  // Clock the key for a qualifying demand and after every read. The next
+  // key holds the key unless a take or a read changes it.
+  assign x_en = clk_en_i && (qualify_i || state_q == WalkRead);
+
   yd_clock_gate u_x_gate (
       .clk_i    (clk_i),
-      .en_i     (take_i || state_q == WalkRead),
+      .en_i     (x_en),
       .test_en_i(test_en_i),
       .clk_o    (x_clk)
   );
@@ -444,9 +479,11 @@ module yd_temporal_walk
   end
 
   // Clock the prediction in every first read
+  assign pred_en = clk_en_i && state_q == WalkRead && step0_q;
+
   yd_clock_gate u_pred_gate (
       .clk_i    (clk_i),
-      .en_i     (state_q == WalkRead && step0_q),
+      .en_i     (pred_en),
       .test_en_i(test_en_i),
       .clk_o    (pred_clk)
   );
@@ -457,9 +494,11 @@ module yd_temporal_walk
   end
 
   // Clock the end key at the start values and after every read
+  assign end_en = clk_en_i && (init_load_i || state_q == WalkRead);
+
   yd_clock_gate u_end_gate (
       .clk_i    (clk_i),
-      .en_i     (init_load_i || state_q == WalkRead),
+      .en_i     (end_en),
       .test_en_i(test_en_i),
       .clk_o    (end_clk)
   );
@@ -469,9 +508,11 @@ module yd_temporal_walk
   end
 
   // Clock the resumed end's index with the start values
+  assign resume_en = clk_en_i && init_load_i;
+
   yd_clock_gate u_resume_gate (
       .clk_i    (clk_i),
-      .en_i     (init_load_i),
+      .en_i     (resume_en),
       .test_en_i(test_en_i),
       .clk_o    (resume_clk)
   );
@@ -483,9 +524,11 @@ module yd_temporal_walk
   // Clock each pushed index while it is the next free one. A read that does
   // not push leaves it past the count, where it is never compared.
   for (genvar v = 0; v < Pushes; v++) begin : g_pushed
+    assign pushed_en[v] = clk_en_i && state_q == WalkRead && count_q == count_t'(v);
+
     yd_clock_gate u_pushed_gate (
         .clk_i    (clk_i),
-        .en_i     (state_q == WalkRead && count_q == count_t'(v)),
+        .en_i     (pushed_en[v]),
         .test_en_i(test_en_i),
         .clk_o    (pushed_clk[v])
     );
@@ -501,7 +544,7 @@ module yd_temporal_walk
 
   // Register the pushed successor. The line register loads every cycle and is
   // read only while the candidate is valid.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge walk_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_valid_q <= 1'b0;
     end else begin
@@ -509,7 +552,7 @@ module yd_temporal_walk
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge walk_clk) begin
     cand_line_q <= pair.successor;
   end
 
@@ -527,11 +570,15 @@ module yd_temporal_walk
   assign active_o = state_q != WalkIdle;
 
   // Gated groups hold while their gates are closed
-  `YD_ASSERT(trigger_hold, $past(rst_ni) && !$past(take_i) |-> $stable({pc_hash_q, level_q, degree_q}))
-  `YD_ASSERT(x_hold, $past(rst_ni) && !$past(take_i || state_q == WalkRead) |-> $stable(x_q))
-  `YD_ASSERT(pred_hold, $past(rst_ni) && !$past(state_q == WalkRead && step0_q) |-> $stable({pred_valid_q, pred_q}))
-  `YD_ASSERT(end_hold, $past(rst_ni) && !$past(init_load_i || state_q == WalkRead) |-> $stable(end_q))
-  `YD_ASSERT(resume_hold, $past(rst_ni) && !$past(init_load_i) |-> $stable(resume_index_q))
+  `YD_ASSERT(walk_hold, $past(rst_ni) && !$past(clk_en_i) |->
+             $stable({state_q, step0_q, count_q, line_fresh_q, map_ready_q, cand_valid_q}))
+  `YD_ASSERT(trigger_hold, $past(rst_ni) && !$past(trigger_en) |-> $stable({pc_hash_q, level_q, degree_q}))
+  `YD_ASSERT(trigger_load, $past(rst_ni) && !$past(take_i) |-> $stable({pc_hash_q, level_q, degree_q}))
+  `YD_ASSERT(x_hold, $past(rst_ni) && !$past(x_en) |-> $stable(x_q))
+  `YD_ASSERT(x_load, $past(rst_ni) && !$past(take_i || state_q == WalkRead) |-> $stable(x_q))
+  `YD_ASSERT(pred_hold, $past(rst_ni) && !$past(pred_en) |-> $stable({pred_valid_q, pred_q}))
+  `YD_ASSERT(end_hold, $past(rst_ni) && !$past(end_en) |-> $stable(end_q))
+  `YD_ASSERT(resume_hold, $past(rst_ni) && !$past(resume_en) |-> $stable(resume_index_q))
 
   // Check the pushed indexes as one vector, because the simulator shares one
   // $past among the iterations of a generate loop
@@ -540,8 +587,7 @@ module yd_temporal_walk
   always_comb begin
     for (int unsigned v = 0; v < Pushes; v++) begin
       pushed_flat[v*YD_MD_INDEX_W+:YD_MD_INDEX_W] = pushed_q[v];
-      pushed_open[v*YD_MD_INDEX_W+:YD_MD_INDEX_W] = {YD_MD_INDEX_W{
-          state_q == WalkRead && count_q == count_t'(v)}};
+      pushed_open[v*YD_MD_INDEX_W+:YD_MD_INDEX_W] = {YD_MD_INDEX_W{pushed_en[v]}};
     end
   end
 

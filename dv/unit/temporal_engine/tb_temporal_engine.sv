@@ -1,5 +1,6 @@
 // Temporal engine unit testbench
 // Plusargs: +SEED=<n> seeds the random phases (default 1).
+// The engine clock enable follows the terms that yd_pf gives it.
 
 module tb_temporal_engine;
   import yd_pkg::*;
@@ -34,6 +35,7 @@ module tb_temporal_engine;
   } model_entry_t;
 
   logic         clk_i;
+  logic         clk_en_i;
   logic         rst_ni;
   yd_routed_t   routed_i;
   logic         flush_active_i;
@@ -52,7 +54,7 @@ module tb_temporal_engine;
 
   yd_temporal_engine u_dut (
       .clk_i         (clk_i),
-      .clk_en_i(1'b1),
+      .clk_en_i      (clk_en_i),
       .rst_ni        (rst_ni),
       .test_en_i     (1'b0),
       .routed_i      (routed_i),
@@ -81,6 +83,16 @@ module tb_temporal_engine;
   bit inject_bad_tag;
   bit bad_tag_sent;
   bit hold_reads;
+  int forced_tag;
+  bit rsp_sent_q;
+  bit rsp_bad;
+  bit rsp_bad_q;
+  longint rsp_cycles[$];
+
+  // Engine clock enable
+  bit clock_force;
+  longint gated_cycles;
+  longint clocked_cycles;
 
   // Scoreboard state
   longint cycle;
@@ -124,6 +136,16 @@ module tb_temporal_engine;
   initial begin
     clk_i = 1'b0;
     forever #5 clk_i = ~clk_i;
+  end
+
+  // Open the engine clock as yd_pf does: a routed temporal demand in n+2,
+  // busy, a flush, the clock-force bit and reset
+  assign clk_en_i = clock_force || !rst_ni || flush_active_i || flush_i || busy_o ||
+      (routed_i.demand.valid && routed_i.route.eng[YD_ENG_TEMPORAL].train);
+
+  always @(posedge clk_i) begin
+    if (clk_en_i) clocked_cycles++;
+    else gated_cycles++;
   end
 
   // Cycle watchdog
@@ -227,8 +249,15 @@ module tb_temporal_engine;
   always @(negedge clk_i) begin
     md_rsp_valid_i <= 1'b0;
     md_rsp_i <= '0;
+    rsp_bad <= 1'b0;
     md_req_ready_i <= ($urandom_range(99) < ready_percent);
-    if (rst_ni) begin
+    if (forced_tag >= 0) begin
+      md_rsp_valid_i <= 1'b1;
+      md_rsp_i.tag   <= 4'(forced_tag);
+      md_rsp_i.rdata <= {16{$urandom()}};
+      rsp_bad        <= 1'b1;
+      forced_tag     <= -1;
+    end else if (rst_ni) begin
       int due[$];
       due.delete();
       foreach (outstanding[i]) begin
@@ -247,6 +276,7 @@ module tb_temporal_engine;
         md_rsp_valid_i <= 1'b1;
         md_rsp_i.tag   <= 4'(bad);
         md_rsp_i.rdata <= {16{$urandom()}};
+        rsp_bad        <= 1'b1;
         bad_tag_sent   <= 1'b1;
       end else if (due.size() != 0) begin
         int pick;
@@ -273,12 +303,15 @@ module tb_temporal_engine;
       if ($isunknown(activity_o) || $isunknown(busy_o) || $isunknown(cand_valid_o)) begin
         error("unknown activity, busy or candidate valid");
       end
+      // A response is registered on entry, so its tag error follows one
+      // cycle later
       if (md_tag_error_o) begin
         tag_errors_seen++;
-        $display("[%0d] tag error on response tag %0d", cycle, md_rsp_i.tag);
-        if (!md_rsp_valid_i) begin
-          error("tag error without a response");
-        end
+        $display("[%0d] tag error on the response of the cycle before", cycle);
+      end
+      if (md_tag_error_o != rsp_bad_q) begin
+        error($sformatf("md_tag_error_o %0b one cycle after a response %s", md_tag_error_o,
+                        rsp_bad_q ? "with an unexpected tag" : "that was expected or none"));
       end
       if (cand_valid_o) begin
         cands_total++;
@@ -306,6 +339,7 @@ module tb_temporal_engine;
       if (last_idle && activity_o != '0) begin
         error($sformatf("activity %0d after an idle cycle", activity_o));
       end
+      if (md_rsp_valid_i) rsp_cycles.push_back(cycle);
       last_take = qualify && !train_drop_o;
       last_idle = !busy_o && !qualify;
       if (qualify && !train_drop_o) begin
@@ -319,6 +353,33 @@ module tb_temporal_engine;
       if (train_drop_o) begin
         drops_total++;
       end
+    end
+  end
+
+  // Watch the engine for the events that the collision tests aim at
+  bit watch_forward;
+  bit watch_probe;
+  int forwards_seen;
+  int probes_met;
+
+  always @(posedge clk_i) begin
+    if (watch_forward && u_dut.rec_valid_q && u_dut.rec_first_q && u_dut.fwd_prev_q) begin
+      forwards_seen++;
+    end
+    if (watch_probe && u_dut.u_walk.line_rd_o && u_dut.rec_alloc && u_dut.line_wr_en &&
+        u_dut.line_wr_line == u_dut.u_walk.line_o) begin
+      probes_met++;
+    end
+  end
+
+  // Delay the unexpected-response flag by the engine's response register
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_bad_q <= 1'b0;
+      rsp_sent_q <= 1'b0;
+    end else begin
+      rsp_bad_q <= md_rsp_valid_i && rsp_bad;
+      rsp_sent_q <= md_rsp_valid_i;
     end
   end
 
@@ -357,7 +418,9 @@ module tb_temporal_engine;
     repeat (4) @(negedge clk_i);
   endtask
 
-  task automatic do_reset();
+  // Reset, and send a response with the given tag in the first cycle after
+  // it when the tag is not negative
+  task automatic do_reset(int tag_after = -1);
     rst_ni <= 1'b0;
     routed_i <= '0;
     flush_active_i <= 1'b0;
@@ -375,6 +438,11 @@ module tb_temporal_engine;
     end
     model_meta.delete();
     model_written.delete();
+    if (tag_after >= 0) begin
+      @(posedge clk_i);
+      forced_tag = tag_after;
+      @(negedge clk_i);
+    end
     rst_ni <= 1'b1;
     @(negedge clk_i);
   endtask
@@ -1076,6 +1144,14 @@ module tb_temporal_engine;
   // With read responses held, training fills all eight tracker slots with
   // reads. Consecutive lines of the list use distinct cache lines.
   task automatic test_eight_reads();
+    test_eight_reads_held();
+    hold_reads = 1'b0;
+    wait_idle();
+  endtask
+
+  // Without strict, fewer reads are accepted, because a random line can
+  // meet another index's pending line and hold the record stage
+  task automatic test_eight_reads_held(bit strict = 1'b1);
     yd_line_t lines[$];
     int waited;
     for (int i = 0; i < 1024; i++) begin
@@ -1112,11 +1188,178 @@ module tb_temporal_engine;
       waited++;
     end
     $display("[%0d] held reads: %0d outstanding after %0d cycles", cycle, reads_outstanding(), waited);
-    if (reads_outstanding() != 8) begin
+    if (strict && reads_outstanding() != 8) begin
       error($sformatf("%0d reads outstanding with responses held, expected 8", reads_outstanding()));
     end
-    hold_reads = 1'b0;
+  endtask
+
+  // Two triggers on one training entry in consecutive cycles. The second
+  // reads the entry in the cycle the first writes its prev word, so it must
+  // see that word: its pair is recorded for the same PC and not for another
+  // PC of the same entry.
+  task automatic test_prev_forward();
+    yd_line_t w;
+    yd_line_t x;
+    yd_line_t y;
+    yd_line_t expect_cands[$];
+    yd_pc_t pc;
+    yd_pc_t owner;
+    yd_pc_t other;
+    int pushed;
+
+    // The owner and the other PC fold onto pc's entry with other PC tags
+    pc = 64'h7800_0140;
+    owner = pc ^ (64'd1 << 11) ^ (64'd1 << 21);
+    other = pc ^ (64'd1 << 10) ^ (64'd1 << 20);
+    if (pc_fold(other) != pc_fold(pc) || pc_fold(owner) != pc_fold(pc) ||
+        other[35:0] == pc[35:0] || owner[35:0] == pc[35:0]) begin
+      error("prev forward: the three PCs do not share an entry");
+    end
+    for (int round = 0; round < 2; round++) begin
+      yd_pc_t second;
+      second = (round == 0) ? pc : other;
+      w = 50'h0_0000_0011_0000 + 50'(round * 3);
+      x = 50'h0_0000_0012_0001 + 50'(round * 3);
+      y = 50'h0_0000_0013_0002 + 50'(round * 3);
+
+      // The owner holds the entry, so x misses it, records nothing and
+      // leaves the record stage free for y in the next cycle
+      exact_trigger(owner, w, 4, "prev forward setup", pushed);
+      model_trigger(pc, x, 4, expect_cands);
+      model_trigger(second, y, 4, expect_cands);
+      forwards_seen = 0;
+      watch_forward = 1'b1;
+      drive_pair(pc, x, second, y, 4);
+      repeat (3) @(negedge clk_i);
+      watch_forward = 1'b0;
+      wait_idle();
+      if (forwards_seen != 1) begin
+        error($sformatf("prev forward: %0d forwarded prev words, one expected", forwards_seen));
+      end
+
+      // Walk from x on a fresh PC: y follows x only when the second trigger
+      // shares the PC
+      exact_trigger(64'h7800_0300 + 64'(round), x, 4, $sformatf("prev forward check %0d", round),
+                    pushed);
+      $display("[%0d] prev forward, %s PC: %0d candidates from x", cycle,
+               round == 0 ? "same" : "another", pushed);
+      if (pushed != (round == 0 ? 1 : 0)) begin
+        error($sformatf("prev forward: %0d candidates from x, %0d expected", pushed,
+                        round == 0 ? 1 : 0));
+      end
+    end
+  endtask
+
+  // A walk probe that reads a line state in the cycle in which the record
+  // stage allocates that line. The line held the probed index at the start
+  // of the cycle, so the speculative pair read stands and the walk goes on.
+  task automatic test_probe_meets_allocation();
+    yd_line_t a;
+    yd_line_t s1;
+    yd_line_t z;
+    yd_line_t p;
+    yd_line_t expect_cands[$];
+    int pushed;
+    int first;
+    int met;
+
+    // Lines whose fold is their low 15 bits: s1 and p share cache line 15
+    // with indexes 115 and 215
+    a  = 50'h0_0000_0000_0032;
+    s1 = 50'h0_0000_0000_0115;
+    z  = 50'h0_0000_0000_0047;
+    p  = 50'h0_0000_0000_0215;
+    do_reset();
+    exact_trigger(64'h7900_0100, a, 4, "probe setup a", pushed);
+    exact_trigger(64'h7900_0100, s1, 4, "probe setup s1", pushed);
+    exact_trigger(64'h7900_0100, z, 4, "probe setup z", pushed);
+    exact_trigger(64'h7900_0240, p, 4, "probe setup p", pushed);
+
+    // a on p's PC records (p, a), which allocates line 15 while the walk
+    // probes s1 there
+    model_trigger(64'h7900_0240, a, 4, expect_cands);
+    first = cand_log.size();
+    probes_met = 0;
+    watch_probe = 1'b1;
+    drive(64'h7900_0240, a, 4);
     wait_idle();
+    watch_probe = 1'b0;
+    met = probes_met;
+    pushed = cand_log.size() - first;
+    $display("[%0d] probe meets allocation: %0d meetings, %0d candidates, model %0d", cycle, met,
+             pushed, expect_cands.size());
+    if (met != 1) begin
+      error($sformatf("probe meets allocation: %0d probes met the allocation, one expected", met));
+    end
+    if (pushed != expect_cands.size() || expect_cands.size() != 2) begin
+      error($sformatf("probe meets allocation: %0d candidates, model expects %0d", pushed,
+                      expect_cands.size()));
+    end
+    for (int i = 0; i < pushed && i < expect_cands.size(); i++) begin
+      if (cand_log[first+i] != expect_cands[i]) begin
+        error($sformatf("probe meets allocation: candidate %0d is %h, model expects %h", i,
+                        cand_log[first+i], expect_cands[i]));
+      end
+    end
+    model_commit(pushed, expect_cands);
+  endtask
+
+  // Release eight held reads at once, so that a response arrives in every
+  // cycle, and check that each one fills its line in the next cycle
+  task automatic test_responses_every_cycle();
+    int start;
+    int fills;
+    int run;
+    int longest;
+    longint last;
+    rsp_cycles.delete();
+    test_eight_reads_held();
+    fills = 0;
+    fork
+      begin
+        hold_reads = 1'b0;
+        repeat (20) @(negedge clk_i);
+      end
+      for (int i = 0; i < 20; i++) begin
+        @(posedge clk_i);
+        #1;
+        if (u_dut.rsp_fill) fills++;
+      end
+    join
+    run = 0;
+    longest = 0;
+    last = -10;
+    foreach (rsp_cycles[i]) begin
+      run = (rsp_cycles[i] == last + 1) ? run + 1 : 1;
+      last = rsp_cycles[i];
+      if (run > longest) longest = run;
+    end
+    $display("[%0d] responses every cycle: %0d in a row, %0d fills", cycle, longest, fills);
+    if (longest < 8) error($sformatf("only %0d responses in consecutive cycles", longest));
+    if (fills != 8) error($sformatf("%0d fills from eight read responses", fills));
+    wait_idle();
+  endtask
+
+  // Reset with eight reads outstanding, then send a response in the first
+  // cycle after reset. No tag is outstanding, so it is dropped with a tag
+  // error one cycle later, and the engine trains as usual afterwards.
+  task automatic test_reset_then_response();
+    longint errors_before;
+    int pushed;
+    test_eight_reads_held(1'b0);
+    $display("[%0d] reset with %0d reads outstanding", cycle, reads_outstanding());
+    if (reads_outstanding() < 4) error("reset then response: fewer than four reads outstanding");
+    hold_reads = 1'b0;
+    errors_before = tag_errors_seen;
+    do_reset(3);
+    if (!busy_o || !u_dut.rsp_valid_q) error("reset then response: the response was not registered");
+    repeat (3) @(negedge clk_i);
+    if (tag_errors_seen != errors_before + 1) begin
+      error($sformatf("reset then response: %0d tag errors, one expected",
+                      tag_errors_seen - errors_before));
+    end
+    repeat (80) @(negedge clk_i);
+    test_chain(12, 2, 4, 64'h7a00_0240);
   endtask
 
   // Random traffic with back-to-back demands, flushes and a mid-traffic reset
@@ -1179,6 +1422,12 @@ module tb_temporal_engine;
     inject_bad_tag = 1'b0;
     bad_tag_sent = 1'b0;
     hold_reads = 1'b0;
+    forced_tag = -1;
+    watch_forward = 1'b0;
+    watch_probe = 1'b0;
+    clock_force = 1'b0;
+    gated_cycles = 0;
+    clocked_cycles = 0;
     routed_i = '0;
     md_rsp_valid_i = 1'b0;
     md_rsp_i = '0;
@@ -1225,6 +1474,17 @@ module tb_temporal_engine;
     test_eight_reads();
     if (errors == 0) $display("PASS temporal_eight_reads");
 
+    $display("[%0d] a response in every cycle with eight outstanding", cycle);
+    min_latency   = 4;
+    max_latency   = 4;
+    ready_percent = 100;
+    test_responses_every_cycle();
+    if (errors == 0) $display("PASS temporal_responses_every_cycle");
+
+    $display("[%0d] reset with reads outstanding and a response right after it", cycle);
+    test_reset_then_response();
+    if (errors == 0) $display("PASS temporal_reset_then_response");
+
     $display("[%0d] unexpected response tags", cycle);
     begin
       longint errors_before;
@@ -1241,6 +1501,14 @@ module tb_temporal_engine;
       end
     end
     if (errors == 0) $display("PASS temporal_tag_error");
+
+    $display("[%0d] back-to-back triggers of one training entry", cycle);
+    test_prev_forward();
+    if (errors == 0) $display("PASS temporal_prev_forward");
+
+    $display("[%0d] walk probe in the cycle of a record allocation of its line", cycle);
+    test_probe_meets_allocation();
+    if (errors == 0) $display("PASS temporal_probe_meets_allocation");
 
     $display("[%0d] record into the trigger's own slot", cycle);
     min_latency   = 12;
@@ -1264,16 +1532,22 @@ module tb_temporal_engine;
     test_flush_reset_sweep();
     if (errors == 0) $display("PASS temporal_flush_reset_sweep");
 
-    $display("[%0d] random traffic", cycle);
+    $display("[%0d] random traffic, half of it with the clock forced on", cycle);
     min_latency   = 4;
     max_latency   = 4;
     ready_percent = 100;
-    test_random(60000);
+    test_random(30000);
+    clock_force = 1'b1;
+    test_random(30000);
+    clock_force = 1'b0;
     $display("[%0d] %0d takes, %0d drops, %0d candidates, %0d requests, %0d writes", cycle,
              takes_total, drops_total, cands_total, requests_total, writes_total);
     if (drops_total == 0) error("random traffic made no training drop");
     if (writes_total == 0) error("random traffic made no write-back");
     if (errors == 0) $display("PASS temporal_random");
+    $display("[%0d] engine clock enabled in %0d cycles and gated in %0d", cycle, clocked_cycles,
+             gated_cycles);
+    if (gated_cycles == 0) error("the engine clock enable never went low");
 
     if (errors == 0) begin
       $display("PASS temporal_engine");
