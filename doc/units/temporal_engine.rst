@@ -87,17 +87,16 @@ entry is a flop, cleared at reset and by ``flush_i``.
        counting both, that have been pushed
 
 An entry hits when its valid bit is set and its PC tag equals the demand's
-``pc``\[35:0]. In *n*\+2 the trigger writes the prev word (tag, prev = key of
-*A*) and sets the valid bit. The read of that cycle returns the old word,
-which the record stage uses in *n*\+3 and later, and the macro output holds it
-because the table is read only when a trigger is taken. If the entry missed,
+``pc``\[35:0]. In *n*\+2 the trigger reads the entry and sets the valid bit,
+and in *n*\+3 it writes the prev word (tag, prev = key of *A*). The record
+stage keeps the prev key in a register from *n*\+3 on. If the entry missed,
 the walk word is written as zero in *n*\+3, unless the walk writes it in that
 cycle. The walk word is otherwise written when a walk ends (see Walk end). A
 walk word is used only for an entry that hits, and every entry that hits has
 had its walk word written since it was last taken over, so no walk-valid bit
-is kept. A read in *n*\+2 returns every prev word written before *n*\+2 and
-every walk word written before *n*\+3, so back-to-back triggers of one PC see
-each other's writes.
+is kept. A read in *n*\+2 returns every prev word and walk word written up to
+and including *n*\+2, so back-to-back triggers of one PC see each other's
+writes.
 
 Record stage
 ~~~~~~~~~~~~
@@ -243,15 +242,22 @@ mask of slots written by the record stage while the line was pending. One
 request register drives the metadata port, and its payload holds until the
 transfer.
 
-In each cycle in which the request register is empty, or transfers, the
-lowest-numbered slot in WB_READ or RD_REQ is started:
+In each cycle in which the request register is empty, or transfers a read,
+the lowest-numbered slot in WB_READ or RD_REQ is started. Nothing is started
+in the cycle after a WB_READ start or in a cycle in which a write transfers.
 
-* WB_READ: all eight cache macros are read at *L*. The request register
-  holds {tag *s*, write, index {victim tag, *L*}} from the next cycle, and
-  ``wdata`` is the eight words just read. The slot enters WB_WAIT. A
+* WB_READ: all eight cache macros are read at *L* in the start cycle *s*.
+  The eight words are registered in *s*\+1, every slot whose valid bit is
+  clear as zeros, and the request register holds {tag *s*, write, index
+  {victim tag, *L*}} from *s*\+2. The slot enters WB_WAIT in *s*\+1. A
   WB_READ is not started in a cycle in which a read response is written.
 * RD_REQ: the request register holds {tag *s*, read, index *i*} from the
   next cycle, and the slot enters RD_WAIT.
+
+Every output of the metadata request (``md_req_valid_o`` and all of
+``md_req_o``) comes straight from a flop. The write data register clears in
+the first cycle after a write in which the request register is empty, and
+after reset, so ``wdata`` of every read is zero.
 
 While ``flush_active_i`` is high, no slot in RD_REQ is started. In each such
 cycle with no fill and no recorded pair that makes its line dirty, the
@@ -260,16 +266,26 @@ and stays not valid, the pairs in its mask are lost, and the slot is freed. A
 read that is already in the request register is issued.
 
 A response is taken in every cycle with ``md_rsp_valid_i`` outside reset.
-Its tag is outstanding when slot *tag* is in WB_WAIT or RD_WAIT and its
+The engine registers ``md_rsp_valid_i`` and ``md_rsp_i`` at its input, so a
+response transferred in cycle *t* is used in *t*\+1, and every rule of this
+page that names a response cycle means *t*\+1. The valid flop is reset, and
+the tag and data flops load in every cycle on the free clock. Its tag is
+outstanding in *t*\+1 when slot *tag* is in WB_WAIT or RD_WAIT and its
 request has left the request register.
 
-* RD_WAIT: the read response is written. Every slot of *L* outside the
-  mask is written with the response's slot, *L* becomes valid and not
-  pending, dirty if the mask is not empty, and the slot is freed.
-* WB_WAIT: the write is acknowledged and the slot enters RD_REQ or
-  EMPTY_FILL.
+* RD_WAIT: the read response is written in *t*\+1. Every slot of *L*
+  outside the mask is written with the response's slot, *L* becomes valid
+  and not pending, dirty if the mask is not empty, and the slot is freed.
+* WB_WAIT: the write is acknowledged in *t*\+1 and the slot enters RD_REQ
+  or EMPTY_FILL.
 * Not outstanding: the response is dropped and ``md_tag_error_o`` is high
-  in the same cycle, which sets STATUS.MD_TAG_ERROR and counts the event.
+  in *t*\+1, which sets STATUS.MD_TAG_ERROR at the end of *t*\+1 and counts
+  an event of cycle *t*\+1.
+
+A response in the first cycle after reset is therefore dropped with its tag
+error in the second. Every response still has its line reserved, because a
+slot waits in RD_WAIT or WB_WAIT until its response is used, so
+``md_rsp_ready_o`` stays high outside reset.
 
 In a cycle with no read response written, no pair written by the record
 stage and no WB_READ started, the lowest-numbered slot in EMPTY_FILL fills
@@ -282,6 +298,52 @@ Because no two allocations can hold one cache line, the outstanding accesses
 always have distinct indexes, and a victim's write is acknowledged before
 its line is filled.
 
+Register-file collisions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``yd_ram_1r1w`` returns no defined word for a read of the address it
+writes in the same cycle. The engine never uses such a word. The table lists
+every collision that can happen and what the reader uses instead.
+
+.. list-table:: Collisions
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Register file
+     - Collision
+     - Handling
+   * - Training table, prev word
+     - A take in the *n*\+3 of the trigger before it, on the same entry
+     - Forwarded. The reader's PC tag compare with the writer's tag is
+       registered, and its prev key is the writer's key, loaded into the
+       prev register in that cycle.
+   * - Training table, walk word
+     - A take in a cycle in which a walk word or the zero word is written to
+       the same entry
+     - Forwarded from the walk registers, or as zero, in the reader's *n*\+3
+   * - Line states
+     - A record-stage read or a walk probe in a cycle that writes the same
+       line
+     - Forwarded. Each reader takes the written state from the write port.
+       For the probe's speculative pair read the walk also needs the state
+       at the start of the cycle, which it takes from the writer: the record
+       stage's own copy for a recorded pair or an allocation, and not valid
+       for a fill or a cancellation, whose line was pending.
+   * - Pair slots
+     - A probe's pair read at a line that a fill or a recorded pair writes
+       in the same cycle
+     - Discarded. The line was pending, or held another index, at the start
+       of the cycle, so the probe counts as a miss and the walk looks the
+       line up again.
+   * - Written-line map
+     - None
+     - Avoided. No map read is made in a cycle with a map write.
+
+A write-back read never meets a pair write at its line, because the line is
+pending in WB_READ and takes no fill and no recorded pair in that phase. A
+lookup read never meets one either, because its line holds its index and a
+recorded pair of the same index and slot blocks the read.
+
 Walk
 ~~~~
 
@@ -289,9 +351,8 @@ One walk runs at a time. It starts with the trigger's *n*\+2 and looks up
 the key of *A*. A lookup of key *X* in cache line *L* = *F*\(*X*)[5:0] begins
 with a probe, which reads the state of *L* and, unless the read is blocked,
 macro *F*\(*X*)[14:12] at *L*. A read is blocked while a WB_READ is started in
-the cycle, while the request register holds a write, or while the record
-stage holds a pair (*P*, *A*) with *F*\(*P*) = *F*\(*X*), up to and including
-the cycle in which it writes it. A recorded pair is therefore always seen by
+the cycle, or while the record stage holds a pair (*P*, *A*) with *F*\(*P*) =
+*F*\(*X*), up to and including the cycle in which it writes it. A recorded pair is therefore always seen by
 the walk's later reads. A probe waits while the record stage reads a line
 state in the cycle, and in the sweep after reset the walk ends at its probe.
 
@@ -373,11 +434,11 @@ A trigger holds the record stage for 1 cycle when it records no pair or its
 pair line is cached, 3 cycles when the pair line misses and the victim is
 clean, and 4 cycles when the victim is dirty and the port does not push back.
 Each of these is one cycle longer when the pair line is not the last
-trigger's line. Each miss holds a tracker slot for about *M* + 2 cycles with a
-clean victim and 2\ *M* + 4 with a dirty one, where *M* is the metadata
+trigger's line. Each miss holds a tracker slot for about *M* + 3 cycles with a
+clean victim and 2\ *M* + 7 with a dirty one, where *M* is the metadata
 latency in cycles. With every pair line missing and every victim dirty, the
-engine therefore sustains about min(1/4, 8 / (2\ *M* + 4)) triggers a cycle
-for the triggers of one PC, one every 10.5 cycles at *M* = 40. A walk holds at most one slot at a time.
+engine therefore sustains about min(1/4, 8 / (2\ *M* + 7)) triggers a cycle
+for the triggers of one PC, one every 10.9 cycles at *M* = 40. A walk holds at most one slot at a time.
 Triggers beyond this rate are dropped by the rule above and counted as
 temporal training drops.
 
@@ -389,8 +450,9 @@ in cycle *t*. The count is registered for timing, so every count arrives one
 cycle after its enables, and ``activity_o`` is zero in reset and in the first
 cycle after it. Each of these counts one:
 
-* the two training-table reads and the prev-word write of a taken trigger,
-  and a walk-word write, including the zero word of an entry taken over;
+* the two training-table reads of a taken trigger in its *n*\+2, its
+  prev-word write in its *n*\+3, and a walk-word write, including the zero
+  word of an entry taken over;
 * a line-state read and a line-state write, except the writes of the clear
   after reset;
 * a map read, including those of the walk's probes, and a map write, except
@@ -417,20 +479,34 @@ the end of its cycle.
 
 ``busy_o`` is high while the sweep runs, the record stage holds a trigger, a
 walk runs, a candidate is on ``cand_valid_o``, a tracker slot is in use, the
-request register holds a request or ``activity_o`` is not zero. With
+request register holds a request, the response register holds a response or
+``activity_o`` is not zero. It is formed from flops with a few gates. With
 ``busy_o`` low and the clock stopped, nothing in the engine changes. An
 assertion checks that, with ``busy_o`` low and no trigger taken in the cycle
 or the one before, the engine shows no candidate, enables no macro and has no
 request on the metadata port. The flush controller's quiet cycles rely on
 this.
 
-Clock gates
-~~~~~~~~~~~
+Clocking
+~~~~~~~~
 
-The engine runs on the temporal clock from ``yd_pf``. Inside it, every group
-of flops that shares a write enable has its own ``yd_clock_gate``, forced open
-by ``test_en_i``. Assertions check that each group holds while its gate is
-closed.
+The engine and its three modules take the block's free-running ``clk_i``
+and the engine enable ``clk_en_i`` from ``yd_pf``. Every clock gate is one
+``yd_clock_gate`` on ``clk_i``, forced open by ``test_en_i``, and no gate
+drives another. The flops without an enable of their own sit behind one gate
+per module, enabled by ``clk_en_i`` alone. A group gate is enabled by
+``clk_en_i`` and the group's own enable, which is formed from flops with a
+few gates. The twelve register files take ``clk_i`` directly and have their
+enables asserted only in cycles in which ``clk_en_i`` is high. The response
+register loads on ``clk_i`` without a gate.
+
+``yd_pf`` opens the engine for a routed temporal demand in *n*\+2, for
+``busy_o``, during a flush and its clear, for CTRL.CLOCK_FORCE and in reset.
+A response registered while the engine was idle raises ``busy_o``, so the
+engine is open in the cycle that uses it. Assertions check that each group
+holds in a cycle that follows one with its enable low, that no register file
+is enabled while ``clk_en_i`` is low, and that ``clk_en_i`` is high whenever
+a demand qualifies or a registered response is used.
 
 .. list-table:: Clock gates
    :header-rows: 1
@@ -438,16 +514,22 @@ closed.
 
    * - Group
      - Flops
-     - Enable
+     - Enable with ``clk_en_i``
+   * - Engine, walk, tracker and cache, 4 gates
+     - Every flop without a group below
+     - None
    * - Record trigger fields
      - entry, PC tag, demand line, key, entry valid (121)
-     - A trigger is taken
+     - A demand qualifies
+   * - Record prev key
+     - prev (28)
+     - The first record cycle
    * - Walk trigger fields
      - PC hash, level, degree (17)
-     - A trigger is taken
+     - A demand qualifies
    * - Walk key
      - key (28)
-     - A trigger is taken, or the walk reads a pair
+     - A demand qualifies, or the walk reads a pair
    * - Walk prediction
      - pred valid, pred (29)
      - The walk reads its first pair
@@ -465,18 +547,25 @@ closed.
      - Slot *s* is free
    * - Tracker slot *s* mask, 8 gates
      - mask (8 each)
-     - Slot *s* is free, or the record stage's line is pending on it
-   * - Request register
-     - tag, write, index (16)
-     - The register is empty or transfers
+     - Slot *s* is free, or the record stage holds a trigger
+   * - Write data
+     - wdata (512)
+     - The request register is empty, and a victim is registered or the
+       register holds data
 
 A free slot loads the allocation fields every cycle, so that the slot taken
 holds them from its allocation on, and its mask is cleared while it is free.
-The request register loads in every cycle in which it is empty or transfers,
-and is read only while ``md_req_valid_o`` is high.
+The take of a qualifying demand waits for the record stage's completion,
+which is too deep for a gate enable, so the record and walk trigger fields
+keep hold multiplexers for a dropped demand. The request payload (tag,
+write, index) keeps hold multiplexers as well, because it loads in the cycle
+in which ``md_req_ready_i`` transfers the request before it.
 
 Cost
 ~~~~
+
+The figures below were taken before the response register, the write data
+register and the flat gates were added, which add 1,029 flops.
 
 Synthesized alone for the ASAP7 slow corner (``YD_TOP=yd_temporal_engine``
 with ``syn/run_synth.sh``), the engine has 7,268 standard cells, of which 799
