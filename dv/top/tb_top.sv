@@ -354,7 +354,6 @@ module tb_top;
       congestion_seen[2'(cycle)] = congestion;
 
       // Port rules that hold in every cycle outside reset
-      if (pready !== 1'b1) port_error("pready_o low outside reset");
       if (md_rsp_ready !== 1'b1) port_error("md_rsp_ready_o low outside reset");
       if ($isunknown(md_req_valid)) port_error("md_req_valid_o unknown");
       if ($isunknown(pf_valid) || (pf_valid && $isunknown(pf))) port_error("issue port unknown");
@@ -510,7 +509,7 @@ module tb_top;
   endtask
 
   // APB transfers run in one server process, so the master's task is inlined once. A caller
-  // posts a request and waits; the cycle of the access phase is left in apb_done_cycle.
+  // posts a request and waits; the first cycle of the access phase is left in apb_done_cycle.
   typedef struct {
     bit           write;
     yd_reg_addr_t addr;
@@ -532,7 +531,7 @@ module tb_top;
       wait (apb_busy);
       u_apb.transfer(apb_request.write, apb_request.addr, apb_request.wdata, apb_request.strb,
                      apb_rdata, apb_err, apb_completed, apb_request.align);
-      apb_done_cycle = cycle;
+      apb_done_cycle = u_apb.access_cycle;
       apb_busy = 1'b0;
     end
   end
@@ -814,6 +813,7 @@ module tb_top;
     if (u_sink.errors != 0) fail($sformatf("issue sink: %s", u_sink.first_error));
     if (u_md.errors != 0) fail($sformatf("metadata responder: %s", u_md.first_error));
     if (u_apb.timeouts != 0) fail("an APB transfer never saw PREADY");
+    if (u_apb.errors != 0) fail($sformatf("APB master: %s", u_apb.first_error));
     if (u_scoreboard.error_count() != 0) begin
       fail($sformatf("scoreboard reported %0d errors", u_scoreboard.error_count()));
     end
@@ -848,6 +848,7 @@ module tb_top;
   `include "yd_tests_temporal.sv"
   `include "yd_tests_system.sv"
   `include "yd_tests_traces.sv"
+  `include "yd_tests_apb.sv"
 
   // Read the plusargs, seed the generator and apply power-on reset; each test then runs in
   // its own process, which keeps the generated code of one test apart from the others

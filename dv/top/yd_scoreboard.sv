@@ -103,6 +103,10 @@ module yd_scoreboard
   longint cycle;
   int unsigned release_edges;
   bit active;
+
+  // Feedback registered on entry, so an event taken in cycle t counts in t+1
+  yd_feedback_t fb_unused_q;
+  yd_feedback_t fb_late_q;
   bit counts_exact;
   bit snap_sync;
 
@@ -1235,6 +1239,8 @@ module yd_scoreboard
     if (!rst_ni) begin
       release_edges = 0;
       active = 1'b0;
+      fb_unused_q = '0;
+      fb_late_q = '0;
       reset_model();
       if (resume_at_reset) begin
         enabled = 1'b1;
@@ -1302,11 +1308,12 @@ module yd_scoreboard
         end
 
         // Throttle counts, then the registers for the next cycle
-        model.throttle.step(model.cfg, model.now.accepted, model.now.issued.engine,
-                            tb_top.u_dut.fb_unused_i, tb_top.u_dut.fb_late_i);
+        model.throttle.step(model.cfg, model.now.accepted, model.now.issued.engine, fb_unused_q,
+                            fb_late_q);
+        fb_unused_q = tb_top.u_dut.fb_unused_i;
+        fb_late_q = tb_top.u_dut.fb_late_i;
         model.end_cycle(tb_top.u_dut.obs_i, tb_top.u_dut.congestion_i);
-        if (tb_top.u_dut.psel_i && tb_top.u_dut.penable_i && tb_top.u_dut.pwrite_i &&
-            tb_top.u_dut.pready_o) begin
+        if (tb_top.u_apb.first_access() && tb_top.u_dut.pwrite_i) begin
           model.cfg = cfg_write(model.cfg, tb_top.u_dut.paddr_i, tb_top.u_dut.pwdata_i,
                                 tb_top.u_dut.pstrb_i);
         end

@@ -65,6 +65,12 @@ module yd_temporal_checker
   int outstanding_index[Tags];
   bit written_since_reset[MdLines];
   bit req_valid_q;
+
+  // The engine registers a response on entry, so its tag error shows one cycle after the
+  // response is taken
+  bit rsp_taken_q;
+  yd_md_rsp_t rsp_q;
+  bit expected_error_q;
   yd_md_req_t req_q;
   bit flush_active_q;
   longint flush_start;
@@ -143,6 +149,9 @@ module yd_temporal_checker
     foreach (unread_valid[i]) unread_valid[i] = 1'b0;
     req_valid_q = 1'b0;
     req_q = '0;
+    rsp_taken_q = 1'b0;
+    rsp_q = '0;
+    expected_error_q = 1'b0;
     flush_active_q = 1'b0;
     flush_start = 0;
   endfunction
@@ -386,26 +395,32 @@ module yd_temporal_checker
     rsp_taken = tb_top.u_dut.md_rsp_valid_i === 1'b1 && tb_top.u_dut.md_rsp_ready_o === 1'b1;
     tag_error = tb_top.u_dut.u_temporal_engine.md_tag_error_o === 1'b1;
 
-    // Responses and the tag error of the same cycle
-    if (rsp_taken) begin
-      bit expected_error;
-      expected_error = !outstanding[rsp.tag];
-      if (expected_error) unexpected_taken++;
+    // Tag error of the response taken in the cycle before
+    if (rsp_taken_q) begin
       if (check_port) begin
         count("TAG_ERROR");
-        if (tag_error != expected_error) begin
-          error("TAG_ERROR", $sformatf("response with tag %0d (%s) gives md_tag_error_o %b", rsp.tag,
-                                       expected_error ? "not outstanding" : "outstanding",
-                                       tag_error));
+        if (tag_error != expected_error_q) begin
+          error("TAG_ERROR", $sformatf("response with tag %0d (%s) gives md_tag_error_o %b",
+                                       rsp_q.tag, expected_error_q ? "not outstanding" :
+                                       "outstanding", tag_error));
         end
       end
-      outstanding[rsp.tag] = 1'b0;
-      outstanding_index[rsp.tag] = -1;
     end else if (tag_error && check_port) begin
       count("TAG_ERROR");
-      error("TAG_ERROR", "md_tag_error_o high with no response taken");
+      error("TAG_ERROR", "md_tag_error_o high with no response taken in the cycle before");
     end
     if (tag_error) tag_errors++;
+
+    // Responses taken
+    rsp_taken_q = 1'b0;
+    if (rsp_taken) begin
+      expected_error_q = !outstanding[rsp.tag];
+      rsp_taken_q = 1'b1;
+      rsp_q = rsp;
+      if (expected_error_q) unexpected_taken++;
+      outstanding[rsp.tag] = 1'b0;
+      outstanding_index[rsp.tag] = -1;
+    end
 
     // A read may only enter the request register while no flush is active
     if (check_flush && tb_top.u_dut.md_req_valid_o === 1'b1 && !req.write &&

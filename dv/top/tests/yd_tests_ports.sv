@@ -461,17 +461,17 @@ task automatic first_cycle_round(int unsigned round);
   // second PC waits for
   wait_cycles(100);
 
-  // APB: completed in its access phase with no wait
+  // APB: access phase from R (R+1 in round 3) with one wait state
   if (!completed || err) fail($sformatf("round %0d: APB transfer did not complete cleanly", round));
-  if (apb_cycle != (round == 3 ? r + 1 : r) || u_apb.wait_cycles != 0) begin
+  if (apb_cycle != (round == 3 ? r + 1 : r) || u_apb.wait_cycles != 1) begin
     fail($sformatf(
-         "round %0d: APB access phase ended in cycle R+%0d after %0d waits",
+         "round %0d: APB access phase began in cycle R+%0d and had %0d wait states",
          round,
          apb_cycle - r,
          u_apb.wait_cycles
          ));
   end
-  if (round == 0 && rdata != 32'h0) fail("STATUS read in R returned the bit set at the end of R");
+  if (round == 0 && rdata != 32'h0) fail("STATUS read from R returned the bit set by the response of R");
   reg_read(YD_REG_STATUS, data);
   if (data != 32'h1)
     fail($sformatf("round %0d: STATUS reads %h after a response in R", round, data));
@@ -716,7 +716,7 @@ task automatic test_regs();
   rst_n = 1'b1;
   reset_release_cycle = cycle;
   apb_transfer(1'b1, YD_REG_EPOCH, 32'h0000_0042, 4'hf, data, err, completed);
-  if (!completed || err || apb_done_cycle != reset_end_cycle() || u_apb.wait_cycles != 0) begin
+  if (!completed || err || apb_done_cycle != reset_end_cycle() || u_apb.wait_cycles != 1) begin
     fail($sformatf(
          "write in cycle R: completed %b error %b in cycle R+%0d",
          completed,
@@ -814,7 +814,8 @@ task automatic test_md_unexpected_tag();
     if (data != 32'h0) fail($sformatf("STATUS reads %h after writing one to it", data));
   end
 
-  // Set and clear in one cycle: the bit ends set
+  // Set and clear in one cycle: the bit ends set. A response taken in cycle t sets the bit as
+  // an event of t+1, so it is taken one cycle before the access phase of the write.
   md_rsp_taken.delete();
   @(negedge clk);
   fork
@@ -825,14 +826,13 @@ task automatic test_md_unexpected_tag();
       u_apb_access_cycle = apb_done_cycle;
     end
     begin
-      @(negedge clk);
       if (u_md.inject_unexpected(0) < 0) fail("no free tag to inject");
     end
   join
   @(negedge clk);
-  if (md_rsp_taken.size() != 1 || md_rsp_taken[0] != u_apb_access_cycle) begin
+  if (md_rsp_taken.size() != 1 || md_rsp_taken[0] + 1 != u_apb_access_cycle) begin
     fail($sformatf(
-         "response taken in cycle %0d, W1C write access phase in cycle %0d",
+         "response taken in cycle %0d, W1C write access phase from cycle %0d",
          md_rsp_taken.size() == 0 ? -1 : md_rsp_taken[0],
          u_apb_access_cycle
          ));

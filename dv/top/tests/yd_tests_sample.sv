@@ -261,8 +261,7 @@ typedef struct {
 thresh_write_t thresh_writes[$];
 
 always @(posedge clk) begin
-  if (!in_reset && psel && penable && pwrite && pready === 1'b1 &&
-      {paddr[11:2], 2'b00} == YD_REG_THRESH) begin
+  if (u_apb.first_access() && pwrite && {paddr[11:2], 2'b00} == YD_REG_THRESH) begin
     thresh_writes.push_back('{cycle: cycle, value: pwdata});
   end
 end

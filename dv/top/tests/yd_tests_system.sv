@@ -58,6 +58,10 @@ bit sys_in_flush;
 longint sys_fb_unused_cycles[$];
 longint sys_model_cycle;
 
+// Feedback registered on entry, so an event taken in cycle t counts in t+1
+yd_feedback_t sys_fb_unused_q;
+yd_feedback_t sys_fb_late_q;
+
 // Throttle state at the end of each recent cycle, in THROTTLE_STATE layout
 logic [31:0] sys_throttle_ring[SysRing][YD_NUM_ENGINES];
 
@@ -130,6 +134,8 @@ always @(posedge clk or negedge rst_n) begin
     sys_in_flush = 1'b0;
     sys_model_cycle = -1;
     sys_fb_unused_cycles.delete();
+    sys_fb_unused_q = '0;
+    sys_fb_late_q = '0;
     foreach (sys_pending[k]) sys_pending[k] = 0;
     sys_clear_counts();
     for (int i = 0; i < SysRing; i++) begin
@@ -139,8 +145,8 @@ always @(posedge clk or negedge rst_n) begin
     bit issue;
 
     // Clear in its access cycle drops everything counted for earlier cycles
-    if (psel && penable && pwrite && pready === 1'b1 &&
-        {paddr[11:2], 2'b00} == YD_REG_COUNTER_CTRL && pstrb[0] && pwdata[0]) begin
+    if (u_apb.first_access() && pwrite && {paddr[11:2], 2'b00} == YD_REG_COUNTER_CTRL &&
+        pstrb[0] && pwdata[0]) begin
       sys_clear_counts();
     end
 
@@ -171,14 +177,17 @@ always @(posedge clk or negedge rst_n) begin
       sys_count[YD_CNT_ISSUED+int'(pf.engine)]++;
       if (pf.engine == YD_ENG_STRIDE) sys_issue_probe();
     end
-    if (fb_unused.valid === 1'b1) begin
+    if (sys_fb_unused_q.valid === 1'b1) begin
       sys_count[YD_CNT_FB_UNUSED]++;
       sys_fb_unused_cycles.push_back(cycle);
     end
-    if (fb_late.valid === 1'b1) sys_count[YD_CNT_FB_LATE]++;
+    if (sys_fb_late_q.valid === 1'b1) sys_count[YD_CNT_FB_LATE]++;
 
     // Throttle, then the state that a read in the next cycle returns
-    sys_throttle.step(sys_cfg, issue, issue ? pf.engine : YD_ENG_STREAM, fb_unused, fb_late);
+    sys_throttle.step(sys_cfg, issue, issue ? pf.engine : YD_ENG_STREAM, sys_fb_unused_q,
+                      sys_fb_late_q);
+    sys_fb_unused_q = fb_unused;
+    sys_fb_late_q = fb_late;
     for (int e = 0; e < YD_NUM_ENGINES; e++) begin
       sys_throttle_ring[cycle%SysRing][e] = {
         4'd0,
@@ -190,7 +199,7 @@ always @(posedge clk or negedge rst_n) begin
     end
 
     // Register writes apply from the next cycle
-    if (psel && penable && pwrite && pready === 1'b1) begin
+    if (u_apb.first_access() && pwrite) begin
       sys_cfg = yd_model_pkg::cfg_write(sys_cfg, paddr, pwdata, pstrb);
     end
   end
@@ -563,8 +572,9 @@ task automatic test_sys_counters();
        "scoreboard: %0d checks, counts exact %0d", u_scoreboard.checks, u_scoreboard.counts_exact));
 endtask
 
-// Records in every cycle: reads land on the count of events two cycles back, a high
-// read follows its low read, and a clear keeps the events of its own cycle
+// Records in every cycle: reads land on the count of events up to the cycle before the
+// access phase, a high read follows its low read, and a clear keeps the events of its own
+// cycle
 function automatic longint unsigned sys_records_between(longint first_event, longint last_event);
   longint unsigned count;
   count = 0;
@@ -593,20 +603,20 @@ task automatic test_sys_counter_timing();
   wait_cycles(20);
   for (int i = 0; i < 12; i++) begin
     sys_read_counter(YD_CNT_RECORD, value, lo_cycle);
-    if (value != sys_records_between(0, lo_cycle - 2)) begin
+    if (value != sys_records_between(0, lo_cycle - 1)) begin
       fail($sformatf(
            "RECORD read in cycle %0d is %0d, expected %0d events up to cycle %0d",
            lo_cycle,
            value,
            sys_records_between(
-               0, lo_cycle - 2
+               0, lo_cycle - 1
            ),
-           lo_cycle - 2
+           lo_cycle - 1
            ));
     end
     wait_cycles($urandom % 5);
   end
-  note("RECORD reads under traffic match the count two cycles before the access");
+  note("RECORD reads under traffic match the count up to the cycle before the access");
 
   // A high read of another counter between low and high takes the current bits
   reg_read(sys_lo_addr(YD_CNT_RECORD), low);
@@ -619,14 +629,14 @@ task automatic test_sys_counter_timing();
   clear_cycle = apb_done_cycle;
   for (int i = 0; i < 6; i++) begin
     sys_read_counter(YD_CNT_RECORD, value, lo_cycle);
-    if (value != sys_records_between(clear_cycle, lo_cycle - 2)) begin
+    if (value != sys_records_between(clear_cycle, lo_cycle - 1)) begin
       fail($sformatf(
            "RECORD read in cycle %0d after a clear in cycle %0d is %0d, expected %0d",
            lo_cycle,
            clear_cycle,
            value,
            sys_records_between(
-               clear_cycle, lo_cycle - 2
+               clear_cycle, lo_cycle - 1
            )
            ));
     end
@@ -637,7 +647,7 @@ task automatic test_sys_counter_timing();
   sys_read_counter(YD_CNT_RECORD, value, lo_cycle);
   reg_write(YD_REG_COUNTER_CTRL, 32'h1, 4'b1110);
   sys_read_counter(YD_CNT_RECORD, value, lo_cycle);
-  if (value != sys_records_between(clear_cycle, lo_cycle - 2)) begin
+  if (value != sys_records_between(clear_cycle, lo_cycle - 1)) begin
     fail("a COUNTER_CTRL write without PSTRB[0] cleared the counters");
   end
   wait_sent(20);
@@ -657,7 +667,7 @@ task automatic test_sys_counter_timing();
     sys_read_counter(YD_CNT_ISSUED + YD_ENG_STRIDE, value, lo_cycle);
     expected = 0;
     foreach (pf_log[j]) begin
-      if (pf_log[j].cycle >= clear_cycle && pf_log[j].cycle <= lo_cycle - 2 &&
+      if (pf_log[j].cycle >= clear_cycle && pf_log[j].cycle <= lo_cycle - 1 &&
           pf_log[j].req.engine == YD_ENG_STRIDE) begin
         expected++;
       end
@@ -668,13 +678,13 @@ task automatic test_sys_counter_timing();
            lo_cycle,
            value,
            expected,
-           lo_cycle - 2
+           lo_cycle - 1
            ));
     end
     sys_read_counter(YD_CNT_FB_UNUSED, value, lo_cycle);
     expected = 0;
     foreach (sys_fb_unused_cycles[j]) begin
-      if (sys_fb_unused_cycles[j] >= clear_cycle && sys_fb_unused_cycles[j] <= lo_cycle - 2) begin
+      if (sys_fb_unused_cycles[j] >= clear_cycle && sys_fb_unused_cycles[j] <= lo_cycle - 1) begin
         expected++;
       end
     end
@@ -684,11 +694,11 @@ task automatic test_sys_counter_timing();
            lo_cycle,
            value,
            expected,
-           lo_cycle - 2
+           lo_cycle - 1
            ));
     end
   end
-  note("ISSUED1 and FB_UNUSED reads under traffic match the count two cycles before the access");
+  note("ISSUED1 and FB_UNUSED reads under traffic match the count up to the cycle before the access");
   wait_sent(400);
 
   // The model counts since the clear agree at rest
