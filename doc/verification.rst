@@ -365,7 +365,15 @@ its own cycle budget for the watchdog.
      - Holds a fixed congestion level or changes it at random.
    * - ``yd_apb_master``
      - APB4 transfers with noise on the idle bus, and a limit on the cycles
-       it waits for PREADY.
+       it waits for PREADY. Every transfer must complete after exactly its
+       wait states: two for a read of a ``COUNTER_LO`` or ``COUNTER_HI``
+       word, one for any other read and for every write, errors included.
+       An access phase held through reset counts its wait states from the
+       first cycle after reset. In every cycle outside reset it checks that
+       ``pready_o`` is high only in an access phase, ``pslverr_o`` only with
+       ``pready_o``, and ``prdata_o`` is zero except in the PREADY cycle of a
+       read without error. It records the first access cycle of each
+       transfer, which the models use as the cycle of a register write.
 
 The scoreboard ``yd_scoreboard`` steps the reference model ``yd_model_pkg``
 once a cycle in the order the specification gives to a cycle, and checks
@@ -439,8 +447,13 @@ checks the following:
 
 At the end of every test the testbench fails on any port-rule violation seen
 by its monitor, any error of the issue sink or metadata responder, any APB
-transfer that never saw PREADY, any scoreboard error and any temporal
-checker error.
+transfer that never saw PREADY or saw it after the wrong number of wait
+states, any scoreboard error and any temporal checker error.
+
+The scoreboard and the counter models take a feedback event on
+``fb_unused_i`` or ``fb_late_i`` in cycle *t* as an event of cycle *t*\+1,
+because the block registers both ports on entry. The temporal checker
+expects the tag error of a response taken in cycle *t* in cycle *t*\+1.
 
 Top-level tests
 ---------------
@@ -468,7 +481,8 @@ The tests below are grouped by the list that runs them. A test runs with
    * - ``top_first_cycle``
      - Three resets, each with work on every port in the first cycle after
        it (cycle R). A record at the releasing edge is ignored, an APB
-       transfer completes without wait, a metadata response and an
+       transfer has its access phase from R with one wait state, a metadata
+       response and an
        unexpected tag are taken, records are taken from R, a record with a
        new ASID is dropped with one flush request, the first prefetch comes
        in R+8, and after the flush the new ASID's next record is a demand.
@@ -490,6 +504,10 @@ The tests below are grouped by the list that runs them. A test runs with
      - With the stride engine alone, the first prefetch by *n*\+6 for a PC
        that is IA on the stride engine, for an isolated trigger, a trigger
        that starts a burst, and a trigger every cycle.
+   * - ``top_latency_idle``
+     - With the stride engine alone, a PC at IA 1 (degree 5) triggers after
+       the engine has idled for 200, 500, 1,000 and 2,000 cycles. Each
+       first prefetch is line + 5 and valid by *n*\+6.
    * - ``top_o1_stride_steady``
      - A steady-state stride trigger gives exactly one candidate, at degree x
        stride.
@@ -605,6 +623,14 @@ The tests below are grouped by the list that runs them. A test runs with
      - With the spatial engine alone, a PC that touches 20 of 32 lines per
        region reaches IA and holds it for at least 20 epochs, with no dead
        reset and no loss of its allocation entry.
+   * - ``top_stride_two_pc``
+     - With the stride engine alone and the throttle off, two PCs at IA and
+       ``DEGREE`` 9 alternate every cycle over a unit-stride copy in 2 MB
+       pages, 5,000 lines each with no backpressure. Every demand is routed
+       at degree 9, no training is dropped (every job holds one line), each
+       demand pushes exactly one candidate nine lines ahead, and each PC's
+       lines issue in the order that the training rules give, starting
+       from stride 1 and confidence 3.
 
 The queue tests run with the stride engine alone (``+ENGINES=2``).
 
@@ -679,15 +705,15 @@ The queue tests run with the stride engine alone (``+ENGINES=2``).
        No counter moves on quiet ports, and a clear empties every counter.
    * - ``top_sys_counter_timing``
      - A record every cycle. A read of ``RECORD`` returns the events up to
-       two cycles back, a high read of another counter between a low and a
+       the cycle before its first access cycle, a high read of another counter between a low and a
        high read takes the current bits, a clear keeps the events of its
        own cycle and later, and a ``COUNTER_CTRL`` write with ``PSTRB[0]``
        low clears nothing.
    * - ``top_sys_reset_first_cycle``
      - Three resets in mid-traffic, each followed by a record, a counter
        read, feedback on both ports and an unexpected metadata tag in the
-       first cycle after it. The counter read completes in that cycle and
-       returns zero, the events of that cycle are counted, and
+       first cycle after it. The counter read has its access phase from that
+       cycle and returns zero, the events of that cycle are counted, and
        ``THROTTLE_STATE`` matches the model.
    * - ``top_sys_throttle``
      - Stride traffic with every issue answered by unused feedback, then by
@@ -896,6 +922,51 @@ per cycle.
        to R+63 and low in R+64, the activity counter reads 0, no metadata
        request is made, and a walk of the pair's trigger key pushes nothing.
        A chase then finds successors on its second lap.
+   * - ``top_md_rsp_every_cycle``
+     - The responder at latency 1 and full request rate. Twelve times,
+       responses are held until eight accesses are outstanding and then
+       released, and the eight are taken in consecutive cycles while
+       records keep coming. The temporal checker judges every response.
+   * - ``top_md_reset_midtraffic``
+     - Three resets with eight accesses outstanding. In cycle R an
+       unexpected response is taken and an APB access begins: a ``STATUS``
+       read, a ``COUNTER_LO31`` read or a W1C write of ``STATUS``. The
+       access has its wait states and the reads return zero. No response to
+       a request from before the reset arrives after it,
+       ``STATUS.MD_TAG_ERROR`` is set afterwards (the W1C of R included) and
+       ``MD_TAG_ERROR`` reads 1.
+
+The register port tests run their transfers back to back, each setup phase
+in the cycle after the PREADY of the transfer before, and check the wait
+states and the spacing of every transfer. A counter read whose first access
+cycle is *a* must return the count of the events of cycle *a*\-1 and
+earlier, taken from the counting process of the system tests, which
+follows the ports cycle by cycle (``RECORD``, ``DEMAND``, ``SUPPRESSED``,
+``FLUSH_DROP``, ``ISSUED``\ *e*, ``FB_LATE`` and ``FB_UNUSED``).
+
+.. list-table:: Register port tests (``dv/top/tests_apb.txt``)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it drives and checks
+   * - ``top_apb_back_to_back``
+     - Reads of every plain register at idle, then 30 bursts of register
+       and counter reads while a record comes every cycle and feedback is
+       injected. Registers match their written image, ``THROTTLE_STATE``
+       the throttle model at the start of the access cycle, and each
+       counter low and high half its count.
+   * - ``top_apb_write_read``
+     - 120 writes over the read-write registers with every strobe pattern,
+       each read in the next transfer. W1C writes of ``STATUS`` read back at
+       once. Writes to read-only, counter and unmapped words answer
+       PSLVERR and change nothing, and the next read of the word returns its
+       value or, unmapped, PSLVERR with zero data. A counter read right after
+       a clear keeps exactly the records from the clear's cycle on.
+   * - ``top_apb_counter_live``
+     - A record every cycle. 40 low and high reads of ``RECORD`` and
+       ``DEMAND`` each equal the records up to the cycle before the access,
+       and the count differs from that of one cycle earlier.
 
 .. list-table:: Trace tests (``dv/top/tests_traces.txt``)
    :header-rows: 1
