@@ -26,7 +26,11 @@ offset and pattern bank from that lookup.
      - Use
    * - ``clk_i``, ``rst_ni``
      - in
-     - Gated engine clock and the block reset
+     - Free-running block clock and the block reset
+   * - ``clk_en_i``
+     - in
+     - Engine enable from ``yd_pf``, which opens every clock gate of the
+       engine
    * - ``test_en_i``
      - in
      - Scan enable, which forces every storage clock gate open
@@ -74,9 +78,9 @@ reads, and reports its drops, writes and pending work.
    * - Port
      - Dir
      - Use
-   * - ``clk_i``, ``rst_ni``, ``test_en_i``, ``flush_i``
+   * - ``clk_i``, ``clk_en_i``, ``rst_ni``, ``test_en_i``, ``flush_i``
      - in
-     - The engine's clock, reset, scan enable and flush
+     - The free clock, the engine enable, reset, scan enable and flush
    * - ``lookup_i``, ``lookup_hit_i``
      - in
      - Lookup of *n*\+1 and whether it hit the accumulation table
@@ -223,7 +227,9 @@ counted as table activity.
 
 Each bank makes at most one read and one write a cycle. A read returns the
 row as written by the end of the cycle before the read, and the valid flop of
-its row index as it stood at the start of that cycle. There are two kinds of read:
+its row index as it stood at the start of that cycle (see Register file
+collisions for how this is kept when the row is written in the same cycle).
+There are two kinds of read:
 
 * Prediction read: made in *n*\+1 for every lookup that misses, including
   one whose training is later dropped. It always gets its bank. A lookup in
@@ -263,6 +269,49 @@ read, so nearly all its updates are dropped. Four such PCs taking turns,
 with their rows in the four banks, give three contenders in three banks
 whenever the buffer is full. At most two of them are blocked, so the walk
 drops no update once its own updates fill the buffer.
+
+Register file collisions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A register file gives an undefined word for a read of the address that is
+written in the same cycle. Four such collisions can happen in the engine.
+Only the first two deliver a word that is used, and neither of them is
+allowed to use the undefined word.
+
+.. list-table:: Register file collisions
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Read
+     - Write in the same cycle
+     - Handling
+   * - Word read of a lookup in *n*\+1
+     - Word write of the training in *n*\+2 to the same entry
+     - Forwarded. The written word is kept in ``word_q`` for one cycle, and
+       the training takes it in place of the read word when
+       ``word_entry_q`` equals ``entry_q``.
+   * - Prediction read of row *P*
+     - Update write of row *P*
+     - Avoided. The bank's read is not made (``predict_forward``). The
+       bank's read port then still holds the word that the update read of
+       *P* returned in the cycle before, which is row *P* as it stood at the
+       end of that cycle. If that update read found the row index invalid,
+       the prediction reads the row as zero.
+   * - Prediction read of a row at index *P*\[8:2] in another bank
+     - Zero write of the first update of that index
+     - Not used. The index was invalid at the start of the cycle, so the
+       prediction reads zero.
+   * - Update read of a row at index *P*\[8:2] in another bank
+     - Zero write of the first update of that index
+     - Not used. The index was invalid at the start of the cycle, so the
+       update starts from zero.
+
+An update read never meets the write of its own row, because that update is
+blocked (see Pattern update). A forwarded prediction read is counted as table
+activity like any other prediction read, although its bank is not enabled.
+With ``+ram_collisions`` the register file model prints every collision, so
+the word read collisions and the zero write collisions are still reported in
+simulation.
 
 Generation
 ~~~~~~~~~~
@@ -327,31 +376,16 @@ Table activity
 Age updates and the zero writes of the pattern history are not counted. The
 largest count in one cycle is 5.
 
-Clock gate and busy
-~~~~~~~~~~~~~~~~~~~
+Clock gates and busy
+~~~~~~~~~~~~~~~~~~~~
 
-``busy_o`` is high while the engine holds a lookup whose training is still
-due, the forwarding copy of the last word write, a job, an update in the
-buffer, or an update read whose write is due in the next cycle. With the
-clock stopped and ``busy_o`` low, nothing in the engine changes.
-
-The flush controller's quiet cycles rely on this. The assertion
-``quiet_when_not_busy`` checks, in every engine clock cycle with ``busy_o``
-low and no lookup or training in that cycle or the one before, that the
-engine presents no candidate, reports no activity and no drop, and makes no
-word write, pattern update, update read or update write. Inside
-``u_pattern``, ``write_reaches_bank`` checks that a bank is written exactly
-when an update write is due, and ``quiet_without_arrival`` checks that no
-update reads, drops or writes while the buffer is empty, no write is due and
-no update arrives. Together they extend the engine's check to the bank
-writes. The cycles are those of the engine's own clock, so the check
-is made in unit and top-level simulation whenever the engine gate is open.
-
-Inside the engine, every group of flops that is written together has its own
-``yd_clock_gate`` in place of hold multiplexers. Each gate takes
-``test_en_i``, and an assertion per group checks, on the engine clock, that
-its flops hold in every cycle after one with the gate closed and
-``test_en_i`` low.
+The engine runs on the free block clock ``clk_i``, and ``clk_en_i`` from
+``yd_pf`` says in which cycles the engine may change. Every flop sits behind
+exactly one ``yd_clock_gate`` on ``clk_i``. The gate enable of a group is
+``clk_en_i`` ANDed with the group's own enable. Flops that have no group
+enable sit behind a gate opened by ``clk_en_i`` alone (``u_plain_gate`` in
+the engine and in ``u_pattern``). The five register files take ``clk_i``
+directly and have no gate.
 
 .. list-table:: Clock gates of the spatial engine
    :header-rows: 1
@@ -359,7 +393,15 @@ its flops hold in every cycle after one with the gate closed and
 
    * - Group
      - Flops
-     - Enable
+     - Enable with ``clk_en_i``
+   * - Lookup registers, word forwarding copy, job valid bits, current job
+       order and count (``u_plain_gate``)
+     - 148
+     - Always
+   * - Row valid flops, read registers, update count and update write
+       register (``u_pattern.u_plain_gate``)
+     - 177
+     - Always
    * - Valid bit and region tag of entry *i* (32 gates)
      - 17 each
      - Allocation of entry *i*, a flush, or reset
@@ -369,10 +411,10 @@ its flops hold in every cycle after one with the gate closed and
        behind it, or reset
    * - Conflict buffer slot 0 (``u_pattern``)
      - 41
-     - The slot's update reads, or an arriving update enters slot 0
+     - The buffer holds an update, or an update arrives
    * - Conflict buffer slot 1 (``u_pattern``)
      - 41
-     - An arriving update enters slot 1
+     - The buffer holds an update and an update arrives
    * - Waiting job
      - 130
      - An allocation makes a job
@@ -380,20 +422,70 @@ its flops hold in every cycle after one with the gate closed and
      - 64
      - No job is being pushed, or its last candidate is pushed in the cycle
 
-The gates of the two groups with reset flops are open in reset, as the engine
-gates are, so that the flops see clock edges while they are held. The row
-valid flops are set one at a time, and the lookup registers, the
-word forwarding copy, the update write register and the current job's order
-and count are written in almost every active cycle, so they are clocked by
-the engine clock. A flush also clocks every tag, which leaves a tag that is
-never compared because the entry is invalid.
+Every enable is formed from flops, from ``clk_en_i`` or from the pattern
+read data, which is registered in the bank. The deepest are the allocation,
+take and job enables, which pass through the drop decision after the
+prediction row. Whether an update enters a conflict buffer slot or leaves it
+depends on the bank of the lookup and on its tag compare, and neither may
+reach a gate enable. The slot gates therefore open in every cycle in which a
+slot may change, and the slots keep hold multiplexers. ``lookup_train_i``
+and the tag compare drive the read enables of the word table and of the
+banks, and no clock gate.
 
-The gates of the entries, the recency positions, the conflict buffer slots
-and the waiting job have no hold path, so with ``test_en_i`` high outside
-reset those flops load new values at every edge and the table no longer
-works as described. You should hold ``test_en_i`` low in functional
-operation. The unit testbench raises it only while the reset is asserted,
-and checks that the slot and waiting job gates then open.
+The register files run on the free clock, so they must not be enabled in a
+cycle with ``clk_en_i`` low. Word reads and writes, prediction reads and
+update reads and writes are counted in ``activity_o``, which ``yd_pf``
+checks against the enable. The zero writes are not counted, and the
+assertions ``words_idle_when_closed`` and ``banks_idle_when_closed`` check
+every register file enable against ``clk_en_i``.
+
+Each gate takes ``test_en_i``. Every group carries an assertion, sampled on
+``clk_i``, that its flops hold in every cycle after one with the gate enable
+low and ``test_en_i`` low. The assertion ``update_write_open`` checks that a
+conflict buffer slot changes only in a cycle with its gate open. The gates
+of the two groups with reset flops are open in reset when ``clk_en_i`` is
+high, which ``yd_pf`` ensures, so that the flops see clock edges while they
+are held. A flush also clocks every tag, which leaves a tag that is never
+compared because the entry is invalid.
+
+``busy_o`` is high while the engine holds a lookup whose training is still
+due, the forwarding copy of the last word write, a job, an update in the
+buffer, or an update read whose write is due in the next cycle. It is an OR
+of flops. With ``clk_en_i`` low and ``busy_o`` low, nothing in the engine
+changes.
+
+The flush controller's quiet cycles rely on this. The assertion
+``quiet_when_not_busy`` checks, in every clock cycle with ``busy_o`` low and
+no lookup or training in that cycle or the one before, that the engine
+presents no candidate, reports no activity and no drop, and makes no word
+write, pattern update, update read or update write. Inside ``u_pattern``,
+``write_reaches_bank`` checks that a bank is written exactly when an update
+write is due, and ``quiet_without_arrival`` checks that no update reads,
+drops or writes while the buffer is empty, no write is due and no update
+arrives. Together they extend the engine's check to the bank writes.
+
+The gates of the entries, the recency positions and the waiting job have no
+hold path, so with ``test_en_i`` high outside reset those flops load new
+values at every edge and the table no longer works as described. You should
+hold ``test_en_i`` low in functional operation. The unit testbench raises it
+only while the reset is asserted, and checks that the slot and waiting job
+gates then open.
+
+Unit testbench
+~~~~~~~~~~~~~~
+
+The unit testbench drives ``clk_i`` freely and ``clk_en_i`` as ``yd_pf``
+does: high for a valid record in *n*\+1, a routed spatial training in
+*n*\+2, ``busy_o``, a flush, a forced clock and reset. In phases of the
+random traffic the record term is narrowed to records with the spatial
+train bit. It checks that no output moves across a cycle with the enable
+low, and that the flops without a group enable see no clock edge then.
+The directed case for the enable idles the engine with the enable low,
+opens it with records that do not train the engine, and checks that a
+learned pattern gives its first candidate in *n*\+3 after a long idle. The
+directed case for the second collision above makes a prediction read of a
+row in the write cycle of its update and checks the candidates against the
+counters as they stood before the write.
 
 Unit synthesis of ``yd_spatial_engine`` (``YD_TOP=yd_spatial_engine`` with
 ``syn/run_synth.sh``) gives 7,178 standard cells and 5 register file
