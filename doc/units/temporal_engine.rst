@@ -565,7 +565,7 @@ Cost
 ~~~~
 
 The figures below were taken before the response register, the write data
-register and the flat gates were added, which add 1,029 flops.
+register and the flat gates were added, which add 1,062 flops.
 
 Synthesized alone for the ASAP7 slow corner (``YD_TOP=yd_temporal_engine``
 with ``syn/run_synth.sh``), the engine has 7,268 standard cells, of which 799
