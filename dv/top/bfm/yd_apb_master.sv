@@ -122,10 +122,12 @@ module yd_apb_master (
   // the caller has just woken on it and passes align = 0. Completed is clear when reset
   // (unless hold_in_reset is set) or the wait limit cut the transfer short. A transfer whose
   // PREADY comes earlier or later than its wait states is completed or waited for as the
-  // protocol asks, and counted as an error.
+  // protocol asks, and counted as an error. A caller that starts the next transfer at once
+  // passes chain = 1, so the bus is not set idle in between: Verilator does not keep the order
+  // of the two nonblocking writes of psel_o that a task call apart would make in one step.
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output logic err,
-                          output bit completed, input bit align = 1'b1);
+                          output bit completed, input bit align = 1'b1, input bit chain = 1'b0);
     int unsigned waited;
     int unsigned expected;
     completed = 1'b0;
@@ -174,7 +176,7 @@ module yd_apb_master (
           error($sformatf("%s of %h completed after %0d wait states, expected %0d",
                           write ? "write" : "read", addr, waited, expected));
         end
-        go_idle();
+        if (!chain) go_idle();
         return;
       end
       waited++;

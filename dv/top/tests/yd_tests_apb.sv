@@ -85,7 +85,7 @@ task automatic bus_burst(bus_op_t ops[$], output bus_result_t results[$]);
   foreach (ops[i]) begin
     bus_result_t result;
     u_apb.transfer(ops[i].write, ops[i].addr, ops[i].wdata, ops[i].strb, result.rdata, result.err,
-                   result.completed, 1'b0);
+                   result.completed, 1'b0, i + 1 < ops.size());
     result.access = u_apb.access_cycle;
     result.ready = u_apb.ready_cycle;
     result.waits = u_apb.wait_cycles;
