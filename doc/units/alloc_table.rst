@@ -37,31 +37,56 @@ following cycle, which two assertions check.
      - 64 x 6
      - Flops without reset, one clock gate per entry
    * - Forward register
-     - 26
-     - Set, way and new states of the last state write
+     - 84
+     - Set and whole word of the last state write
+   * - Record valid and set
+     - 6
+     - ``next_valid_i``, ``next_set_i`` and ``eval_next_valid_i`` registered.
+       They enable the gates.
    * - Routed and sample demand payload
      - 167
-     - Loaded with each demand through one clock gate
+     - Loaded with each record through one clock gate
 
 Only an epoch result writes a state word. An allocation and a dead reset set
 the entry's UI bit instead, and an applied epoch result clears it, so one
 write port serves all three changes of a cycle. The written word is the update
 copy's word with the result's way replaced, so the other three ways are
-written back as they were. A read returns the word from before the previous
-cycle's write, and that write changed one way only, so the forward register
-replaces that way in both reads when the set matches.
+written back as they were.
 
-The testbenches see the states through ``state_q``, a simulation-only array
-formed from the UI bits and the lookup copy. ``update_o`` reports every change
-in simulation and is driven to zero in the synthesis build, because it feeds
-only the testbenches. ``evt_dead_reset_o`` marks a dead reset the table
-applies, and it drives the DEAD_RESET event.
+Read collisions
+~~~~~~~~~~~~~~~
+
+A ``yd_ram_1r1w`` read of the row written in the same cycle returns no defined
+word. Both state copies can meet this, and the table forwards the written word
+in both cases:
+
+* the lookup copy, when an epoch result writes the set of the record on the
+  observation port (a demand of that set follows in the next cycle);
+* the update copy, when an epoch result writes the set that the next result
+  reads, which happens for back-to-back results of one set.
+
+The forward register keeps the set and the whole 80-bit word of the last
+write, and in the next cycle it replaces the read word of a copy whose read
+set matches. That read was launched in the cycle of the write, so it is
+exactly the read that collided. The forwarded word is the written word, so
+routing stays in *n*\+2 and a forwarded read costs no cycle.
+
+State transitions are not reported on a port. A testbench binds
+``yd_alloc_state_monitor`` (in ``dv/top``) into the table. The monitor mirrors
+the words written to the state copies, reads the UI and valid bits, and
+rebuilds every allocation, epoch result and dead reset with its old and new
+states in the cycle whose edge applies it. ``evt_dead_reset_o`` marks a dead
+reset the table applies, and it drives the DEAD_RESET event.
 
 Clock gates
 ~~~~~~~~~~~
 
-Every gate is a ``yd_clock_gate`` whose scan input is ``test_en_i`` or reset,
-so the reset flops behind a gate see clock edges while reset is held.
+Every gate is a ``yd_clock_gate`` on the free ``clk_i`` whose scan input is
+``test_en_i`` or reset, so the reset flops behind a gate see clock edges while
+reset is held. Every enable is a flop or a shallow decode of flops. None
+waits for the tag compare, so a gate opens for every record of its set and
+its group loads a value that keeps it unchanged when the record is no demand,
+hits, or meets a flush.
 
 .. list-table:: Clock gates of ``yd_alloc_table``
    :header-rows: 1
@@ -72,20 +97,27 @@ so the reset flops behind a gate see clock edges while reset is held.
      - Enable
    * - Tag of entry *i* (64 gates)
      - 6
-     - An allocation of entry *i* outside a flush
+     - A record of the entry's set, and entry *i* is the way a miss would take
+       (the lowest invalid way, else the way of age 3), found from the set's
+       own valid bits and ages
    * - Ages of set *s* (16 gates)
      - 8
-     - A demand of set *s* outside a flush
+     - A record of set *s*
    * - Valid bits of set *s* (16 gates)
      - 4
-     - A flush, or an allocation in set *s*
+     - A flush, or a record of set *s*
    * - Forward register
-     - 26
-     - A state write
+     - 84
+     - An epoch result (``eval_next_valid_i`` registered)
    * - Routed and sample demand payload
      - 167
-     - A demand
+     - A record
 
+The tag of the victim way loads the demand's tag on a miss outside a flush,
+and its own tag otherwise. The ages load the touched order for a demand
+outside a flush and the stored ages otherwise. The gates rely on the set of
+the registered record being the demand's set, which holds in ``yd_pf`` because
+the intake loads its record register every cycle, and an assertion checks it.
 Each gated group carries an assertion that its flops hold in a cycle whose
 gate was closed.
 

@@ -2,19 +2,26 @@ Clocking
 --------
 
 The block runs on ``clk_i`` alone. Every clock gate is a ``yd_clock_gate``,
-which maps to the ASAP7 integrated clock gate in synthesis. There are two
-kinds of gate. Each engine runs on its own gated clock from ``yd_pf``, and
-inside the units every group of flops that is written together sits behind a
-gate of its own, because an ASAP7 flop has no enable and a held bit would
-otherwise cost a hold multiplexer.
+which maps to the ASAP7 integrated clock gate in synthesis. There is one gate
+level. Every group of flops that is written together sits behind at most one
+gate, whose ``clk_i`` is the free-running block clock, because an ASAP7 flop
+has no enable and a held bit would otherwise cost a hold multiplexer. No gate
+drives another gate, and register files take the free clock with their own
+read and write enables.
 
-Engine clocks
-~~~~~~~~~~~~~
+Engine enables
+~~~~~~~~~~~~~~
 
-The gate of engine *e* is open in a cycle when any of these holds:
+``yd_pf`` gives each engine an enable ``clk_en_i`` rather than a clock. Inside
+the engine a group's gate enable is ``clk_en_i`` ANDed with the group's own
+enable, and flops with no group enable sit behind one gate enabled by
+``clk_en_i`` alone. The enable of engine *e* is high in a cycle when any of
+these holds:
 
-* a demand in *n*\+1 with the lookup's train bit for *e*, or the routed
-  demand in *n*\+2 with the routed train bit for *e*;
+* for the stream, stride and spatial engines, which read their tables in the
+  cycle routing is decided, the intake's registered record is valid
+  (``u_intake.record_valid_o``, before suppression and flush drops);
+* the routed demand in *n*\+2 has the routed train bit for *e*;
 * ``busy_o`` of the engine, which covers buffered training, candidates not
   yet pushed, pattern updates, and metadata accesses outstanding or being
   written back;
@@ -23,8 +30,11 @@ The gate of engine *e* is open in a cycle when any of these holds:
 * the block is in reset, so that every engine leaves reset on the same edge
   as the rest of the block.
 
-The temporal gate also opens for a valid metadata response, so that a
-response with an unexpected tag is taken while the engine is idle.
+Every term is a flop or a shallow decode of flops. The lookup's train bit in
+*n*\+1 is the result of the tag compare, so it drives only the read enable of
+an engine's register file, which is counted as table activity and is never
+high while the enable is low. The temporal engine registers the metadata
+response on entry and opens its own gates from the registered valid.
 
 Clearing an engine's bit in CTRL.ENGINE_EN clears its train bit, so the
 engine gets no new training. Work already inside it keeps its busy flag
@@ -38,26 +48,26 @@ Gated flop groups
 
 A group gate opens only in a cycle in which its group may load, and a gate
 may open without a write, in which case the group loads a value that is never
-read. The flops behind a group gate without reset hold data that is read only
+read or the value it already holds. The flops behind a group gate without reset hold data that is read only
 behind a valid bit or a state that is reset. A group with reset flops also
 has its gate open while the reset is asserted, so that those flops see clock
-edges while they are held. The engine groups sit on the engine clock, so
-their gate needs the engine gate open as well.
+edges while they are held. The enable of an engine group includes the
+engine's ``clk_en_i``.
 
-An enable must settle early in the cycle, so it is formed from registered
-state, from a port, or from a shallow decode of the two. Where a group's
-only possible enable comes from a deep compare of the same cycle (the order
-positions of the prefetch queue, which depend on the sandbox's filter
-compare), the group keeps its hold multiplexers instead. Two enables are
-deeper than the rule allows and rely on the timing run, which checks the
-setup of every gate's enable pin: the *n*\+1 term of the engine gates, which
-is the lookup's train bit, and the tag and valid gates of the allocation
-table, which wait for the tag compare's allocate decision.
+An enable must settle early in the cycle and must not come from a port,
+so it is formed from registered state or from a shallow decode of it. Where a
+group's only possible enable comes from a deep compare of the same cycle, the
+group opens its gate on a registered condition that covers every write and
+loads a value that leaves it unchanged otherwise (the allocation table's
+tags and ages), loads a slot that is not yet read (the sample queue), or
+loads in every cycle without a gate (the sample lanes). The order positions
+of the prefetch queue, which depend on the sandbox's filter compare, keep
+their hold multiplexers.
 
-The groups of the allocation table, the sample table, the engines, the queue
-and the register block carry an assertion that their flops hold in a cycle
-that follows one with the gate closed. The groups of the intake, the merge
-and the evaluator have no such assertion.
+The groups of the intake, the allocation table, the sample table, the
+engines, the queue and the register block carry an assertion that their flops
+hold in a cycle that follows one with the gate closed. The groups of the
+merge and the evaluator have no such assertion.
 
 .. list-table:: Gated flop groups
    :header-rows: 1
@@ -68,53 +78,46 @@ and the evaluator have no such assertion.
      - Gates
      - Enable
    * - ``yd_intake``
-     - Record register
-     - 1
-     - ``obs_i.valid``
-   * -
      - History line *i*
      - 16
      - The accepted record that writes line *i*
    * - ``yd_alloc_table``
      - Tag of entry *i*
      - 64
-     - An allocation of entry *i* outside a flush
+     - A registered record of the entry's set while entry *i* is the way a
+       miss would take, or reset
    * -
      - Ages of set *s* (reset)
      - 16
-     - A demand of set *s* outside a flush, or reset
+     - A registered record of set *s*, or reset
    * -
      - Valid bits of set *s* (reset)
      - 16
-     - A flush or an allocation in set *s*, or reset
+     - A flush or a registered record of set *s*, or reset
    * -
      - Forward register of the state write
      - 1
-     - A state write
+     - A registered epoch result read, or reset
    * -
      - Routed and sample demand payload
      - 1
-     - A demand
+     - A registered record, or reset
    * - ``yd_sample_counts``
-     - Lane payload of each lane
-     - 2
-     - A report that forms the lane, or reset
-   * -
      - Forward register of each bank
      - 2
      - The lane's write, or reset
    * - ``yd_sample_epoch``
      - Demand state forward register
      - 1
-     - A demand
+     - A demand in *n*\+2
    * - ``yd_sample_queue``
      - Entry and PC hash of slot *q*
      - 8
-     - An epoch close into slot *q*
+     - A demand in *n*\+2 while *q* is the lowest free slot
    * -
      - Push register
      - 1
-     - An epoch close
+     - A demand in *n*\+2
    * - ``yd_epoch_eval``
      - Snapshot with its PB and DB
      - 1
@@ -221,8 +224,8 @@ Scan
 ~~~~
 
 ``test_en_i`` drives the scan input of every gate, so in scan mode every
-engine gate and every group gate is open whatever its enable. It also passes
+gate is open whatever its enable. It also passes
 ``rst_ni`` straight through the reset synchronizer, so the reset of every
-flop is controlled from the pin. CTRL.CLOCK_FORCE opens the four engine gates
-only, and leaves the group gates to their enables. Inside a unit,
+flop is controlled from the pin. CTRL.CLOCK_FORCE raises the four engine
+enables only, and leaves the group enables of each engine to their own terms. Inside a unit,
 ``test_en_i`` reads low where it is not connected.

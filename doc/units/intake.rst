@@ -2,11 +2,18 @@ Intake storage
 ~~~~~~~~~~~~~~
 
 The record register and the 16 history lines are data registers without
-reset. Each sits behind its own ``yd_clock_gate``, opened by an arriving
-record for the record register and by the accepted record that writes the
-entry for a history line. An ASAP7 flop has no enable, so a held bit would
-otherwise cost a hold multiplexer beside its flop. The valid bits, the write
-pointer and the current ASID are reset flops on the block clock.
+reset. The record register loads ``obs_i`` in every cycle on the block clock.
+A gate enabled by ``obs_i.valid`` would take its enable straight from a port,
+and that path missed hold in layout. Each history line sits behind its own
+``yd_clock_gate``, opened by the accepted record that writes the line. An
+ASAP7 flop has no enable, so a held bit would otherwise cost a hold
+multiplexer beside its flop. The record valid bit, the history valid bits, the
+write pointer and the current ASID are reset flops on the block clock.
+
+The registered valid bit leaves the unit on ``record_valid_o`` before any
+suppression or flush drop. ``yd_pf`` enables the stream, stride and spatial
+engines with it, and the allocation table registers its own copy from
+``next_valid_i`` for its gates.
 
 .. list-table:: Intake state
    :header-rows: 1
@@ -17,7 +24,10 @@ pointer and the current ASID are reset flops on the block clock.
      - Clock
    * - Record register
      - 119
-     - Gated by ``obs_i.valid``
+     - Block clock, loads every cycle
+   * - Record valid bit
+     - 1
+     - Block clock, reset
    * - History lines
      - 16 x 50
      - One gate per line, opened by the write of that line
@@ -29,7 +39,8 @@ pointer and the current ASID are reset flops on the block clock.
      - Block clock, reset
 
 ``test_en_i`` opens every gate for scan. It reads low where it is not
-connected.
+connected. Each history line carries an assertion that it holds in a cycle
+that follows one with its gate closed.
 
 Cost
 ~~~~

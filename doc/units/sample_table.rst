@@ -233,9 +233,10 @@ a pair is antisymmetric.
 Forwarding
 ~~~~~~~~~~
 
-A register file returns the old word when one address is read and written in
-one cycle, and a word written in cycle *t* can be read from the file from
-*t*\+1 on. Every read that could miss a write is covered as follows.
+A register file returns no defined word when one address is read and written
+in one cycle, and a word written in cycle *t* can be read from the file from
+*t*\+1 on. Every read that could collide with a write, or miss one, takes the
+word from elsewhere as follows, so no collided word is ever used.
 
 .. list-table:: Read after write
    :header-rows: 1
@@ -291,14 +292,19 @@ beside the register files.
        clear of the entry lands in the same cycle
    * - ``snapshot_read_follows``
      - Every demand in *n*\+2 had its snapshot read launched in *n*\+1
-   * - ``lane_holds``, ``forward_holds``, ``slot_holds``
+   * - ``forward_holds``, ``slot_holds``, ``push_word_holds``
      - The flops behind a clock gate hold in a cycle whose gate was closed
 
 Clock gates
 ~~~~~~~~~~~
 
-Every gate is a ``yd_clock_gate`` whose scan input is ``test_en_i``. The gates
-of ``u_counts`` also open in reset.
+Every gate is a ``yd_clock_gate`` on the free ``clk_i`` whose scan input is
+``test_en_i``. The gates of ``u_counts`` also open in reset. Every enable is a
+flop or a shallow decode of flops. The lane payloads have no gate and load in
+every cycle, because a lane is formed by the tag compare of a report, which is
+too late for a gate enable. An epoch close depends on the counters read in the
+same cycle, so the queue gates open for every demand instead and load the
+free slot, which is not read until a close makes it valid.
 
 .. list-table:: Clock gates of the sample table
    :header-rows: 1
@@ -307,21 +313,18 @@ of ``u_counts`` also open in reset.
    * - Group
      - Flops
      - Enable
-   * - Lane payload of each lane (``u_counts``, 2 gates)
-     - 14
-     - A report that forms the lane
    * - Forward register of each bank (``u_counts``, 2 gates)
      - 70
-     - The lane's write
+     - The lane's write (the lane valid, registered)
    * - Demand state forward register (``u_epoch``)
      - 22
-     - A demand
+     - A demand in *n*\+2
    * - Entry and PC hash of each queue slot (``u_queue``, 8 gates)
      - 16
-     - An epoch close into the slot
+     - A demand in *n*\+2 while the slot is the lowest free slot
    * - Push register (``u_queue``)
      - 64
-     - An epoch close
+     - A demand in *n*\+2
 
 Cost
 ~~~~

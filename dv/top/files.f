@@ -2,6 +2,7 @@
 dv/formal/yd_pf_props.sv
 +incdir+dv/top/model
 dv/top/model/yd_model_pkg.sv
+dv/top/yd_alloc_state_monitor.sv
 dv/top/yd_scoreboard.sv
 dv/top/yd_temporal_checker.sv
 +incdir+dv/top/tests

@@ -276,7 +276,7 @@ module tb_top;
   longint flush_req_log[$];
   longint flush_clear_log[$];
 
-  // States per allocation entry as reported on update_o
+  // States per allocation entry as the state monitor rebuilds them
   yd_pc_hash_t entry_hash[YD_ALLOC_ENTRIES];
   bit entry_valid[YD_ALLOC_ENTRIES];
   yd_state_e entry_states[YD_ALLOC_ENTRIES][YD_NUM_ENGINES];
@@ -401,7 +401,7 @@ module tb_top;
       if (u_dut.u_stride_engine.train_drop_o === 1'b1) train_drop_log.push_back(cycle);
       for (int x = 0; x < 3; x++) begin
         yd_state_update_t update;
-        update = u_dut.u_alloc_table.update_o[x];
+        update = u_dut.u_alloc_table.u_state_monitor.update_o[x];
         if (update.valid === 1'b1) begin
           update_log.push_back('{cycle: cycle, update: update});
           entry_valid[update.entry] = 1'b1;

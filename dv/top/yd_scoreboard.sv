@@ -758,7 +758,7 @@ module yd_scoreboard
     end
 
     // A dead reset drops the evaluations of its entry index, also when an
-    // allocation of that entry hides it from update_o
+    // allocation of that entry hides it from the state monitor
     if (updates[2].valid) kill_evals(32'(updates[2].entry));
     else if (sample_out.dead && dead_entry < 0) kill_evals(model.lookup_q.entry);
 
@@ -1252,7 +1252,9 @@ module yd_scoreboard
         bit cand_valid[NumEng];
         yd_cand_t cand[NumEng];
         active = 1'b1;
-        for (int x = 0; x < 3; x++) updates[x] = tb_top.u_dut.u_alloc_table.update_o[x];
+        for (int x = 0; x < 3; x++) begin
+          updates[x] = tb_top.u_dut.u_alloc_table.u_state_monitor.update_o[x];
+        end
 
         // Sandbox and issue port first, because their reports reach the sample table
         // in the same cycle

@@ -37,8 +37,6 @@ module yd_alloc_table
     output logic                                                             sample_alloc_o,
     output logic              [    YD_ALLOC_ENTRIES-1:0]                     tag_valid_o,
     output logic              [    YD_ALLOC_ENTRIES-1:0][YD_ALLOC_TAG_W-1:0] tag_o,
-    // Every state change, for the testbenches. The synthesis build drives zero.
-    output yd_state_update_t  [YD_UPD_DEAD:YD_UPD_ALLOC]                     update_o,
     output logic                                                             evt_alloc_miss_o,
     output logic                                                             evt_dead_reset_o
 );
@@ -166,8 +164,13 @@ module yd_alloc_table
   set_word_t                                                    update_word;
   logic                                                         fwd_valid_q;
   set_idx_t                                                     fwd_set_q;
-  way_idx_t                                                     fwd_way_q;
-  engine_states_t                                               fwd_state_q;
+  set_word_t                                                    fwd_word_q;
+
+  // Record valid and set, registered from the read-ahead ports
+  logic                                                         next_valid_q;
+  set_idx_t                                                     next_set_q;
+  logic              [   YD_ALLOC_SETS-1:0]                     record_set;
+  logic                                                         eval_next_valid_q;
 
   // Clock gates and their enables
   logic              [YD_ALLOC_ENTRIES-1:0]                     tag_en;
@@ -176,6 +179,7 @@ module yd_alloc_table
   logic              [   YD_ALLOC_SETS-1:0]                     age_clk;
   logic              [   YD_ALLOC_SETS-1:0]                     valid_en;
   logic              [   YD_ALLOC_SETS-1:0]                     valid_clk;
+  logic              [   YD_ALLOC_SETS-1:0][ YD_ALLOC_WAYS-1:0] set_victim;
   logic                                                         fwd_clk;
   logic                                                         gate_open;
   logic                                                         routed_clk;
@@ -194,7 +198,10 @@ module yd_alloc_table
   way_idx_t                                                     hit_way;
   way_idx_t                                                     free_way;
   way_idx_t                                                     lru_way;
+  way_idx_t                                                     victim_way;
   way_idx_t                                                     lookup_way;
+  logic              [   YD_ALLOC_WAYS-1:0]                     install;
+  logic              [  YD_ALLOC_TAG_W-1:0]                     tag_load;
   yd_alloc_idx_t                                                lookup_entry;
   engine_states_t                                               lookup_state;
   logic                                                         lookup_has_ia;
@@ -251,16 +258,37 @@ module yd_alloc_table
       .wr_data_i(state_wr_word)
   );
 
-  // A read returns the word from before last cycle's write, which changed one
-  // way, so that way is forwarded
+  // A read of the set written in the same cycle returns no defined word, so
+  // the whole written word is forwarded from the write port instead
   always_comb begin
     lookup_word = set_word_t'(lookup_rd_word);
     if (fwd_valid_q && (fwd_set_q == lookup_set)) begin
-      lookup_word[fwd_way_q] = fwd_state_q;
+      lookup_word = fwd_word_q;
     end
     update_word = set_word_t'(update_rd_word);
     if (fwd_valid_q && (fwd_set_q == eval_set)) begin
-      update_word[fwd_way_q] = fwd_state_q;
+      update_word = fwd_word_q;
+    end
+  end
+
+  // Register the record valid and set for the gate enables
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      eval_next_valid_q <= 1'b0;
+    end else begin
+      next_valid_q <= next_valid_i;
+      eval_next_valid_q <= eval_next_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    next_set_q <= next_set_i;
+  end
+
+  always_comb begin
+    for (int s = 0; s < YD_ALLOC_SETS; s++) begin
+      record_set[s] = next_valid_q && (next_set_q == set_idx_t'(s));
     end
   end
 
@@ -310,16 +338,18 @@ module yd_alloc_table
         free_way = way_idx_t'(w);
       end
     end
-    if (hit) begin
-      lookup_way = hit_way;
-    end else if (!(&way_valid)) begin
-      lookup_way = free_way;
-    end else begin
-      lookup_way = lru_way;
-    end
+    victim_way = (&way_valid) ? lru_way : free_way;
+    lookup_way = hit ? hit_way : victim_way;
   end
 
   assign allocate = demand_i.valid && !hit;
+
+  // Mark the way that an allocation installs
+  always_comb begin
+    for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
+      install[w] = allocate && (lookup_way == way_idx_t'(w));
+    end
+  end
   assign lookup_entry = {lookup_set, lookup_way};
   assign lookup_entry_o = lookup_entry;
 
@@ -341,10 +371,13 @@ module yd_alloc_table
     end
   end
 
-  // Age the set around the touched way
+  // Age the set around the touched way. The age gate opens for every record
+  // of the set, so a record that touches nothing writes the ages back.
   always_comb begin
     for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
-      if (way_idx_t'(w) == lookup_way) begin
+      if (!demand_i.valid || flush_i) begin
+        set_ages_next[w] = set_ages[w];
+      end else if (way_idx_t'(w) == lookup_way) begin
         set_ages_next[w] = '0;
       end else if (set_ages[w] < set_ages[lookup_way]) begin
         set_ages_next[w] = set_ages[w] + 1'b1;
@@ -437,11 +470,12 @@ module yd_alloc_table
     end
   end
 
+  // The forward gate opens for every evaluation result, and fwd_valid_q
+  // qualifies the word
   always_ff @(posedge fwd_clk) begin
-    if (!GateByEnable || state_we) begin
-      fwd_set_q   <= eval_set;
-      fwd_way_q   <= eval_way;
-      fwd_state_q <= eval_next;
+    if (!GateByEnable || eval_next_valid_q) begin
+      fwd_set_q  <= state_wr_set;
+      fwd_word_q <= state_wr_word;
     end
   end
 
@@ -468,17 +502,39 @@ module yd_alloc_table
   // while reset is held even when its assertion made no edge
   assign gate_open = test_en_i || !rst_ni;
 
-  // Allocate the tag and touch the set. A flush clears the valid bits and
-  // blocks both.
+  // Find the way a miss in each set would take, from that set's own flops
   always_comb begin
     for (int s = 0; s < YD_ALLOC_SETS; s++) begin
-      age_en[s] = demand_i.valid && !flush_i && (lookup_set == set_idx_t'(s));
-      valid_en[s] = flush_i || (allocate && (lookup_set == set_idx_t'(s)));
-    end
-    for (int i = 0; i < YD_ALLOC_ENTRIES; i++) begin
-      tag_en[i] = allocate && !flush_i && (lookup_entry == yd_alloc_idx_t'(i));
+      logic [YD_ALLOC_WAYS-1:0] free;
+      logic [YD_ALLOC_WAYS-1:0] oldest;
+      logic [YD_ALLOC_WAYS-1:0] below_valid;
+      below_valid = '1;
+      for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
+        free[w] = below_valid[w] && !valid_q[s*YD_ALLOC_WAYS+w];
+        oldest[w] = age_q[s][w] == AgeW'(YD_ALLOC_WAYS - 1);
+        if (w + 1 < YD_ALLOC_WAYS) begin
+          below_valid[w+1] = below_valid[w] && valid_q[s*YD_ALLOC_WAYS+w];
+        end
+      end
+      set_victim[s] = (&valid_q[s*YD_ALLOC_WAYS+:YD_ALLOC_WAYS]) ? oldest : free;
     end
   end
+
+  // Open the gates of a set for every record of that set. The enables come
+  // from flops, so they never wait for the tag compare. Only the victim's tag
+  // gate opens, and it loads the new tag on a miss or its own tag otherwise.
+  // A flush clears the valid bits and blocks the rest.
+  always_comb begin
+    for (int s = 0; s < YD_ALLOC_SETS; s++) begin
+      age_en[s] = record_set[s];
+      valid_en[s] = flush_i || record_set[s];
+      for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
+        tag_en[s*YD_ALLOC_WAYS+w] = record_set[s] && set_victim[s][w];
+      end
+    end
+  end
+
+  assign tag_load = (allocate && !flush_i) ? lookup_tag : way_tag[victim_way];
 
   for (genvar s = 0; s < YD_ALLOC_SETS; s++) begin : g_set
     set_ages_t                ages_q;
@@ -517,7 +573,7 @@ module yd_alloc_table
         valids_q <= '0;
       end else if (!GateByEnable || valid_en[s]) begin
         for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
-          valids_q[w] <= !flush_i && (valids_q[w] || (lookup_way == way_idx_t'(w)));
+          valids_q[w] <= !flush_i && (valids_q[w] || install[w]);
         end
       end
     end
@@ -561,7 +617,7 @@ module yd_alloc_table
 
     always_ff @(posedge tag_clk[i]) begin
       if (!GateByEnable || tag_en[i]) begin
-        entry_tag_q <= lookup_tag;
+        entry_tag_q <= tag_load;
       end
     end
 
@@ -586,13 +642,13 @@ module yd_alloc_table
   end else begin : g_gate
     yd_clock_gate u_fwd_gate (
         .clk_i    (clk_i),
-        .en_i     (state_we),
+        .en_i     (eval_next_valid_q),
         .test_en_i(gate_open),
         .clk_o    (fwd_clk)
     );
     yd_clock_gate u_routed_gate (
         .clk_i    (clk_i),
-        .en_i     (demand_i.valid),
+        .en_i     (next_valid_q),
         .test_en_i(gate_open),
         .clk_o    (routed_clk)
     );
@@ -609,9 +665,9 @@ module yd_alloc_table
     end
   end
 
-  // Load the payload with each demand. The valid flops qualify it.
+  // Load the payload with each record. The valid flops qualify it.
   always_ff @(posedge routed_clk) begin
-    if (!GateByEnable || demand_i.valid) begin
+    if (!GateByEnable || next_valid_q) begin
       routed_q.demand <= demand_i;
       routed_q.route <= lookup_route;
       routed_q.entry <= lookup_entry;
@@ -644,33 +700,6 @@ module yd_alloc_table
         u_state_lookup.mem_q[i/YD_ALLOC_WAYS][(i%YD_ALLOC_WAYS)*StatesW+:StatesW];
   end
 
-  // Report every change in the cycle whose edge applies it
-  always_comb begin
-    update_o[YD_UPD_ALLOC].valid = allocate;
-    update_o[YD_UPD_ALLOC].cause = YD_UPD_ALLOC;
-    update_o[YD_UPD_ALLOC].entry = lookup_entry;
-    update_o[YD_UPD_ALLOC].pc_hash = demand_i.pc_hash;
-    update_o[YD_UPD_ALLOC].old_state = way_valid[lookup_way] ? way_state[lookup_way] :
-        '{default: YD_ST_UI};
-    update_o[YD_UPD_ALLOC].new_state = '{default: YD_ST_UI};
-
-    update_o[YD_UPD_EPOCH].valid = eval_apply;
-    update_o[YD_UPD_EPOCH].cause = YD_UPD_EPOCH;
-    update_o[YD_UPD_EPOCH].entry = eval_result_i.entry;
-    update_o[YD_UPD_EPOCH].pc_hash = eval_result_i.pc_hash;
-    update_o[YD_UPD_EPOCH].old_state = eval_current;
-    update_o[YD_UPD_EPOCH].new_state = eval_next;
-
-    update_o[YD_UPD_DEAD].valid = dead_apply;
-    update_o[YD_UPD_DEAD].cause = YD_UPD_DEAD;
-    update_o[YD_UPD_DEAD].entry = dead_reset_i.entry;
-    update_o[YD_UPD_DEAD].pc_hash = dead_reset_i.pc_hash;
-    update_o[YD_UPD_DEAD].old_state = state_q[dead_reset_i.entry];
-    update_o[YD_UPD_DEAD].new_state = '{default: YD_ST_UI};
-  end
-`else
-  // The state updates feed only the testbenches
-  assign update_o = '0;
 `endif
 
 `ifndef SYNTHESIS
@@ -679,9 +708,6 @@ module yd_alloc_table
   logic                     copies_agree;
   logic                     lookup_matches_view;
   logic                     update_matches_view;
-  logic                     next_valid_q;
-  set_idx_t                 next_set_q;
-  logic                     eval_next_valid_q;
   yd_alloc_idx_t            eval_next_entry_q;
 
   always_comb begin
@@ -716,11 +742,8 @@ module yd_alloc_table
     end
   end
 
-  // Follow the ahead reads to the cycle that uses them
+  // Follow the ahead read of the update copy to the cycle that uses it
   always_ff @(posedge clk_i) begin
-    next_valid_q      <= next_valid_i;
-    next_set_q        <= next_set_i;
-    eval_next_valid_q <= eval_next_valid_i;
     eval_next_entry_q <= eval_next_entry_i;
   end
 
@@ -728,13 +751,41 @@ module yd_alloc_table
   `YD_ASSERT(lru_permutation, &ages_permuted)
   `YD_ASSERT(states_are_legal, states_legal)
   `YD_ASSERT(state_copies_agree, copies_agree)
-  `YD_ASSERT(forward_matches_word, fwd_valid_q |-> u_state_lookup.mem_q[fwd_set_q][fwd_way_q*StatesW+:StatesW] == fwd_state_q)
+  `YD_ASSERT(forward_matches_word, fwd_valid_q |-> u_state_lookup.mem_q[fwd_set_q] == fwd_word_q)
   `YD_ASSERT_ONEHOT0(single_hit, way_hit)
   `YD_ASSERT(alloc_installs, allocate && !flush_i |=> tag_valid_o[$past(lookup_entry)] && (tag_o[$past
                              (lookup_entry)] == $past(lookup_tag)))
   `YD_ASSERT(
       one_change_per_entry,
-      (!update_o[YD_UPD_ALLOC].valid || !update_o[YD_UPD_EPOCH].valid || (update_o[YD_UPD_ALLOC].entry != update_o[YD_UPD_EPOCH].entry)) && (!update_o[YD_UPD_ALLOC].valid || !update_o[YD_UPD_DEAD].valid || (update_o[YD_UPD_ALLOC].entry != update_o[YD_UPD_DEAD].entry)) && (!update_o[YD_UPD_DEAD].valid || !update_o[YD_UPD_EPOCH].valid || (update_o[YD_UPD_DEAD].entry != update_o[YD_UPD_EPOCH].entry)))
+      (!allocate || !eval_apply || (lookup_entry != eval_result_i.entry)) && (!allocate || !dead_apply || (lookup_entry != dead_reset_i.entry)) && (!dead_apply || !eval_apply || (dead_reset_i.entry != eval_result_i.entry)))
+
+  // The gate enables come from the registered record, which must name the
+  // demand's set, and they open every group that a demand or a result writes
+  `YD_ASSERT(record_set_is_lookup_set, next_valid_q |-> next_set_q == lookup_set)
+  `YD_ASSERT(alloc_tag_gate_open, allocate && !flush_i |-> tag_en[lookup_entry])
+  `YD_ASSERT(alloc_valid_gate_open, allocate |-> valid_en[lookup_set])
+  `YD_ASSERT(demand_age_gate_open, demand_i.valid |-> age_en[lookup_set])
+  `YD_ASSERT(routed_gate_open, demand_i.valid |-> next_valid_q)
+  `YD_ASSERT(forward_gate_open, state_we |-> eval_next_valid_q)
+
+  // Closed gates hold the forward word and the routed payload
+  logic              forward_open_q;
+  logic              routed_open_q;
+  set_word_t         fwd_word_seen_q;
+  yd_routed_t        routed_seen_q;
+  yd_sample_demand_t sample_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    forward_open_q  <= eval_next_valid_q || gate_open;
+    routed_open_q   <= next_valid_q || gate_open;
+    fwd_word_seen_q <= fwd_word_q;
+    routed_seen_q   <= routed_q;
+    sample_seen_q   <= sample_demand_q;
+  end
+
+  `YD_ASSERT(forward_holds, !forward_open_q |-> fwd_word_q == fwd_word_seen_q)
+  `YD_ASSERT(routed_holds,
+             !routed_open_q |-> routed_q == routed_seen_q && sample_demand_q == sample_seen_q)
 
   // The reads launched a cycle ahead name the set that is used
   `YD_ASSERT(lookup_read_ahead, demand_i.valid |-> next_valid_q && (next_set_q == lookup_set))
@@ -744,7 +795,6 @@ module yd_alloc_table
   `YD_ASSERT(eval_states_as_stored,
              eval_result_i.valid |-> eval_current == state_q[eval_result_i.entry])
   `YD_ASSERT(eval_set_as_stored, eval_result_i.valid |-> update_matches_view)
-  `YD_ASSERT(dead_event_applied, evt_dead_reset_o == update_o[YD_UPD_DEAD].valid)
 
   // Routing rules per engine
   for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : gen_route_checks
@@ -781,8 +831,7 @@ module yd_alloc_table
   for (genvar i = 0; i < YD_ALLOC_ENTRIES; i++) begin : gen_tag_checks
     `YD_ASSERT(tag_known, tag_valid_o[i] |-> !$isunknown(tag_o[i]))
   end
-  `YD_ASSERT_KNOWN(update_valid_known, {update_o[YD_UPD_ALLOC].valid, update_o[YD_UPD_EPOCH].valid,
-                                        update_o[YD_UPD_DEAD].valid})
+  `YD_ASSERT_KNOWN(update_valid_known, {allocate, eval_apply, dead_apply})
   `YD_ASSERT(lookup_route_known, demand_i.valid |-> !$isunknown(lookup_route_o))
   `YD_ASSERT(routed_known, routed_o.demand.valid |-> !$isunknown(routed_o))
   `YD_ASSERT(sample_demand_known, sample_demand_o.valid |-> !$isunknown(sample_demand_o))

@@ -22,6 +22,7 @@ module yd_intake
     // connected.
     input logic    test_en_i,
 
+    output logic                       record_valid_o,
     output yd_demand_t                 demand_o,
     output logic                       flush_req_o,
     output logic       [YD_ASID_W-1:0] flush_asid_o,
@@ -49,8 +50,7 @@ module yd_intake
   logic                            flush_drop;
   logic                            accepted;
 
-  // Gated clocks of the data registers, which have no reset
-  logic                            record_clk;
+  // Gated clocks of the history lines, which have no reset
   logic     [YD_HISTORY_DEPTH-1:0] history_write;
   logic     [YD_HISTORY_DEPTH-1:0] history_clk;
 
@@ -63,18 +63,13 @@ module yd_intake
     end
   end
 
-  // Clock the record fields only when a record arrives. An ASAP7 flop has no
-  // enable, so a gate costs less than a hold multiplexer on every bit.
-  yd_clock_gate u_record_gate (
-      .clk_i    (clk_i),
-      .en_i     (obs_i.valid),
-      .test_en_i(test_en_i),
-      .clk_o    (record_clk)
-  );
-
-  always_ff @(posedge record_clk) begin
+  // Load the record fields every cycle. A gate enabled by obs_i.valid would
+  // take its enable straight from the port, which misses hold in layout.
+  always_ff @(posedge clk_i) begin
     record_q <= obs_i;
   end
+
+  assign record_valid_o = record_valid_q;
 
   // Flag a line seen in the history
   assign duplicate = |history_hit;
@@ -149,6 +144,19 @@ module yd_intake
 
     // Compare the record against this entry
     assign history_hit[i] = history_valid_q[i] && (line_q == record_q.line);
+
+`ifndef SYNTHESIS
+    // Closed gate holds the line
+    logic     line_open_q;
+    yd_line_t line_seen_q;
+
+    always_ff @(posedge clk_i) begin
+      line_open_q <= history_write[i] || test_en_i;
+      line_seen_q <= line_q;
+    end
+
+    `YD_ASSERT(line_holds, !line_open_q |-> line_q == line_seen_q)
+`endif
   end
 
   // Check that each record has one outcome

@@ -58,8 +58,15 @@ module yd_pf
   yd_degree_t                                                      congestion_clamp;
   yd_degree_t           [  YD_NUM_ENGINES-1:0]                     degree_cap;
   yd_throttle_status_t                                             throttle_status;
+  logic                                                            fb_unused_valid_q;
+  logic                                                            fb_late_valid_q;
+  yd_feedback_t                                                    fb_unused_q;
+  yd_feedback_t                                                    fb_late_q;
+  yd_feedback_t                                                    fb_unused;
+  yd_feedback_t                                                    fb_late;
 
   // Record path
+  logic                                                            record_valid;
   yd_demand_t                                                      demand;
   logic                                                            flush_req;
   logic                 [       YD_ASID_W-1:0]                     flush_asid;
@@ -72,7 +79,6 @@ module yd_pf
   logic                                                            sample_alloc;
   logic                 [YD_ALLOC_ENTRIES-1:0]                     alloc_tag_valid;
   logic                 [YD_ALLOC_ENTRIES-1:0][YD_ALLOC_TAG_W-1:0] alloc_tag;
-  yd_state_update_t     [YD_UPD_DEAD:YD_UPD_ALLOC]                 state_update;
   logic                                                            snap_valid;
   logic                                                            snap_ready;
   yd_epoch_snap_t                                                  snap;
@@ -170,13 +176,37 @@ module yd_pf
   // Select the congestion clamp
   assign congestion_clamp = cfg.congestion_clamp[congestion_q];
 
+  // Register the feedback on entry. Only the valid bits are reset, and the
+  // payload loads every cycle.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_unused_valid_q <= 1'b0;
+      fb_late_valid_q   <= 1'b0;
+    end else begin
+      fb_unused_valid_q <= fb_unused_i.valid;
+      fb_late_valid_q   <= fb_late_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fb_unused_q <= fb_unused_i;
+    fb_late_q   <= fb_late_i;
+  end
+
+  always_comb begin
+    fb_unused = fb_unused_q;
+    fb_unused.valid = fb_unused_valid_q;
+    fb_late = fb_late_q;
+    fb_late.valid = fb_late_valid_q;
+  end
+
   // Feedback throttle
   yd_throttle u_throttle (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .cfg_i       (cfg),
-      .fb_unused_i (fb_unused_i),
-      .fb_late_i   (fb_late_i),
+      .fb_unused_i (fb_unused),
+      .fb_late_i   (fb_late),
       .issued_i    (evt_issued),
       .degree_cap_o(degree_cap),
       .status_o    (throttle_status)
@@ -204,6 +234,7 @@ module yd_pf
       .cfg_i           (cfg),
       .flush_active_i  (flush_active),
       .flush_clear_i   (flush_clear),
+      .record_valid_o  (record_valid),
       .demand_o        (demand),
       .flush_req_o     (flush_req),
       .flush_asid_o    (flush_asid),
@@ -238,7 +269,6 @@ module yd_pf
       .sample_alloc_o    (sample_alloc),
       .tag_valid_o       (alloc_tag_valid),
       .tag_o             (alloc_tag),
-      .update_o          (state_update),
       .evt_alloc_miss_o  (evt_alloc_miss),
       .evt_dead_reset_o  (evt_dead_reset)
   );
@@ -283,18 +313,19 @@ module yd_pf
       .result_o           (eval_result)
   );
 
-  // Open each engine clock for a routed demand, for pending work, during a
-  // flush and when forced. The temporal gate also opens for a metadata
-  // response, so an unexpected tag is taken while the engine is idle. The
-  // gates also stay open in reset, so the engines see clock edges while their
-  // flops are held and leave reset on the same edge as the rest of the block.
+  // Enable each engine for a routed demand, for pending work, during a flush,
+  // when forced and in reset. Every term is a flop or a shallow decode of
+  // flops. The stream, stride and spatial engines read their tables in the
+  // routing cycle, so they are enabled for every registered record, and the
+  // lookup's train bit drives only their read enable.
   always_comb begin
     for (int e = 0; e < YD_NUM_ENGINES; e++) begin
-      engine_clk_en[e] = (demand.valid && lookup_route.eng[e].train) ||
-          (routed.demand.valid && routed.route.eng[e].train) || engine_busy[e] ||
+      engine_clk_en[e] = (routed.demand.valid && routed.route.eng[e].train) || engine_busy[e] ||
           flush_active || flush_clear || cfg.clock_force || !rst_n;
     end
-    engine_clk_en[YD_ENG_TEMPORAL] = engine_clk_en[YD_ENG_TEMPORAL] || md_rsp_valid_i;
+    engine_clk_en[YD_ENG_STREAM]  = engine_clk_en[YD_ENG_STREAM] || record_valid;
+    engine_clk_en[YD_ENG_STRIDE]  = engine_clk_en[YD_ENG_STRIDE] || record_valid;
+    engine_clk_en[YD_ENG_SPATIAL] = engine_clk_en[YD_ENG_SPATIAL] || record_valid;
   end
 
   // Stream engine
@@ -460,18 +491,17 @@ module yd_pf
     events.queue_drop = evt_queue_drop;
     events.issued = evt_issued;
     events.confirmed[confirm_report.engine] = confirm_report.valid;
-    events.fb_late[fb_late_i.engine] = fb_late_i.valid;
-    events.fb_unused[fb_unused_i.engine] = fb_unused_i.valid;
+    events.fb_late[fb_late.engine] = fb_late.valid;
+    events.fb_unused[fb_unused.engine] = fb_unused.valid;
     events.md_tag_error = md_tag_error;
   end
 
-  // The new ASID is taken by the intake itself, the merge's busy flag and the
-  // state updates feed only the testbench, and the dead reset event counts the
-  // resets the allocation table applies rather than every one the sample table
-  // fires
+  // The new ASID is taken by the intake itself, the merge's busy flag feeds
+  // only the testbench, and the dead reset event counts the resets the
+  // allocation table applies rather than every one the sample table fires
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{flush_asid, merge_busy, state_update, lookup_entry, dead_fire,
+  assign unused = ^{flush_asid, merge_busy, lookup_entry, dead_fire,
                     obs_hash[YD_PC_HASH_W-1:YD_ALLOC_SET_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -492,6 +522,13 @@ module yd_pf
     `YD_ASSERT_NEVER(gated_engine_activity, !engine_clk_en[e] && engine_activity[e] != '0,
                      clk_i, rst_n)
     `YD_ASSERT_NEVER(gated_engine_drop, !engine_clk_en[e] && engine_train_drop[e], clk_i, rst_n)
+  end
+  // The lookup's train bit opens a table read only while the engine is enabled
+  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_lookup_checks
+    if (e != int'(YD_ENG_TEMPORAL)) begin : g_read_in_routing
+      `YD_ASSERT_NEVER(gated_engine_lookup,
+                       !engine_clk_en[e] && demand.valid && lookup_route.eng[e].train, clk_i, rst_n)
+    end
   end
   `YD_ASSERT_NEVER(gated_stream_page_cut,
                    !engine_clk_en[YD_ENG_STREAM] && stream_page_cut != '0, clk_i, rst_n)

@@ -97,7 +97,6 @@ module yd_sample_counts
   count_word_t snap_word;
 
   logic gate_open;
-  logic [NumLanes-1:0] lane_clk;
   logic [NumLanes-1:0] forward_clk;
 
   // Form the lanes. A confirmation of the entry the issue lane already
@@ -129,18 +128,13 @@ module yd_sample_counts
     end
   end
 
-  // Gate each lane's payload and forwarded write on its own valid
+  // Load each lane's payload every cycle, because its valid comes from the
+  // report's tag compare and is too late for a gate enable. Gate the
+  // forwarded write on the lane's registered valid.
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     if (GateByEnable) begin : g_enable
-      assign lane_clk[l] = clk_i;
       assign forward_clk[l] = clk_i;
     end else begin : g_gate
-      yd_clock_gate u_lane_gate (
-          .clk_i    (clk_i),
-          .en_i     (lane_valid[l]),
-          .test_en_i(gate_open),
-          .clk_o    (lane_clk[l])
-      );
       yd_clock_gate u_forward_gate (
           .clk_i    (clk_i),
           .en_i     (write_en[l]),
@@ -153,10 +147,8 @@ module yd_sample_counts
     yd_alloc_idx_t written_entry_q;
     count_word_t   written_word_q;
 
-    always_ff @(posedge lane_clk[l]) begin
-      if (!GateByEnable || lane_valid[l]) begin
-        lane_payload_q <= lane[l];
-      end
+    always_ff @(posedge clk_i) begin
+      lane_payload_q <= lane[l];
     end
 
     always_ff @(posedge forward_clk[l]) begin
@@ -355,16 +347,12 @@ module yd_sample_counts
   end
 
   // Closed gates hold their flops
-  logic [NumLanes-1:0] lane_open_q;
   logic [NumLanes-1:0] forward_open_q;
-  lane_t [NumLanes-1:0] lane_seen_q;
   count_word_t [NumLanes-1:0] forward_seen_q;
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < NumLanes; l++) begin
-      lane_open_q[l] <= lane_valid[l] || gate_open;
       forward_open_q[l] <= write_en[l] || gate_open;
-      lane_seen_q[l] <= lane_q[l];
       forward_seen_q[l] <= forward_word_q[l];
     end
   end
@@ -387,7 +375,6 @@ module yd_sample_counts
                )] && latest_bank_q[$past(
                    lane_q[l].entry
                )] == 1'(l))
-    `YD_ASSERT(lane_holds, !lane_open_q[l] |-> lane_q[l] == lane_seen_q[l])
     `YD_ASSERT(forward_holds, !forward_open_q[l] |-> forward_word_q[l] == forward_seen_q[l])
   end
   `YD_ASSERT(clear_beats_write, entry_clear_i |=> clear_pending_q[$past(demand_entry_i)])

@@ -12,7 +12,8 @@ module yd_sample_queue
     /* verilator lint_on SYNCASYNCNET */
     input logic test_en_i,
 
-    // Snapshot of a closed epoch
+    // Snapshot of a closed epoch, which comes only with a demand
+    input logic                                demand_valid_i,
     input logic                                push_i,
     input yd_alloc_idx_t                       push_entry_i,
     input yd_pc_hash_t                         push_pc_hash_i,
@@ -75,6 +76,7 @@ module yd_sample_queue
   logic [QueueDepth-1:0] slot_left;
   logic [QueueDepth-1:0] next_head_onehot;
   logic [QueueDepth-1:0] slot_write;
+  logic [QueueDepth-1:0] slot_load;
   logic [QueueDepth-1:0] slot_clk;
   slot_idx_t free_slot;
   slot_idx_t next_head_slot;
@@ -140,6 +142,7 @@ module yd_sample_queue
       slot_discard[slot] = discard_i && slot_q[slot].entry == discard_entry_i;
       slot_left[slot] = slot_valid_q[slot] && !(pop && head_onehot[slot]) && !slot_discard[slot];
       slot_write[slot] = push_i && free_onehot[slot];
+      slot_load[slot] = demand_valid_i && free_onehot[slot];
     end
   end
 
@@ -172,14 +175,16 @@ module yd_sample_queue
     end
   end
 
-  // Write the snapshot's entry and PC hash into its slot
+  // Write the snapshot's entry and PC hash into its slot. The push comes from
+  // a deep compare, so the gate opens for every demand and loads the free
+  // slot, which is not read until a push makes it valid.
   for (genvar slot = 0; slot < QueueDepth; slot++) begin : g_slot
     if (GateByEnable) begin : g_enable
       assign slot_clk[slot] = clk_i;
     end else begin : g_gate
       yd_clock_gate u_slot_gate (
           .clk_i    (clk_i),
-          .en_i     (slot_write[slot]),
+          .en_i     (slot_load[slot]),
           .test_en_i(test_en_i),
           .clk_o    (slot_clk[slot])
       );
@@ -188,7 +193,7 @@ module yd_sample_queue
     slot_tag_t tag_q;
 
     always_ff @(posedge slot_clk[slot]) begin
-      if (!GateByEnable || slot_write[slot]) begin
+      if (!GateByEnable || slot_load[slot]) begin
         tag_q.entry <= push_entry_i;
         tag_q.pc_hash <= push_pc_hash_i;
       end
@@ -246,14 +251,15 @@ module yd_sample_queue
   end else begin : g_gate
     yd_clock_gate u_push_gate (
         .clk_i    (clk_i),
-        .en_i     (push_i),
+        .en_i     (demand_valid_i),
         .test_en_i(test_en_i),
         .clk_o    (push_clk)
     );
   end
 
+  // Load the counts with every demand. head_from_push_q marks a push.
   always_ff @(posedge push_clk) begin
-    if (!GateByEnable || push_i) begin
+    if (!GateByEnable || demand_valid_i) begin
       push_word_q <= push_word;
     end
   end
@@ -360,14 +366,20 @@ module yd_sample_queue
   // Closed gates hold their flops
   logic [QueueDepth-1:0] slot_open_q;
   slot_tag_t [QueueDepth-1:0] slot_seen_q;
+  logic push_open_q;
+  count_word_t push_word_seen_q;
 
   always_ff @(posedge clk_i) begin
-    slot_open_q <= slot_write | {QueueDepth{test_en_i}};
+    slot_open_q <= slot_load | {QueueDepth{test_en_i}};
     slot_seen_q <= slot_q;
+    push_open_q <= demand_valid_i || test_en_i;
+    push_word_seen_q <= push_word_q;
   end
 `endif
 
   // Queue checks
+  `YD_ASSERT(push_with_demand, push_i |-> demand_valid_i)
+  `YD_ASSERT(push_word_holds, !push_open_q |-> push_word_q == push_word_seen_q)
   `YD_ASSERT_NEVER(queue_push_overflow, push_i && |(free_onehot & slot_valid_q))
   `YD_ASSERT(queue_push_has_slot, push_i |-> $onehot(free_onehot))
   `YD_ASSERT_ONEHOT0(queue_head_onehot, head_onehot)

@@ -138,6 +138,7 @@ module yd_sample_table
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .test_en_i       (test_en_i),
+      .demand_valid_i  (demand_i.valid),
       .push_i          (close_push),
       .push_entry_i    (demand_i.entry),
       .push_pc_hash_i  (demand_i.pc_hash),

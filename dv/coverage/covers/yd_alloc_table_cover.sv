@@ -14,7 +14,11 @@ module yd_alloc_table_cover
     input yd_route_t lookup_route_i,
     input yd_eval_result_t eval_result_i,
     input yd_dead_reset_t dead_reset_i,
-    input yd_state_update_t [YD_UPD_DEAD:YD_UPD_ALLOC] update_i
+    input logic allocate_i,
+    input logic eval_apply_i,
+    input logic dead_apply_i,
+    input yd_state_e [YD_NUM_ENGINES-1:0] eval_old_i,
+    input yd_state_e [YD_NUM_ENGINES-1:0] eval_new_i
 );
 
   localparam int unsigned Engines = YD_NUM_ENGINES;
@@ -46,9 +50,9 @@ module yd_alloc_table_cover
   logic temporal_held_by_candidate;
   logic blocked_trains;
 
-  assign epoch = update_i[YD_UPD_EPOCH].valid;
-  assign old_state = update_i[YD_UPD_EPOCH].old_state;
-  assign new_state = update_i[YD_UPD_EPOCH].new_state;
+  assign epoch = eval_apply_i;
+  assign old_state = eval_old_i;
+  assign new_state = eval_new_i;
   assign verdict = eval_result_i.verdict;
 
   // Classify the step each engine takes in an epoch update
@@ -134,9 +138,9 @@ module yd_alloc_table_cover
 
   // Requests that meet in one cycle
   three_causes_one_cycle: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      update_i[YD_UPD_ALLOC].valid && update_i[YD_UPD_EPOCH].valid && update_i[YD_UPD_DEAD].valid);
+      allocate_i && eval_apply_i && dead_apply_i);
   dead_reset_mismatch_beside_epoch: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      dead_reset_i.valid && !update_i[YD_UPD_DEAD].valid && epoch
+      dead_reset_i.valid && !dead_apply_i && epoch
       && dead_reset_i.entry == eval_result_i.entry);
 
   // Routing
@@ -158,5 +162,9 @@ bind yd_alloc_table yd_alloc_table_cover u_cover (
     .lookup_route_i(lookup_route_o),
     .eval_result_i (eval_result_i),
     .dead_reset_i  (dead_reset_i),
-    .update_i      (update_o)
+    .allocate_i    (allocate),
+    .eval_apply_i  (eval_apply),
+    .dead_apply_i  (dead_apply),
+    .eval_old_i    (eval_current),
+    .eval_new_i    (eval_next)
 );

@@ -60,7 +60,6 @@ module fv_alloc_route
       .sample_alloc_o    (),
       .tag_valid_o       (tag_valid),
       .tag_o             (tag),
-      .update_o          (),
       .evt_alloc_miss_o  (),
       .evt_dead_reset_o  ()
   );

@@ -102,7 +102,6 @@ module fv_dead_reset
       .sample_alloc_o    (sample_alloc),
       .tag_valid_o       (tag_valid),
       .tag_o             (tag),
-      .update_o          (),
       .evt_alloc_miss_o  (),
       .evt_dead_reset_o  ()
   );

@@ -88,7 +88,6 @@ module fv_ib_release
       .sample_alloc_o    (sample_alloc),
       .tag_valid_o       (tag_valid),
       .tag_o             (tag),
-      .update_o          (),
       .evt_alloc_miss_o  (),
       .evt_dead_reset_o  ()
   );

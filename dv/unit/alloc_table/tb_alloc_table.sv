@@ -37,6 +37,9 @@ module tb_alloc_table;
 
   typedef struct {
     bit                       rst;
+    // A record that is no demand (suppressed or dropped in the intake). It
+    // raises the read-ahead valid with its set, and demand.valid stays low.
+    bit                       record_only;
     yd_cfg_t                  cfg;
     yd_demand_t               demand;
     yd_degree_t [Engines-1:0] caps;
@@ -119,10 +122,12 @@ module tb_alloc_table;
       .sample_alloc_o    (sample_alloc),
       .tag_valid_o       (tag_valid),
       .tag_o             (tag),
-      .update_o          (update),
       .evt_alloc_miss_o  (evt_alloc_miss),
       .evt_dead_reset_o  (evt_dead_reset)
   );
+
+  // Take the state changes from the monitor bound into the table
+  assign update = u_dut.u_state_monitor.update_o;
 
   always #5 clk = ~clk;
 
@@ -716,6 +721,7 @@ module tb_alloc_table;
   function automatic stim_t idle();
     stim_t s = base_stim;
     s.rst = 0;
+    s.record_only = 0;
     s.demand = '0;
     s.eval_result = '0;
     s.dead_reset = '0;
@@ -750,7 +756,7 @@ module tb_alloc_table;
       eval_result = pend_s.eval_result;
       dead_reset = pend_s.dead_reset;
     end
-    next_valid = s.demand.valid;
+    next_valid = s.demand.valid || s.record_only;
     next_set = s.demand.pc_hash[YD_ALLOC_SET_W-1:0];
     eval_next_valid = s.eval_result.valid;
     eval_next_entry = s.eval_result.entry;
@@ -814,6 +820,9 @@ module tb_alloc_table;
     stim_t s = idle();
     s.rst = 1;
     for (int i = 0; i < cycles; i++) step(s);
+    // Leave one idle cycle, because the read-ahead registers are reset and a
+    // record seen in the last reset cycle is lost, as in the intake
+    step(idle());
     model.bump("reset");
   endtask
 
@@ -1025,6 +1034,106 @@ module tb_alloc_table;
                 ), model.st4(model.ia(0), model.ib(0), model.ib(2), model.ib(0)));
     eval_expect(p, model.verdicts(YD_VERDICT_LOW, YD_VERDICT_NONE, YD_VERDICT_NONE, YD_VERDICT_NONE
                 ), model.st4(model.ui(), model.ui(), model.ib(1), model.ui()));
+    step(idle());
+  endtask
+
+  // Give the four entries of a set states of their own, apart from each other
+  task automatic spread_states(bit [9:0] h[4]);
+    eval_expect(h[0], model.verdicts(
+                YD_VERDICT_HIGH, YD_VERDICT_NONE, YD_VERDICT_NONE, YD_VERDICT_NONE), model.st4(
+                model.ia(0), model.ib(0), model.ib(0), model.ib(0)));
+    step(idle());
+    eval_expect(h[1], model.verdicts(
+                YD_VERDICT_NONE, YD_VERDICT_HIGH, YD_VERDICT_NONE, YD_VERDICT_NONE), model.st4(
+                model.ib(0), model.ia(0), model.ib(0), model.ib(0)));
+    step(idle());
+    eval_expect(h[2], model.verdicts(
+                YD_VERDICT_NONE, YD_VERDICT_NONE, YD_VERDICT_HIGH, YD_VERDICT_NONE), model.st4(
+                model.ib(0), model.ib(0), model.ia(0), model.ib(0)));
+    step(idle());
+    eval_expect(h[3], model.verdicts(
+                YD_VERDICT_LOW, YD_VERDICT_LOW, YD_VERDICT_LOW, YD_VERDICT_LOW), model.st4(
+                model.ib(8), model.ib(8), model.ib(8), model.ib(8)));
+    step(idle());
+  endtask
+
+  function automatic stim_t eval_stim(bit [9:0] hash, int entry, yd_verdict_e v);
+    stim_t s = idle();
+    s.eval_result.valid = 1'b1;
+    s.eval_result.entry = yd_alloc_idx_t'(entry);
+    s.eval_result.pc_hash = hash;
+    s.eval_result.verdict = model.verdicts(v, v, v, v);
+    return s;
+  endfunction
+
+  // A state read of the set written in the same cycle. The register file
+  // returns no defined word for it, so the table must take the written word.
+  task automatic test_state_collisions();
+    bit [9:0] h[4];
+    stim_t s;
+    expect_t x;
+    model.phase = "state_collisions";
+    $display("phase %s", model.phase);
+    reset_dut(2);
+    for (int i = 0; i < 4; i++) h[i] = model.hash_of(11, 20 + i);
+    for (int i = 0; i < 4; i++) demand_expect(h[i], 44 + i, 1);
+    spread_states(h);
+
+    // Lookup copy: an epoch write of the set while the next demand's read of
+    // it is launched
+    run_cycle(eval_stim(h[0], 44, YD_VERDICT_HIGH), x);
+    model.hand_check(x.eval_ok, "epoch result of entry 44 not applied");
+    for (int i = 1; i < 4; i++) begin
+      s = idle();
+      s.demand = model.make_demand(h[i]);
+      run_cycle(s, x);
+      model.hand_check(!x.allocate && x.entry == 44 + i, "demand beside a state write missed");
+      run_cycle(eval_stim(h[0], 44, YD_VERDICT_MID), x);
+    end
+    step(idle());
+
+    // Update copy: back-to-back epoch results of one set, each read launched
+    // in the cycle of the write before it
+    run_cycle(eval_stim(h[1], 45, YD_VERDICT_HIGH), x);
+    run_cycle(eval_stim(h[2], 46, YD_VERDICT_HIGH), x);
+    run_cycle(eval_stim(h[3], 47, YD_VERDICT_NONE), x);
+    run_cycle(eval_stim(h[0], 44, YD_VERDICT_LOW), x);
+    model.bump("state_read_collision");
+
+    // Read every way back
+    step(idle());
+    for (int i = 0; i < 4; i++) begin
+      s = idle();
+      s.demand = model.make_demand(h[i]);
+      run_cycle(s, x);
+    end
+    step(idle());
+  endtask
+
+  // Hold the table without records for many cycles while results change a set,
+  // then demand it. The gates stay closed and no read is launched in the gap.
+  task automatic test_stale_word();
+    bit [9:0] h[4];
+    stim_t s;
+    expect_t x;
+    model.phase = "stale_word";
+    $display("phase %s", model.phase);
+    reset_dut(2);
+    for (int i = 0; i < 4; i++) h[i] = model.hash_of(6, 30 + i);
+    for (int i = 0; i < 4; i++) demand_expect(h[i], 24 + i, 1);
+    spread_states(h);
+    for (int c = 0; c < 60; c++) begin
+      if (c == 20) run_cycle(eval_stim(h[1], 25, YD_VERDICT_HIGH), x);
+      else if (c == 40) run_cycle(eval_stim(h[3], 27, YD_VERDICT_HIGH), x);
+      else step(idle());
+    end
+    for (int i = 3; i >= 0; i--) begin
+      s = idle();
+      s.demand = model.make_demand(h[i]);
+      run_cycle(s, x);
+      model.hand_check(!x.allocate && x.entry == 24 + i, "demand after the gap missed");
+    end
+    model.bump("stale_word_gap");
     step(idle());
   endtask
 
@@ -1245,6 +1354,7 @@ module tb_alloc_table;
       bit allocating;
       if (p.random_cfg && model.rand_below(64) == 0) s = model.random_cfg(s);
       s.rst = 0;
+      s.record_only = 0;
       s.demand = '0;
       s.eval_result = '0;
       s.dead_reset = '0;
@@ -1262,6 +1372,14 @@ module tb_alloc_table;
         last_valid = 1;
       end else begin
         last_valid = 0;
+        // A record that the intake suppressed opens the gates of its set
+        if (model.rand_below(2) == 0) begin
+          s.record_only = 1;
+          s.demand = model.make_demand(model.hash_of(int'(model.rand_below(p.hot_sets)),
+                                                     int'(model.rand_below(p.tags_per_set))));
+          s.demand.valid = 1'b0;
+          model.bump("record_without_demand");
+        end
       end
       allocating  = 0;
       alloc_entry = 0;
@@ -1291,6 +1409,7 @@ module tb_alloc_table;
         for (int i = 0; i < reset_cycles; i++) step(s);
         s.rst = 0;
         last_valid = 0;
+        step(idle());
         continue;
       end
       step(s);
@@ -1385,6 +1504,8 @@ module tb_alloc_table;
     test_flush();
     test_transitions();
     test_collisions();
+    test_state_collisions();
+    test_stale_word();
     test_routing();
 
     profiles[0] = '{"random_mixed", 20000, 70, 40, 5, 15, 6, 8, '{3, 3, 2, 2}, 0, 3};
@@ -1451,7 +1572,10 @@ module tb_alloc_table;
         "clamp_cap",
         "clamp_congestion",
         "clamp_min_one",
-        "reset_mid_traffic"
+        "reset_mid_traffic",
+        "record_without_demand",
+        "state_read_collision",
+        "stale_word_gap"
     };
     foreach (required[i]) begin
       if (!model.cov.exists(required[i])) missing = {missing, " ", required[i]};

@@ -166,6 +166,7 @@ module tb_intake;
   yd_cfg_t                     cfg;
   logic                        flush_active;
   logic                        flush_clear;
+  logic                        record_valid;
   yd_demand_t                  demand;
   logic                        flush_req;
   logic        [YD_ASID_W-1:0] flush_asid;
@@ -180,6 +181,7 @@ module tb_intake;
       .flush_active_i  (flush_active),
       .flush_clear_i   (flush_clear),
       .test_en_i       (1'b0),
+      .record_valid_o  (record_valid),
       .demand_o        (demand),
       .flush_req_o     (flush_req),
       .flush_asid_o    (flush_asid),
@@ -229,6 +231,9 @@ module tb_intake;
     // A clear empties the history after the record of its cycle
     if (flush_clear && !reset) model.history.delete();
     model.check(pending_valid, x, demand, flush_req, flush_asid, evt_suppressed, evt_flush_drop);
+    // Check the registered valid, which every record raises whatever its outcome
+    if (!reset && record_valid !== pending_valid)
+      model.fail($sformatf("record_valid_o %b, expected %b", record_valid, pending_valid));
     if (pending_valid) begin
       tally.demands += x.demand;
       tally.suppressed += x.suppressed;

@@ -2,6 +2,7 @@ rtl/pkg/yd_pkg.sv
 rtl/lib/yd_ram_1r1w.sv
 rtl/lib/yd_clock_gate.sv
 rtl/core/yd_alloc_table.sv
+dv/top/yd_alloc_state_monitor.sv
 rtl/core/yd_sample_lookup.sv
 rtl/core/yd_sample_counts.sv
 rtl/core/yd_sample_epoch.sv

@@ -156,10 +156,12 @@ module tb_record_path;
       .sample_alloc_o    (sample_alloc),
       .tag_valid_o       (tag_valid),
       .tag_o             (tag),
-      .update_o          (update),
       .evt_alloc_miss_o  (evt_alloc_miss),
       .evt_dead_reset_o  (evt_dead_applied)
   );
+
+  // Take the state changes from the monitor bound into the table
+  assign update = u_alloc_table.u_state_monitor.update_o;
 
   yd_sample_table u_sample_table (
       .clk_i                (clk_i),
