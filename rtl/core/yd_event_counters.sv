@@ -51,7 +51,11 @@ module yd_event_counters
   logic                                                sweep_delay;
   logic                                                sweep_pending_d;
   counter_index_t                                      sweep_slot_d;
+  // The counter file reads in every cycle out of reset, so its read enable is
+  // the synchronized reset
+  /* verilator lint_off SYNCASYNCNET */
   logic                                                ram_read_en;
+  /* verilator lint_on SYNCASYNCNET */
   logic           [       RamAddrW-1:0]                ram_read_addr;
   logic           [       RamWidth-1:0]                ram_read_data;
   counter_index_t                                      sum_index;

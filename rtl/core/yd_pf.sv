@@ -53,6 +53,7 @@ module yd_pf
   /* verilator lint_off SYNCASYNCNET */
   logic                                                            rst_n;
   /* verilator lint_on SYNCASYNCNET */
+  logic                                                            rst_ready;
   yd_cfg_t                                                         cfg;
   logic                 [ YD_CONGESTION_W-1:0]                     congestion_q;
   yd_degree_t                                                      congestion_clamp;
@@ -139,7 +140,8 @@ module yd_pf
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .test_en_i(test_en_i),
-      .rst_no   (rst_n)
+      .rst_no   (rst_n),
+      .ready_o  (rst_ready)
   );
 
   // Register block
@@ -408,8 +410,8 @@ module yd_pf
   );
 
   // Every metadata response has a reserved line, so the ready is the
-  // synchronized reset itself and rises in the first cycle out of reset.
-  assign md_rsp_ready_o = rst_n;
+  // synchronizer's output flop and rises in the first cycle out of reset.
+  assign md_rsp_ready_o = rst_ready;
 
   // Candidate merge
   yd_cand_merge u_cand_merge (

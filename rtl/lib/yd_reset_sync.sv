@@ -9,7 +9,8 @@ module yd_reset_sync (
     input  logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic test_en_i,
-    output logic rst_no
+    output logic rst_no,
+    output logic ready_o
 );
 
   logic [1:0] sync_q;
@@ -24,6 +25,10 @@ module yd_reset_sync (
 
   // Pass the pin straight through in scan mode
   assign rst_no = test_en_i ? rst_ni : sync_q[1];
+
+  // Drive the ready of a port from the flop alone. The scan multiplexer above
+  // would join the reset pin to that port without a flop.
+  assign ready_o = sync_q[1];
 
   // Reset reaches the output at once
   `YD_ASSERT(assert_passes_through, !rst_ni |-> !rst_no, clk_i, 1'b1)

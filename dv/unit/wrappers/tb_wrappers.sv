@@ -34,6 +34,7 @@ module tb_wrappers;
   logic                                   rst_n;
   logic                                   test_en;
   logic                                   rst_sync_n;
+  logic                                   rst_ready;
   logic                                   gate_en;
   logic                                   gated_clk;
   int unsigned                            gated_edges;
@@ -71,7 +72,8 @@ module tb_wrappers;
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .test_en_i(test_en),
-      .rst_no   (rst_sync_n)
+      .rst_no   (rst_sync_n),
+      .ready_o  (rst_ready)
   );
 
   yd_clock_gate u_clock_gate (
@@ -275,6 +277,7 @@ module tb_wrappers;
     rst_n = 1'b0;
     #0.1ns;
     check(rst_sync_n === 1'b0, "reset assertion did not pass through asynchronously");
+    check(rst_ready === 1'b0, "ready not dropped at once by the reset");
     step(3);
     check(rst_sync_n === 1'b0, "synchronized reset released while the input is asserted");
 
@@ -285,8 +288,10 @@ module tb_wrappers;
     check(rst_sync_n === 1'b0, "reset released without a clock edge");
     step();
     check(rst_sync_n === 1'b0, "reset released after one edge");
+    check(rst_ready === 1'b0, "ready raised after one edge");
     step();
     check(rst_sync_n === 1'b1, "reset not released after two edges");
+    check(rst_ready === 1'b1, "ready not raised with the released reset");
 
     // A short pulse still resets the output for two edges
     #2ns;
