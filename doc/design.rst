@@ -696,6 +696,7 @@ cycle, ask for one line a cycle in steady state, and the bursts of 9 at each
 page start build a backlog that does not drain. Jobs are then dropped now and
 then and made up by the next demand of their PC, while the stride and
 confidence of every PC keep training as if the buffer were empty.
+
 ``busy_o`` is high while the engine holds work of a demand from its *n*\+2
 on: the training, the table write, or a job being pushed or waiting.
 The flush controller relies on this when it counts quiet cycles, and two
@@ -714,8 +715,9 @@ register and forwards them, the newer first.
 
 A ``yd_ram_1r1w`` read of an address that is written in the same cycle has
 no defined result, and the engine never makes one. The table read of a
-demand in *n*\+1 meets the table write of the demand trained in *n*, because
-that write is issued in *n*\+1. When the write register holds the same index,
+demand in its *n*\+1 meets the table write of the demand two records
+earlier, which trained in cycle *n* and writes in *n*\+1. When the write
+register holds the same index,
 the macro read enable stays low, and the training in *n*\+2 takes the entry
 from the retire register, which holds that write by then. The read still
 counts on ``table_read_o``, so the table activity does not change.
