@@ -378,13 +378,76 @@ its last step failed to parse, and a second call to get the report
 restarted the flow and was stopped by a time limit after it had overwritten
 the route log. This unit is therefore not counted as passed.
 
-``syn/probe_report_pnr.sh`` breaks copies of a passing unit's reports in 17
+``syn/probe_report_pnr.sh`` breaks copies of a passing unit's reports in 24
 ways (each report missing, the sign-off report cut short, a corner, a clock
-gate check or a figure missing, a figure that does not parse, an unknown
-line, an unrouted net, a router violation in the log or in the DRC report, a
-negative worst or total slack, untimed clock gates and a die area that
-differs from the flow's metrics). The report script failed on each of them,
-run on the ``yd_epoch_eval`` layout.
+gate check, a clock tree corner, a port latency or a figure missing, a
+figure or a tree figure that does not parse, an unknown line, an unset port
+latency, an unrouted net, a router violation in the log or in the DRC
+report, a negative worst or total slack, untimed clock gates, a die area
+that differs from the flow's metrics, an early port latency above the tree,
+a late one below it and a skew that does not match the tree). The report
+script failed on each of them, run on the second ``yd_epoch_eval`` layout
+below.
+
+Port latency runs
+~~~~~~~~~~~~~~~~~
+
+``yd_epoch_eval`` was laid out twice alone after the early and late port
+latencies were introduced, on RTL that places its registers behind four
+clock gates on ``clk_i``. Both runs used one thread (``NUM_CORES=1``) on a
+shared machine.
+
+.. list-table:: ``YD_TOP=yd_epoch_eval make pnr`` with unit port latencies
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Figure
+     - Run 1
+     - Run 2
+   * - ``YD_IO_LATENCY_EARLY``, ``YD_IO_LATENCY_LATE``
+     - 0 ps, 150 ps
+     - 60 ps, 220 ps
+   * - Result
+     - stopped in clock tree synthesis
+     - PASS
+   * - Clock tree at WC, min and max (skew)
+     - 148.96 and 183.44 ps (34.48 ps), after clock tree synthesis on
+       placement parasitics, hold repair skipped
+     - 143.61 and 178.19 ps (34.58 ps), routed
+   * - Clock tree at BC, min and max (skew)
+     - 78.60 and 97.09 ps (18.49 ps), as above
+     - 73.46 and 92.34 ps (18.88 ps), routed
+   * - Standard cells after routing (without taps and fillers)
+     -
+     - 2,042, of which 757 timing repair buffers
+   * - Die
+     -
+     - 23.9 x 23.9 um
+   * - Nets routed, unrouted, router DRC violations
+     -
+     - 2,135, 0, 0
+   * - Setup slack WC and BC, worst
+     -
+     - +569.28 ps, +759.08 ps, no negative total
+   * - Hold slack WC and BC, worst
+     -
+     - +26.85 ps, +20.25 ps, no negative total
+   * - Clock gates, worst setup and hold slack (WC, BC)
+     -
+     - 4 timed, +1,629.28 and +155.30 ps (WC), +1,755.74 and +104.75 ps
+       (BC)
+   * - Flow run time
+     -
+     - 2,101 s
+
+Run 1 set the early latency to zero, which is always below the tree but
+left the inputs 144 ps short of hold against the 20 ps margin. Hold repair
+reached the flow's buffer limit (RSZ-0060) after 324 buffers. Its clock tree
+figures were taken from the same placement with the flow's clock tree step
+rerun without timing repair (``SKIP_CTS_REPAIR_TIMING=1``) in a copy of the
+work folder. Run 2 set the figures from that tree with about 19 ps of margin
+below and 37 ps above. The routed tree stayed within them, and the sign-off
+report printed the tree beside the figures and passed.
 
 Gate-level simulation
 ---------------------
