@@ -319,7 +319,8 @@ taken at the rising edge when its ``valid`` is high. The two ports are
 independent, and both can carry an event in the same cycle. There is no
 ready. Send ``fb_unused_i`` when a line filled by a prefetch is evicted
 without a demand use, and ``fb_late_i`` when a demand hits a prefetch that is
-still in flight. Both ports feed the throttle and the event counters (see
+still in flight. Both ports are registered on entry, so the throttle and the
+event counters take an event of cycle *t* as an event of cycle *t*\+1 (see
 Feedback throttle and Event counters).
 
 Metadata port
@@ -338,11 +339,14 @@ mapping of the index onto L2 sets and ways belongs to the L2.
   response that carries its tag. Responses can come in any order with any
   latency of one cycle or more.
 * A response is transferred in a cycle with ``md_rsp_valid_i`` and
-  ``md_rsp_ready_o`` high. ``md_rsp_ready_o`` is the block's synchronized
-  reset, high from the first cycle after reset, because every outstanding read
-  has a line reserved for its data.
-* A response whose tag is not outstanding is accepted, dropped, and sets
-  ``STATUS.MD_TAG_ERROR``.
+  ``md_rsp_ready_o`` high. ``md_rsp_ready_o`` comes from the last flop of the
+  reset synchronizer and is high from the first cycle after reset, because
+  every outstanding read has a line reserved for its data.
+* The block registers ``md_rsp_valid_i`` and ``md_rsp_i`` on entry and uses a
+  response in the cycle after its transfer. ``md_req_valid_o`` and every
+  field of ``md_req_o`` come straight from flops.
+* A response whose tag is not outstanding is accepted and dropped, and sets
+  ``STATUS.MD_TAG_ERROR`` at the end of the cycle after its transfer.
 * The L2 and its metadata responder share the block's reset. You must
   guarantee that no response to a request made before a reset arrives after
   that reset.
@@ -850,11 +854,11 @@ are in THROTTLE_STATE\ *e* for the current window.
    * - 26
      - FB_LATE
      - An event on ``fb_late_i``.
-     - taken
+     - the cycle after it is taken
    * - 27
      - FB_UNUSED
      - An event on ``fb_unused_i``.
-     - taken
+     - the cycle after it is taken
    * - 28
      - FILTER_DUP
      - A candidate dropped by the sandbox filter as a duplicate.
@@ -871,7 +875,7 @@ are in THROTTLE_STATE\ *e* for the current window.
    * - 31
      - MD_TAG_ERROR
      - A metadata response whose tag is not outstanding.
-     - the response
+     - the cycle after the response
 
 A read whose access phase begins in cycle *a* returns the count of the events
 whose event cycle is *a*\-1 or earlier, with ``pready_o`` high in *a*\+2. Between two clears or resets, a later
@@ -928,12 +932,13 @@ is for test only, and no functional timing in this document holds in it.
      - Every output as in reset. Inputs are ignored, including a record
        valid at E1 or E2.
    * - R
-     - ``pready_o`` and ``md_rsp_ready_o`` are high. An APB access phase in
-       R, including one held through reset, completes in R, and its write
+     - ``md_rsp_ready_o`` is high. An APB access phase held through reset
+       is taken as if its first access cycle were R, so it completes with
+       the wait states of its register group counted from R, and its write
        takes effect at the end of R. A record valid in R is taken
        (it is cycle *n* for that record) and its ASID becomes the current
        ASID. A metadata response valid in R is accepted and, because no tag is
-       outstanding, sets ``STATUS.MD_TAG_ERROR`` at the end of R.
+       outstanding, sets ``STATUS.MD_TAG_ERROR`` at the end of R+1.
        ``pf_valid_o`` and ``md_req_valid_o`` are low.
    * - R+1 and later
      - Normal operation. ``pf_valid_o`` can first be high in R+8, because a
