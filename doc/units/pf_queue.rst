@@ -98,8 +98,11 @@ names an entry that stays, and the push takes a free slot or the slot that
 leaves in its cycle, so the two payload files are never read and written at
 one slot in one cycle. The release copy is read for the entry that will be
 the oldest, which is never the slot of the push. Assertions
-(``read_write_same_slot``, ``oldest_read_write_same_slot``) check both, and
-``+ram_collisions`` reports nothing for the three files.
+(``read_write_same_slot``, ``oldest_read_write_same_slot``) check both outside
+reset. In the top-level tests ``+ram_collisions`` reports one collision of
+``u_release`` at the first clock edge, while the reset is asserted and the
+flops still hold their random start values. That word is never used, because
+the release copy is read again for every entry that becomes the oldest.
 
 Clock gates
 ~~~~~~~~~~~

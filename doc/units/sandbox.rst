@@ -13,7 +13,8 @@ every bit of its tree (an insert into way 0 or 1 writes ``upper`` and
 ``lower_odd``, one into way 2 or 3 writes ``upper`` and ``upper_odd``), and the
 tree is read only when all four ways are valid. A filter compare whose set
 was written by the insert of the previous cycle takes that insert's tree from
-the insert register, because the register file returned the old one.
+the insert register, because the register file read gives no defined word
+for an address written in the same cycle.
 
 The state that changes in the cycle of a compare is held in reset flops,
 because one cycle can touch four different sets: an insert, a confirmation, an
@@ -50,6 +51,30 @@ Both compares take the insert of the previous cycle from the insert register
 when it names their set. The filter compares that insert's tag once, and the
 confirmation its tag and PC hash once, and the result replaces the compare
 against the read data of that way. Neither port multiplexes whole words.
+
+Register-file collisions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read of the address written in the same cycle returns an undefined word.
+Three such collisions can happen, and the sandbox forwards the written word
+in each of them instead of using the read word:
+
+* The filter read of a candidate and the insert of the previous candidate
+  name the same bank and set. Only the victim way's register file is
+  written, and the next cycle's filter compare takes that way's tag from the
+  insert register (``filter_forward``).
+* The confirmation read of a demand in *n*\+1 and an insert name the same
+  bank and set. The confirmation compare in *n*\+2 takes the victim way's tag,
+  PC hash and engine from the insert register (``confirm_forward``).
+* The replacement tree read of a candidate and the tree write of the insert
+  name the same set. The filter compare takes the tree from the insert
+  register.
+
+The other ways of a set are not written in that cycle, so their words are
+read normally. ``+ram_collisions`` can therefore report collisions of
+``u_confirm_ram``, ``u_filter_ram`` and ``u_plru_ram``. Assertions
+(``filter_collision_forwarded``, ``confirm_collision_forwarded``,
+``plru_collision_forwarded``) check that every collided word is replaced.
 
 Clock gates
 ~~~~~~~~~~~

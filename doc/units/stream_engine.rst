@@ -312,6 +312,9 @@ of the word. ``+ram_collisions`` therefore can report collisions of
 Cost
 ~~~~
 
+The figures below were measured before the engine gate and the next victim
+register were added, which add one clock gate and 32 flops.
+
 Unit synthesis of ``yd_stream_engine`` (``YD_TOP=yd_stream_engine bash
 syn/run_synth.sh``) gives 4,344 standard cells and one register file macro
 against a share of 4,500, with 1,104 flops and 36 clock gates, and a worst

@@ -253,8 +253,8 @@ module yd_sandbox
   assign filter_set_pinned = pin_q[filter_bank][filter_set] & filter_set_valid;
 
   // Compare the insert of the previous cycle in place of the word it
-  // overwrote. Its write shared a cycle with this read, so the macro returned
-  // the old word.
+  // overwrote. Its write shared a cycle with this read, which leaves the read
+  // word of that way undefined.
   assign filter_forward = insert_valid_q && (insert_q.bank == filter_bank)
                           && (insert_q.set == filter_set);
   assign insert_tag_hit = (insert_q.word.tag == filter_tag);
@@ -528,6 +528,42 @@ module yd_sandbox
       end
     end
   end
+
+  // Note the reads that met the insert write of their own cycle
+  way_mask_t filter_collided_q;
+  way_mask_t confirm_collided_q;
+  logic      plru_collided_q;
+  logic      filter_read_on_insert;
+  logic      confirm_read_on_insert;
+
+  assign filter_read_on_insert = filter_valid_i
+      && ({filter_i.line[0], filter_i.line[YD_SB_SET_W:1]} == {filter_bank, filter_set});
+  assign confirm_read_on_insert = demand_i.valid
+      && ({demand_i.line[0], demand_i.line[YD_SB_SET_W:1]} == {filter_bank, filter_set});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filter_collided_q  <= '0;
+      confirm_collided_q <= '0;
+      plru_collided_q    <= 1'b0;
+    end else begin
+      filter_collided_q  <= {YD_SB_WAYS{filter_read_on_insert}} & write_en;
+      confirm_collided_q <= {YD_SB_WAYS{confirm_read_on_insert}} & write_en;
+      plru_collided_q    <= filter_read_on_insert && insert_valid;
+    end
+  end
+
+  // A read word that met a write is replaced by the insert register
+  for (genvar way = 0; way < YD_SB_WAYS; way++) begin : g_collision_check
+    `YD_ASSERT(filter_collision_forwarded,
+               filter_valid_q && filter_collided_q[way] |->
+                   filter_forward && (insert_q.way == way_t'(way)))
+    `YD_ASSERT(confirm_collision_forwarded,
+               confirm_valid_q && confirm_collided_q[way] |->
+                   (confirm_forward && (insert_q.way == way_t'(way)))
+                   || (confirm_meets_insert && (victim == way_t'(way))))
+  end
+  `YD_ASSERT(plru_collision_forwarded, filter_valid_q && plru_collided_q |-> filter_forward)
 
   `YD_ASSERT(filter_word_forwarded, filter_valid_q |-> filter_word_current)
   `YD_ASSERT(confirm_word_forwarded, confirm_valid_q |-> confirm_word_current)

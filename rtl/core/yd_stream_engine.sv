@@ -704,6 +704,17 @@ module yd_stream_engine
     end
   end
 
+  // Note a lookup read that met a word write of the same tracker
+  logic read_collided_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_collided_q <= 1'b0;
+    end else if (read_en) begin
+      read_collided_q <= write_valid_q && (write_index_q == lookup_index);
+    end
+  end
+
   // Tag waiting jobs to check their order
   int unsigned wait_serial_q [WaitDepth];
   int unsigned push_serial_q;
@@ -750,6 +761,11 @@ module yd_stream_engine
   `YD_ASSERT(wait_behind_current, !wait_empty |-> cur_valid_q)
   `YD_ASSERT(current_in_order, cur_valid_q |-> current_ok)
   `YD_ASSERT(job_size, launch |-> job.next <= job.info.last && job.info.last <= MaxDegree)
+
+  // A read word that met a write is never used
+  `YD_ASSERT(collided_word_forwarded,
+             train && hit && (hit_index == lookup_index_q) && read_collided_q |->
+                 forward_new || forward_old)
 
   // Engine clock enable covers every table access and every input that trains
   `YD_ASSERT(read_in_engine_clock, read_en |-> clk_en_i)
@@ -805,6 +821,7 @@ module yd_stream_engine
   `YD_ASSERT_KNOWN(busy_known, busy_o)
 
   `YD_COVER(cover_engine_gate_closed, !clk_en_i && (|valid_q))
+  `YD_COVER(cover_collision_forwarded, train && hit && read_collided_q)
   `YD_COVER(cover_drop, train_drop_o)
   `YD_COVER(cover_wait_full, wait_full)
   `YD_COVER(cover_alloc_same, train && alloc_same)
