@@ -40,21 +40,20 @@ and the PC hash.
 Cost
 ~~~~
 
-The figures below were measured with four slots per engine, each loaded only
-by a push. The fifth slot adds 252 flops, four clock gates and the pick terms
-of four more slots.
-
 Unit synthesis of ``yd_cand_merge`` (``YD_TOP=yd_cand_merge bash
-syn/run_synth.sh``) gives 3,019 standard cells against a share of 3,000, with
-1,038 flops and 16 clock gates, and a worst register-to-register setup slack
-of 2,251 ps at 320 MHz at the slow corner. The same unit gave 6,405 cells with
+syn/run_synth.sh``) gives 3,294 standard cells against a share of 3,000, with
+1,298 flops and 20 clock gates, and a worst register-to-register setup slack
+of 2,197 ps at 320 MHz at the slow corner. The fifth slot of each FIFO costs
+275 cells over the 3,019 of four slots loaded by the push, which had 1,038
+flops and 16 clock gates. Four slots loaded by the push gave 6,405 cells with
 a hold multiplexer on every slot bit, 4,183 with the slot gates but the pick
 read through index multiplexers, 3,706 with the page check, and 3,195 with
-the level carried through the pick terms. The 1,008 slot flops are a floor,
-because the FIFO depth, the slot content and one FIFO per engine are fixed by
-the design. A register file does not serve, because all four engines can push
-in one cycle and the pick must see its head in the cycle of the arrival. The
-remaining logic is mostly the pick, one-hot and-or terms over the 16 slots
-and four arrivals. Forming the spatial and temporal lines from fewer bits was
-tried and gave 3,349 cells, and 3,353 with the fill counted by wrap bits on
-the pointers as well, so neither was kept.
+the level carried through the pick terms. The 1,260 slot flops are a floor,
+because the FIFO depth, the slot content, one FIFO per engine and a gate
+enable without the arbitration are fixed by the design. A register file
+does not serve, because all four engines can push in one cycle and the pick
+must see its head in the cycle of the arrival. The remaining logic is mostly
+the pick, one-hot and-or terms over the 20 slots and four arrivals. With
+four slots, forming the spatial and temporal lines from fewer bits was tried
+and gave 3,349 cells, and 3,353 with the fill counted by wrap bits on the
+pointers as well, so neither was kept.

@@ -139,11 +139,9 @@ occupied and slot masks are reset control state.
 Cost
 ~~~~
 
-The figures below were measured with ``take`` as the gate enable and no hold
-multiplexer on the output register.
-
 Unit synthesis of ``yd_pf_queue`` (``YD_TOP=yd_pf_queue`` with
-``syn/run_synth.sh``) gives 4,483 standard cells, 464 flops, one clock gate and
+``syn/run_synth.sh``) gives 4,566 standard cells, 464 flops, one clock gate and
 three register files of 32 x 46, against a share of 5,000 cells, with a worst
-register to register slack of 1,727 ps at 320 MHz at the slow corner. The same
-unit with a hold multiplexer on the output register gave 4,820 cells.
+register to register slack of 1,720 ps at 320 MHz at the slow corner. With
+``take`` as the gate enable and no hold multiplexer the unit gave 4,483 cells,
+and with a hold multiplexer and no gate 4,820 cells.
