@@ -312,13 +312,12 @@ of the word. ``+ram_collisions`` therefore can report collisions of
 Cost
 ~~~~
 
-The figures below were measured before the engine gate and the next victim
-register were added, which add one clock gate and 32 flops.
-
 Unit synthesis of ``yd_stream_engine`` (``YD_TOP=yd_stream_engine bash
-syn/run_synth.sh``) gives 4,344 standard cells and one register file macro
-against a share of 4,500, with 1,104 flops and 36 clock gates, and a worst
-register-to-register setup slack of 1,618 ps at 320 MHz at the slow corner.
-Before the gates the unit gave 6,144 cells in the hierarchical run of ``make
-synth``.
-
+syn/run_synth.sh``) gives 4,600 standard cells and one register file macro
+against a share of 4,500, with 1,136 flops and 37 clock gates, and a worst
+register-to-register setup slack of 1,605 ps at 320 MHz at the slow corner.
+The next victim register accounts for 124 of these cells, because the same
+unit with the victim decoded from the valid bits and the order in the cycle
+of the allocation gave 4,476. The unit gave 4,344 cells with the group gates
+under an engine gate in ``yd_pf``, and 6,144 cells in the hierarchical run
+of ``make synth`` before the group gates.
