@@ -98,8 +98,11 @@ names an entry that stays, and the push takes a free slot or the slot that
 leaves in its cycle, so the two payload files are never read and written at
 one slot in one cycle. The release copy is read for the entry that will be
 the oldest, which is never the slot of the push. Assertions
-(``read_write_same_slot``, ``oldest_read_write_same_slot``) check both, and
-``+ram_collisions`` reports nothing for the three files.
+(``read_write_same_slot``, ``oldest_read_write_same_slot``) check both outside
+reset. In the top-level tests ``+ram_collisions`` reports one collision of
+``u_release`` at the first clock edge, while the reset is asserted and the
+flops still hold their random start values. That word is never used, because
+the release copy is read again for every entry that becomes the oldest.
 
 Clock gates
 ~~~~~~~~~~~
@@ -136,11 +139,9 @@ occupied and slot masks are reset control state.
 Cost
 ~~~~
 
-The figures below were measured with ``take`` as the gate enable and no hold
-multiplexer on the output register.
-
 Unit synthesis of ``yd_pf_queue`` (``YD_TOP=yd_pf_queue`` with
-``syn/run_synth.sh``) gives 4,483 standard cells, 464 flops, one clock gate and
+``syn/run_synth.sh``) gives 4,566 standard cells, 464 flops, one clock gate and
 three register files of 32 x 46, against a share of 5,000 cells, with a worst
-register to register slack of 1,727 ps at 320 MHz at the slow corner. The same
-unit with a hold multiplexer on the output register gave 4,820 cells.
+register to register slack of 1,720 ps at 320 MHz at the slow corner. With
+``take`` as the gate enable and no hold multiplexer the unit gave 4,483 cells,
+and with a hold multiplexer and no gate 4,820 cells.
