@@ -109,7 +109,11 @@ module yd_ram_1r1w #(
     end
   end
 
-  // Report each collision when the plusarg ram_collisions is given
+  assign rd_data_o = rd_data_q;
+
+`ifdef VERILATOR
+  // Report each collision when the plusarg ram_collisions is given. The formal
+  // reader takes no plusargs, so only the simulator sees this block.
   logic report_collisions;
 
   initial begin
@@ -121,8 +125,7 @@ module yd_ram_1r1w #(
       $display("%m: read of address %0d written in the same cycle at %0t", rd_addr_i, $time);
     end
   end
-
-  assign rd_data_o = rd_data_q;
+`endif
 
   // Addresses known when enabled
   `YD_ASSERT(read_addr_known, rd_en_i |-> !$isunknown(rd_addr_i), clk_i, 1'b1)
