@@ -465,14 +465,17 @@ at the same edge, because the gated clock arrives a few delta cycles later.
 The register file macros are simulated with the test models of
 ``dv/gls/yd_regfile_models.v``, whose ports follow the Liberty pins of
 ``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``. Read
-data is registered one cycle after ``ren_in`` and held otherwise, and a read
-and a write of one address in one cycle return the old word, as in the
-simulation model of ``yd_ram_1r1w``. The platform's own Verilog of these
-macros is not used, because it ORs written data into the word, ignores the
-write mask and drives X in a cycle without a read. Before the netlist runs,
+data is registered one cycle after ``ren_in`` and held otherwise. A read of
+the address written in the same cycle returns X, as in the simulation model
+of ``yd_ram_1r1w``, so a unit that uses such a word spreads X through the
+netlist. The platform's own Verilog of these macros is not used, because it
+ORs written data into the word, ignores the write mask and drives X in a
+cycle without a read. Before the netlist runs,
 ``dv/gls/tb_regfile_models.sv`` drives 20,000 cycles of random reads and
-writes, a quarter of them to one address in one cycle, into each model and
-into ``yd_ram_1r1w`` and compares the read data.
+writes into each model and into ``yd_ram_1r1w``, a quarter of them to one
+address in one cycle. It compares the read data of every read of a written
+word that did not collide, and requires the data of a colliding read of a
+written word to be neither the old nor the written word, in both models.
 
 The test ``gls_stride_aggressive`` (``dv/gls/tb_gls.sv``) runs the same
 source on the RTL with Verilator (``YD_GATE`` undefined) and on the netlist.
@@ -487,10 +490,15 @@ source on the RTL with Verilator (``YD_GATE`` undefined) and on the netlist.
    From the first cycle after reset (the second rising edge after release)
    to the end of the test, ``pf_valid_o``, ``md_req_valid_o``,
    ``md_rsp_ready_o``, ``pready_o`` and ``pslverr_o`` must be known every
-   cycle. In that first cycle ``pready_o`` and ``md_rsp_ready_o`` must be
-   high and the others low.
+   cycle. In that first cycle ``md_rsp_ready_o`` must be high and the others
+   low.
 3. CTRL enables the stride engine alone, EPOCH_LEN is set to 16 and THRESH to
-   PB 128 and DB 13.
+   PB 128 and DB 13, and a read of each of the three registers must return
+   the value written. The APB master holds every access phase until
+   ``pready_o``. A write or a register read must complete after exactly one
+   wait state and a counter read after two. ``pready_o`` must be low in the
+   setup phase and outside access phases, ``pslverr_o`` must stay low, and
+   ``prdata_o`` must be zero outside the ``pready_o`` cycle of a read.
 4. One PC sends 56 demands with a stride of one line, 16 cycles apart, in a
    2 MB page. A reference written from the design specification trains the
    stride entry, counts issued and confirmed prefetches per epoch, gives the

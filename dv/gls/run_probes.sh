@@ -8,6 +8,12 @@ cd "$root"
 work=$root/build/gls/probes
 mkdir -p "$work"
 failed=0
+# YD_GLS_PROBES=test or model runs one group
+groups=${YD_GLS_PROBES:-test model}
+for group in $groups; do
+  [[ $group == test || $group == model ]] || { echo "probes: unknown group $group" >&2; exit 1; }
+done
+[[ -n ${groups// /} ]] || { echo "probes: no group selected" >&2; exit 1; }
 
 # Build a copy of the test on the RTL and expect a FAIL line
 probe_test() {
@@ -52,16 +58,24 @@ probe_model() {
 }
 
 # Expected cycles one late, one early, lines swapped, a line missing, counters off
+if [[ " $groups " == *" test "* ]]; then
 probe_test late 's/expect_cycle\[expect_count\] = n \+ 6 \+ slot;/expect_cycle[expect_count] = n + 7 + slot;/'
 probe_test early 's/expect_cycle\[expect_count\] = n \+ 6 \+ slot;/expect_cycle[expect_count] = n + 5 + slot;/'
 probe_test order 's/for \(int j = base \+ 1; j <= degree; j\+\+\)/for (int j = degree; j > base; j--)/'
 probe_test unexpected_line 's/if \(state_blocked\) degree = 0;/if (state_blocked || k == 40) degree = 0;/'
 probe_test missing_line 's/else if \(state_ia\) degree = clamp_degree\(ConsDegree \+ state_level \+ 1\);/else if (state_ia) degree = clamp_degree(ConsDegree + state_level + 2);/'
 probe_test confirmed 's/confirm_cycle\[confirm_count\] = n \+ 3;/confirm_cycle[confirm_count] = n + 3; confirm_count++;/'
+probe_test wait_states 's/localparam int CounterWaitStates = 2;/localparam int CounterWaitStates = 1;/'
+fi
 
-# Read data that passes the written word through, or is not held without a read
-probe_model write_first 's/rdata_out <= #\(OUT_DELAY\) mem\[raddr_in\];/rdata_out <= #(OUT_DELAY) (wen_in \&\& waddr_in == raddr_in) ? wdata_in : mem[raddr_in];/'
+# A colliding read that returns the old or the written word, and read data that
+# is not held without a read
+if [[ " $groups " == *" model "* ]]; then
+collision='s/ren_in === 1.b1 \&\& wen_in !== 1.b0 \&\& raddr_in === waddr_in/1 == 0/'
+probe_model old_word "$collision"
+probe_model write_first "$collision;"'s/rdata_out <= #\(OUT_DELAY\) mem\[raddr_in\];/rdata_out <= #(OUT_DELAY) (wen_in \&\& waddr_in == raddr_in) ? wdata_in : mem[raddr_in];/'
 probe_model no_hold 's/end else if \(ren_in === 1.b1\) begin/end else begin/'
+fi
 
 [[ $failed -eq 0 ]] || { echo "probes: FAIL"; exit 1; }
 echo "probes: every planted fault was caught"

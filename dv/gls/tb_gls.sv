@@ -22,6 +22,10 @@ module tb_gls;
   localparam int CounterIssuedStride = 17;
   localparam int CounterConfirmedStride = 21;
 
+  // Wait states of the interface specification
+  localparam int RegWaitStates = 1;
+  localparam int CounterWaitStates = 2;
+
   localparam logic [46:0] TestPc = 47'h0000_4bad_c0de;
   localparam logic [49:0] FirstLine = 50'h00_0010_0000;
   localparam logic [15:0] TestAsid = 16'h0001;
@@ -119,6 +123,11 @@ module tb_gls;
                        pf_valid_o, md_req_valid_o, md_rsp_ready_o, pready_o, pslverr_o));
       end
       if (md_req_valid_o) fail("metadata request with the temporal engine disabled");
+      if (pready_o && !(psel_i && penable_i)) fail("PREADY high outside an access phase");
+      if (pslverr_o && !pready_o) fail("PSLVERR high outside a PREADY cycle");
+      if (prdata_o !== 32'd0 && !(pready_o && !pwrite_i && !pslverr_o)) begin
+        fail($sformatf("PRDATA %h outside the PREADY cycle of a read", prdata_o));
+      end
       if (expect_next < expect_count && expect_cycle[expect_next] < cycle) begin
         fail($sformatf("line %h of demand %0d missing or late, expected in cycle %0d",
                        expect_line[expect_next], expect_demand[expect_next],
@@ -148,9 +157,10 @@ module tb_gls;
     fail("cycle watchdog expired");
   end
 
-  // APB transfer, setup phase in one cycle and access phase in the next
+  // APB transfer, setup phase in one cycle and access phase until PREADY
   task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
-                              output logic [31:0] rdata);
+                              input int wait_states, output logic [31:0] rdata);
+    int waited;
     @(negedge clk);
     psel_i = 1'b1;
     penable_i = 1'b0;
@@ -158,10 +168,26 @@ module tb_gls;
     paddr_i = addr;
     pwdata_i = write ? data : 32'd0;
     pstrb_i = write ? 4'hf : 4'h0;
+    #1;
+    if (pready_o !== 1'b0) fail($sformatf("PREADY not low in the setup phase at 0x%h", addr));
     @(negedge clk);
     penable_i = 1'b1;
+
+    // Hold the access phase until PREADY and count the wait states
+    waited = 0;
     #1;
-    if (pready_o !== 1'b1) fail($sformatf("PREADY low in the access phase at 0x%h", addr));
+    while (pready_o !== 1'b1) begin
+      if (pready_o !== 1'b0) fail($sformatf("PREADY unknown in the access phase at 0x%h", addr));
+      waited++;
+      if (waited > wait_states) begin
+        fail($sformatf("no PREADY after %0d wait states at 0x%h", wait_states, addr));
+      end
+      @(negedge clk);
+      #1;
+    end
+    if (waited != wait_states) begin
+      fail($sformatf("%0d wait states at 0x%h, expected %0d", waited, addr, wait_states));
+    end
     if (pslverr_o !== 1'b0) fail($sformatf("PSLVERR at 0x%h", addr));
     rdata = prdata_o;
     @(negedge clk);
@@ -172,15 +198,22 @@ module tb_gls;
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
     logic [31:0] unused;
-    apb_transfer(1'b1, addr, data, unused);
+    apb_transfer(1'b1, addr, data, RegWaitStates, unused);
     $display("gls: wrote 0x%h to 0x%h", data, addr);
+  endtask
+
+  task automatic reg_check(input logic [11:0] addr, input logic [31:0] expected);
+    logic [31:0] value;
+    apb_transfer(1'b0, addr, 32'd0, RegWaitStates, value);
+    $display("gls: read 0x%h from 0x%h", value, addr);
+    if (value !== expected) fail($sformatf("read 0x%h from 0x%h, expected 0x%h", value, addr, expected));
   endtask
 
   task automatic read_counter(input int index, output logic [47:0] value);
     logic [31:0] low;
     logic [31:0] high;
-    apb_transfer(1'b0, RegCounterLo + 12'(8 * index), 32'd0, low);
-    apb_transfer(1'b0, RegCounterLo + 12'(8 * index + 4), 32'd0, high);
+    apb_transfer(1'b0, RegCounterLo + 12'(8 * index), 32'd0, CounterWaitStates, low);
+    apb_transfer(1'b0, RegCounterLo + 12'(8 * index + 4), 32'd0, CounterWaitStates, high);
     value = {high[15:0], low};
   endtask
 
@@ -408,13 +441,18 @@ module tb_gls;
     @(negedge clk);
     if (cycle != release_cycle + 2) fail("reset release not counted");
     out_of_reset = 1'b1;
-    if (controls !== 5'b00110) fail($sformatf("control outputs %b in the first cycle after reset", controls));
+    if (controls !== 5'b00100) fail($sformatf("control outputs %b in the first cycle after reset", controls));
     $display("gls: out of reset in cycle %0d, control outputs known", cycle);
 
     // Stride engine only, short epochs, proficiency boundary of one half
     reg_write(RegCtrl, 32'h0000_0022);
     reg_write(RegEpoch, 32'(EpochLen));
     reg_write(RegThresh, {7'd0, 9'(DeficiencyBoundary), 7'd0, 9'(ProficiencyBoundary)});
+
+    // Read the settings back
+    reg_check(RegCtrl, 32'h0000_0022);
+    reg_check(RegEpoch, 32'(EpochLen));
+    reg_check(RegThresh, {7'd0, 9'(DeficiencyBoundary), 7'd0, 9'(ProficiencyBoundary)});
 
     // Send one demand every Spacing cycles, stride +1 in a 2 MB page
     line = FirstLine;

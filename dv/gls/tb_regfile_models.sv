@@ -9,6 +9,20 @@ module tb_regfile_models;
   logic clk;
   int cycle;
   int compares;
+  int collisions;
+
+  // Fail when a read word equals the old or the new word of its collision
+  task automatic check_collision(input string macro, input logic [63:0] macro_data,
+                                 input logic [63:0] ram_data, input logic [63:0] old_word,
+                                 input logic [63:0] new_word);
+    collision_checks++;
+    if (macro_data === old_word || macro_data === new_word) begin
+      fail($sformatf("%s returned a defined word %h for a colliding read", macro, macro_data));
+    end
+    if (ram_data === old_word || ram_data === new_word) begin
+      fail($sformatf("wrapper of %s returned a defined word %h for a colliding read", macro, ram_data));
+    end
+  endtask
 
   initial begin
     clk = 1'b0;
@@ -107,6 +121,16 @@ module tb_regfile_models;
   bit written_128[128];
   bit held_32, held_64, held_128;
 
+  // Reference words, and the old and new word of a colliding read of a written word
+  logic [45:0] word_32[32];
+  logic [63:0] word_64[64];
+  logic [63:0] word_128[128];
+  bit collided_32, collided_64, collided_128;
+  logic [45:0] old_32, new_32;
+  logic [63:0] old_64, new_64;
+  logic [63:0] old_128, new_128;
+  int collision_checks;
+
   // Xorshift generator, so that every simulator draws the same traffic
   logic [31:0] random_state;
 
@@ -127,6 +151,11 @@ module tb_regfile_models;
     random_state = 32'h1234_5678;
     cycle = 0;
     compares = 0;
+    collisions = 0;
+    collision_checks = 0;
+    collided_32 = 1'b0;
+    collided_64 = 1'b0;
+    collided_128 = 1'b0;
     held_32 = 1'b0;
     held_64 = 1'b0;
     held_128 = 1'b0;
@@ -150,6 +179,11 @@ module tb_regfile_models;
         if (macro_data_128 !== ram_data_128) fail($sformatf("128x64 read %h, wrapper %h", macro_data_128, ram_data_128));
       end
 
+      // Check the data of a colliding read registered at the last edge
+      if (collided_32) check_collision("32x46", 64'(macro_data_32), 64'(ram_data_32), 64'(old_32), 64'(new_32));
+      if (collided_64) check_collision("64x64", macro_data_64, ram_data_64, old_64, new_64);
+      if (collided_128) check_collision("128x64", macro_data_128, ram_data_128, old_128, new_128);
+
       // Pick the next cycle's accesses
       rd_en_32 = 1'(random() % 3 != 0);
       wr_en_32 = 1'(random() % 2);
@@ -167,16 +201,44 @@ module tb_regfile_models;
       wr_addr_128 = (random() % 4 == 0) ? rd_addr_128 : 7'(random() % 16);
       wr_data_128 = {random(), random()};
 
-      // A read returns the old word, so it is checked only if that word was written before
-      if (rd_en_32) held_32 = written_32[rd_addr_32];
-      if (rd_en_64) held_64 = written_64[rd_addr_64];
-      if (rd_en_128) held_128 = written_128[rd_addr_128];
-      if (wr_en_32) written_32[wr_addr_32] = 1'b1;
-      if (wr_en_64) written_64[wr_addr_64] = 1'b1;
-      if (wr_en_128) written_128[wr_addr_128] = 1'b1;
+      // Check a read only if its word was written before. A read of the address
+      // written in the same cycle has no defined result, so it is never compared.
+      if (rd_en_32) held_32 = written_32[rd_addr_32] && !(wr_en_32 && wr_addr_32 == rd_addr_32);
+      if (rd_en_64) held_64 = written_64[rd_addr_64] && !(wr_en_64 && wr_addr_64 == rd_addr_64);
+      if (rd_en_128) held_128 = written_128[rd_addr_128] && !(wr_en_128 && wr_addr_128 == rd_addr_128);
+
+      // Count the colliding reads and keep the two words of those of a written word
+      collided_32 = rd_en_32 && wr_en_32 && wr_addr_32 == rd_addr_32;
+      collided_64 = rd_en_64 && wr_en_64 && wr_addr_64 == rd_addr_64;
+      collided_128 = rd_en_128 && wr_en_128 && wr_addr_128 == rd_addr_128;
+      collisions += int'(collided_32) + int'(collided_64) + int'(collided_128);
+      collided_32 = collided_32 && written_32[rd_addr_32];
+      collided_64 = collided_64 && written_64[rd_addr_64];
+      collided_128 = collided_128 && written_128[rd_addr_128];
+      old_32 = word_32[rd_addr_32];
+      new_32 = wr_data_32;
+      old_64 = word_64[rd_addr_64];
+      new_64 = wr_data_64;
+      old_128 = word_128[rd_addr_128];
+      new_128 = wr_data_128;
+      if (wr_en_32) begin
+        written_32[wr_addr_32] = 1'b1;
+        word_32[wr_addr_32] = wr_data_32;
+      end
+      if (wr_en_64) begin
+        written_64[wr_addr_64] = 1'b1;
+        word_64[wr_addr_64] = wr_data_64;
+      end
+      if (wr_en_128) begin
+        written_128[wr_addr_128] = 1'b1;
+        word_128[wr_addr_128] = wr_data_128;
+      end
     end
     if (compares < Cycles) fail($sformatf("only %0d compares", compares));
-    $display("regfile_models: %0d read data compares over %0d cycles", compares, Cycles);
+    if (collisions < Cycles / 4) fail($sformatf("only %0d colliding reads", collisions));
+    if (collision_checks < Cycles / 8) fail($sformatf("only %0d colliding reads checked", collision_checks));
+    $display("regfile_models: %0d read data compares and %0d colliding reads, %0d of them checked, over %0d cycles",
+             compares, collisions, collision_checks, Cycles);
     $display("PASS regfile_models");
     $finish;
   end

@@ -3,8 +3,8 @@
 // These are test models of the ASAP7 fakeregfile macros, not RTL. Their ports
 // follow the macros' Liberty pins, and their read timing follows the
 // simulation model of yd_ram_1r1w: read data is registered one cycle after
-// ren_in and held otherwise, and a read and a write of one address in one
-// cycle return the old word. The platform's own Verilog of these macros is not
+// ren_in and held otherwise, and a read of the address written in the same
+// cycle returns X. The platform's own Verilog of these macros is not
 // used, because it ORs written data into the word, ignores the write mask and
 // drives X on a cycle without a read.
 
