@@ -1105,7 +1105,13 @@ m35 and m37. A third draw added m41 to m61 for the allocation table, the
 four files of the sample table, the evaluator, the four files of the
 temporal engine, the sandbox, the queue, the stride and stream engines and
 the merge, and m62 to m66 for the split spatial engine and register block.
-The table holds 56 rows, 32 of them in control lines.
+
+The registered register port, the single clock-gate level, the registered
+metadata response and feedback, the register-file collision fixes and the
+full-rate stride training removed the lines of m36, m51 and m65, which left
+the table. Every other row kept its text at a new line number and was
+pointed there. A fourth draw added m67 to m84, at least one row for each
+changed unit. The table holds 71 rows, 41 of them in control lines.
 
 .. list-table:: Mutant table
    :header-rows: 1
@@ -1116,11 +1122,11 @@ The table holds 56 rows, 32 of them in control lines.
      - Data
      - Test
    * - ``yd_intake.sv``
-     - 1
+     - 2
      - 1
      - ``intake``
    * - ``yd_alloc_table.sv``
-     - 3
+     - 4
      - 3
      - ``alloc_table``
    * - ``yd_sample_lookup.sv``
@@ -1128,7 +1134,7 @@ The table holds 56 rows, 32 of them in control lines.
      - 0
      - ``sample_table``
    * - ``yd_sample_counts.sv``
-     - 1
+     - 2
      - 1
      - ``sample_table``
    * - ``yd_sample_epoch.sv``
@@ -1137,46 +1143,46 @@ The table holds 56 rows, 32 of them in control lines.
      - ``sample_table``
    * - ``yd_sample_queue.sv``
      - 1
-     - 1
+     - 2
      - ``sample_table``
    * - ``yd_epoch_eval.sv``
      - 2
-     - 1
+     - 2
      - ``epoch_eval``
    * - ``yd_sandbox.sv``
-     - 2
+     - 3
      - 4
      - ``sandbox_queue``
    * - ``yd_pf_queue.sv``
-     - 3
+     - 4
      - 2
      - ``sandbox_queue``
    * - ``yd_stride_engine.sv``
-     - 2
      - 3
+     - 4
      - ``stride_engine``
    * - ``yd_cand_merge.sv``
      - 3
-     - 1
+     - 2
      - ``cand_merge``
    * - ``yd_stream_engine.sv``
-     - 2
+     - 3
      - 1
      - ``stream_engine``
    * - ``yd_spatial_engine.sv``
      - 1
-     - 1
+     - 2
      - ``spatial_engine``
    * - ``yd_spatial_pattern.sv``
-     - 1
+     - 2
      - 1
      - ``spatial_engine``
    * - ``yd_temporal_engine.sv``
-     - 1
      - 2
+     - 1
      - ``temporal_engine``
    * - ``yd_temporal_walk.sv``
-     - 1
+     - 0
      - 1
      - ``temporal_engine``
    * - ``yd_temporal_cache.sv``
@@ -1185,14 +1191,14 @@ The table holds 56 rows, 32 of them in control lines.
      - ``temporal_engine``
    * - ``yd_temporal_tracker.sv``
      - 1
-     - 0
+     - 1
      - ``temporal_engine``
    * - ``yd_regs.sv``
      - 1
-     - 0
+     - 1
      - ``regs``
    * - ``yd_event_counters.sv``
-     - 2
+     - 3
      - 0
      - ``regs``
    * - ``yd_throttle.sv``
@@ -1217,15 +1223,22 @@ test bugs. They exist only in these copies and never behind a switch in the
 product. To run a subset, you give ``run.py`` row ids or test names as
 arguments (``python3 dv/mutants/run.py m12 sandbox_queue``).
 
-One ``make mutants`` of all 56 rows with ``JOBS=2`` killed 54 and passed.
-It took 535 s of wall time and 1,031 s of processor time with the object
-cache warm from earlier runs. The survivors m50 and m58 change only the
-reset value of a register that is never read before it is loaded again, so
-they are waived. ``prove_equiv.sh`` cannot prove either of them. The unit's
-clock gate cells have no SAT model in Yosys, and the register whose reset
-value differs is itself matched by name. A later change to the temporal
-cache was followed by a run of the seven temporal rows, with the same
-outcomes.
+One ``make mutants`` of all 71 rows with ``JOBS=2`` killed 67. No row
+failed to build and no line was gone. It took 3,720 s of wall time on a
+shared machine, and its processor time was not recorded. Four mutants
+survived.
+
+* m50 and m58 change only the reset value of a register that is never read
+  before it is loaded again, so they are waived. ``prove_equiv.sh`` cannot
+  prove either of them. The unit's clock gate cells have no SAT model in
+  Yosys, and the register whose reset value differs is itself matched by
+  name.
+* m70 widens the victim scan of the allocation table by one step, which only
+  writes past the end of ``below_valid``. m74 sets bit 0 of ``above`` in the
+  spatial footprint expansion, and that bit is never read. Both are proved
+  equivalent by ``prove_equiv.sh`` and listed in
+  ``dv/mutants/equivalent.txt``, and ``run.py m70 m74`` then reported both
+  as proved equivalent.
 
 Random state and reset
 ----------------------
