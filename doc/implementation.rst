@@ -514,10 +514,15 @@ source on the RTL with Verilator (``YD_GATE`` undefined) and on the netlist.
    reference (59 and 53).
 
 ``dv/gls/run_probes.sh`` plants faults in copies of the test and of the
-models and checks that each run fails: expected cycles one later and one
-earlier, lines in reverse order, a missing and an extra expected line, a
-wrong CONFIRMED1 count, and models that pass written data through or drop
-the read data without a read. Every one of these eight faults was caught.
+models and checks that each run fails. The test faults are expected cycles
+one later and one earlier, lines in reverse order, a missing and an extra
+expected line, a wrong CONFIRMED1 count and one wait state expected for a
+counter read. The model faults are a colliding read that returns the old
+word, one that returns the written word, and read data that is not held
+without a read. ``YD_GLS_PROBES=model`` runs the model faults alone, and
+each of the three was caught. The test faults were last run on the test
+before the register port was registered, when each of its six faults was
+caught. The wait state fault has not been run.
 
 .. list-table:: Runs of ``gls_stride_aggressive``
    :header-rows: 1
@@ -528,12 +533,14 @@ the read data without a read. Every one of these eight faults was caught.
      - Figures
    * - RTL, Verilator 5.052
      - PASS
-     - 59 prefetches in order at their cycles, ISSUED1 59, CONFIRMED1 53
-   * - Netlist of the flat ``make synth`` run of release 1.0, 55,839
-       standard cells and 46 macros, Icarus Verilog 13
+     - 59 prefetches in order at their cycles, ISSUED1 59, CONFIRMED1 53,
+       every transfer with its wait states
+   * - Netlist of the flat ``make synth`` run of the registered register
+       port, 58,461 standard cells and 46 macros, Icarus Verilog 13
      - PASS
      - The same figures. The control outputs were X before reset and known
        from the first cycle after it.
 
-The netlist of the 85,052-cell design before the area work passed the same
-test.
+Earlier versions of the test, with zero wait states, passed on the netlist
+of release 1.0 (55,839 cells) and on the 85,052-cell design before the area
+work.
