@@ -237,7 +237,7 @@ take effect at the end of the cycle in which they are valid.
      - the cycle after the output register loads (*n*\+6 at the earliest)
    * - ``u_pf_queue.unpin_valid_o``, ``issue_report_o``, ``evt_issued_o``
      - the issue handshake cycle *t*, combinational
-   * - ``u_alloc_table.update_o``
+   * - ``u_alloc_table.u_state_monitor.update_o`` (bound from ``dv/top``)
      - the cycle whose clock edge applies the change
 
 Intake
@@ -409,7 +409,11 @@ run on the entry's current states, and *k* in step 5 is the IB depth:
 7. If no engine is IA after 1 to 5, every engine that was IB 0 before the
    update -> UI.
 
-``update_o`` is declared as ``yd_state_update_t [YD_UPD_DEAD:YD_UPD_ALLOC]``.
+The table has no port for its state changes. The testbenches bind
+``yd_alloc_state_monitor`` (``dv/top``) into it as ``u_state_monitor``, and
+the monitor rebuilds every change from the state write port and the UI bits
+on its ``update_o``, declared as
+``yd_state_update_t [YD_UPD_DEAD:YD_UPD_ALLOC]``.
 Its lane *x* carries the request of cause *x*, because an allocation, an epoch
 result and a dead reset of three different entries can apply in one cycle.
 Every applied request is reported in the cycle whose edge applies it,
@@ -417,8 +421,7 @@ including one that leaves the states as they were, and a discarded request is
 not reported. A lane carries the entry, the PC hash, and the states before and
 after the change. For an allocation the PC hash is the new PC's, and the old
 states are those the victim way held, or UI if the way was invalid.
-``update_o`` feeds only the testbenches, and the synthesis build drives it to
-zero. ``evt_dead_reset_o`` is high for a dead reset that the table applies,
+``evt_dead_reset_o`` is high for a dead reset that the table applies,
 which is the reset the DEAD_RESET event counts. A dead reset that does not
 match or that loses to an allocation is not counted.
 
@@ -814,7 +817,7 @@ hierarchical reference from the top. Each is sampled at the rising clock edge.
      - ``yd_routed_t``
      - One demand with its routing identifier and entry index, in *n*\+2,
        when ``routed_o.demand.valid`` is high.
-   * - ``u_alloc_table.update_o``
+   * - ``u_alloc_table.u_state_monitor.update_o``
      - ``yd_state_update_t`` [``YD_UPD_DEAD``:``YD_UPD_ALLOC``]
      - Every applied allocation, epoch result and dead reset, one lane per
        cause, as given under State updates.

@@ -320,7 +320,9 @@ independent, and both can carry an event in the same cycle. There is no
 ready. Send ``fb_unused_i`` when a line filled by a prefetch is evicted
 without a demand use, and ``fb_late_i`` when a demand hits a prefetch that is
 still in flight. Both ports feed the throttle and the event counters (see
-Feedback throttle and Event counters).
+Feedback throttle and Event counters). The ports are registered on entry, so
+the throttle and the FB_UNUSED and FB_LATE counters see an event taken in
+cycle *t* as an event of cycle *t*\+1.
 
 Metadata port
 ~~~~~~~~~~~~~

@@ -164,21 +164,15 @@ Design
   map sit in register files with no reset. The trees are written in full
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
-- The engine gate enables and the allocation table's tag and valid gate
-  enables come from the lookup compare, and the enables of the temporal
-  record and walk trigger fields from the record stage's completion. They
-  are not as shallow as the clocking rule asks, and are covered only by the
-  timing of the clock-gate enable pins.
-- The gated flop groups of the intake, the merge and the evaluator have no
-  hold assertion.
+- The enables of the temporal record and walk trigger fields come from the
+  record stage's completion. They are not as shallow as the clocking rule
+  asks, and are covered only by the timing of the clock-gate enable pins.
+- The gated flop groups of the merge and the evaluator have no hold
+  assertion.
 - With ``test_en_i`` high outside reset every gated group loads new data
   each cycle, and the spatial engine's one-hot order assertion fires. Scan
   mode is not a functional mode, and only the register block and the
   spatial engine testbenches drive ``test_en_i`` high.
-- ``update_o`` of the allocation table, an observation port of the
-  testbench, is zero in the synthesis build. In simulation the old states it
-  reports for a dead reset come from a simulation-only view of the lookup
-  copy.
 
 Verification
 ~~~~~~~~~~~~

@@ -32,7 +32,7 @@ itself, and records dropped during the flush change no ASID.
      - 1
      - High from the cycle after the request to the clear cycle. It stops
        the intake, stops the temporal engine from starting metadata reads,
-       holds the engine clocks open and reads as STATUS.FLUSH_ACTIVE.
+       holds the engine enables high and reads as STATUS.FLUSH_ACTIVE.
    * - ``flush_clear_o``
      - out
      - 1
@@ -60,6 +60,10 @@ history, the allocation, sample and evaluation tables and the engines' PC
 and region tables, including the valid bits of their RAM rows. RAM contents,
 the sandbox, the merge FIFOs, the queue and the temporal metadata cache are
 kept, because they hold physical lines.
+
+Both outputs are a decode of the state register, so ``yd_pf`` can use them
+in the engine enables and the allocation table in its valid-bit gate enables.
+The controller has no clock gate and no register file.
 
 The controller does not read ``CTRL.FLUSH_EN``, so clearing it during a flush
 changes nothing until the flush ends. A reset ends a flush at once. The

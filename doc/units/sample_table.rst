@@ -262,6 +262,22 @@ word from elsewhere as follows, so no collided word is ever used.
 
 No close ever writes a valid slot, so the row of a waiting head never changes.
 
+Read collisions happen in every register file of the unit, and the unit
+forwards every one whose word it needs:
+
+* a count copy of bank *b*, when a reader reads the entry that lane *b*
+  writes in the same cycle. The entry's latest bank is then *b*, and the
+  forward register of bank *b* holds the written word, so the read word is
+  never used. A collision in the other bank's copy is not selected either.
+* ``u_demand_state``, when the demand in *n*\+1 reads the entry that the
+  demand in *n*\+2 writes (back-to-back demands of one entry). The demand
+  state forward register supplies the word.
+* ``u_slot_counts``, when a close is written into slot 0 of an emptying
+  queue, which is the row read for the next head. The push register supplies
+  the word.
+
+A read of an entry with a pending clear may also collide, and reads as zero.
+
 Assertions
 ~~~~~~~~~~
 

@@ -1228,11 +1228,18 @@ module yd_scoreboard
   // Sampling
   // ---------------------------------------------------------------------
 
+  // The feedback ports are registered on entry, so the throttle takes an
+  // event of cycle t in cycle t+1
+  yd_feedback_t fb_unused_q;
+  yd_feedback_t fb_late_q;
+
   // The model is stepped in program order inside this one process, so its
   // state is written with blocking assignments.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fb_unused_q = '0;
+      fb_late_q = '0;
       release_edges = 0;
       active = 1'b0;
       reset_model();
@@ -1245,6 +1252,8 @@ module yd_scoreboard
       if (release_edges < 2) begin
         // still in reset at the first two edges after release
         release_edges++;
+        fb_unused_q = '0;
+        fb_late_q = '0;
       end else if (enabled) begin
         yd_sample_out_t sample_out;
         yd_lookup_t lookup;
@@ -1304,8 +1313,10 @@ module yd_scoreboard
         end
 
         // Throttle counts, then the registers for the next cycle
-        model.throttle.step(model.cfg, model.now.accepted, model.now.issued.engine,
-                            tb_top.u_dut.fb_unused_i, tb_top.u_dut.fb_late_i);
+        model.throttle.step(model.cfg, model.now.accepted, model.now.issued.engine, fb_unused_q,
+                            fb_late_q);
+        fb_unused_q = tb_top.u_dut.fb_unused_i;
+        fb_late_q = tb_top.u_dut.fb_late_i;
         model.end_cycle(tb_top.u_dut.obs_i, tb_top.u_dut.congestion_i);
         if (tb_top.u_dut.psel_i && tb_top.u_dut.penable_i && tb_top.u_dut.pwrite_i &&
             tb_top.u_dut.pready_o) begin
