@@ -125,10 +125,11 @@ Cost
 ~~~~
 
 Unit synthesis of ``yd_alloc_table`` (``YD_TOP=yd_alloc_table`` with
-``syn/run_synth.sh``) gives 6,639 standard cells against a share of 12,000,
-with four 32 x 46 register file macros, 259 reset flops, 557 flops without
-reset and 98 clock gates. The worst register-to-register setup slack is
-2,116.5 ps at 320 MHz at the slow corner, and the worst path overall, from a
-port to a port, has 208.8 ps. The set's tags, valid bits, UI bits and ages are
-picked with a one-hot AND-OR rather than a multiplexer tree, which saved about
-200 cells.
+``syn/run_synth.sh``) gives 6,774 standard cells against a share of 12,000,
+with four 32 x 46 register file macros, 880 flops and 98 clock gates. The
+worst register-to-register setup slack is 2,078.3 ps at 320 MHz at the slow
+corner, and the worst path overall, from a port to a port, has 219.0 ps. The
+set's tags, valid bits, UI bits and ages are picked with a one-hot AND-OR
+rather than a multiplexer tree, which saved about 200 cells. The whole-word
+forward register and the victim way of each set, which the flop-driven gate
+enables need, cost 135 cells over the table with compare-driven enables.
