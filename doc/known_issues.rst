@@ -23,6 +23,11 @@ Failing tests
        behind, dropped stride trainings restart the generated count, and
        most demands arrive before their prefetch is filtered, so only about
        1,000 cycles carry both reports. The scoreboard finds no count error.
+   * - ``top_sys_throttle``
+     - The test's own throttle model counts a feedback event in the cycle it
+       is sent. ``yd_pf`` registers the feedback ports on entry, so the
+       throttle counts the event a cycle later, and a THROTTLE_STATE read can
+       find one event fewer than the model expects.
        ``top_sample_lane_ahead`` reaches both reports in the same cycle on
        8,218 of 10,000 cycles with lines issued ahead, and passes.
 
