@@ -23,6 +23,11 @@ Failing tests
        behind, dropped stride trainings restart the generated count, and
        most demands arrive before their prefetch is filtered, so only about
        1,000 cycles carry both reports. The scoreboard finds no count error.
+   * - ``top_sys_throttle``
+     - The test's own throttle model counts a feedback event in the cycle it
+       is sent. ``yd_pf`` registers the feedback ports on entry, so the
+       throttle counts the event a cycle later, and a THROTTLE_STATE read can
+       find one event fewer than the model expects.
        ``top_sample_lane_ahead`` reaches both reports in the same cycle on
        8,218 of 10,000 cycles with lines issued ahead, and passes.
 
@@ -164,21 +169,15 @@ Design
   map sit in register files with no reset. The trees are written in full
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
-- The engine gate enables and the allocation table's tag and valid gate
-  enables come from the lookup compare, and the enables of the temporal
-  record and walk trigger fields from the record stage's completion. They
-  are not as shallow as the clocking rule asks, and are covered only by the
-  timing of the clock-gate enable pins.
-- The gated flop groups of the intake, the merge and the evaluator have no
-  hold assertion.
+- The enables of the temporal record and walk trigger fields come from the
+  record stage's completion. They are not as shallow as the clocking rule
+  asks, and are covered only by the timing of the clock-gate enable pins.
+- The gated flop groups of the merge and the evaluator have no hold
+  assertion.
 - With ``test_en_i`` high outside reset every gated group loads new data
   each cycle, and the spatial engine's one-hot order assertion fires. Scan
   mode is not a functional mode, and only the register block and the
   spatial engine testbenches drive ``test_en_i`` high.
-- ``update_o`` of the allocation table, an observation port of the
-  testbench, is zero in the synthesis build. In simulation the old states it
-  reports for a dead reset come from a simulation-only view of the lookup
-  copy.
 
 Verification
 ~~~~~~~~~~~~
