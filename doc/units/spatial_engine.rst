@@ -488,6 +488,6 @@ row in the write cycle of its update and checks the candidates against the
 counters as they stood before the write.
 
 Unit synthesis of ``yd_spatial_engine`` (``YD_TOP=yd_spatial_engine`` with
-``syn/run_synth.sh``) gives 7,178 standard cells and 5 register file
-macros, with a worst register to register slack of 1,648 ps at
-320 MHz at the slow corner.
+``syn/run_synth.sh``) gives 7,519 standard cells with 1,305 flops and 70
+clock gates, and 5 register file macros, with a worst register to register
+slack of 1,729 ps at 320 MHz at the slow corner.
