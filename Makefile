@@ -46,7 +46,7 @@ coverage:
 
 # Prove the formal properties
 formal:
-	bash dv/formal/run_formal.sh
+	FORMAL_JOBS=$${FORMAL_JOBS:-$(JOBS)} bash dv/formal/run_formal.sh
 
 # Run every mutant of dv/mutants/table.tsv against its test
 mutants:

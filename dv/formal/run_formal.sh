@@ -1,30 +1,30 @@
 #!/usr/bin/env bash
 # Run the formal proofs of Yardarm-PF
 
-# Usage: dv/formal/run_formal.sh [<folder>:<task> ...]; FORMAL_JOBS sets the parallel runs (default 2)
-# and FORMAL_BUILD the work folder (default build/formal)
+# Usage: dv/formal/run_formal.sh [<folder>:<task> ...]; FORMAL_JOBS sets the parallel runs (default
+# JOBS, or 2) and FORMAL_BUILD the work folder (default build/formal)
 
 set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${FORMAL_BUILD:-$root/build/formal}
-jobs=${FORMAL_JOBS:-2}
+jobs=${FORMAL_JOBS:-${JOBS:-2}}
 
-# The seven proofs and the covers that show each trigger can be reached. The
-# longest run starts first, so that the rest share the other job.
+# The seven proofs and the covers that show each trigger can be reached, the
+# longest first by their last times, so that the short ones fill the other jobs
 runs=(
   ib_release:cover
   queue_token:prove
-  issue_once:prove
-  issue_once:cover
-  dead_reset:prove
-  ib_release:prove
   alloc_route:prove
+  issue_once:cover
+  issue_once:prove
+  ib_release:prove
+  dead_reset:prove
+  dead_reset:cover
+  alloc_route:cover
   eval_verdict:verdict
   eval_verdict:ready
-  alloc_route:cover
   eval_verdict:cover
-  dead_reset:cover
   queue_token:cover
 )
 if [ $# -gt 0 ]; then

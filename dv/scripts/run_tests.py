@@ -26,14 +26,26 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
     "--coverage-line", "--coverage-user",
-    "-Irtl/pkg", "--build-jobs", "2", "rtl/lint.vlt",
+    "-Irtl/pkg", "rtl/lint.vlt",
 ]
 
 # The unit testbenches run for seconds, so their C++ is built without
-# optimization, which halves the build time. The top-level tests run long
-# enough to need -O1.
-UNIT_CFLAGS = ["-CFLAGS", "-O0"]
-TOP_CFLAGS = ["-CFLAGS", "-O1"]
+# optimization, which halves the build time. Several unit builds run side by
+# side, one compiler each.
+UNIT_CFLAGS = ["-CFLAGS", "-O0", "--build-jobs", "1"]
+
+# The top-level tests run long enough to need -O1 on the code that runs every
+# cycle. Its construction code is built without optimization, because its
+# coverage set-up is one function of some 15,000 lines that took 300 s to
+# compile at -O1. Verilator joins its output into as many files as there are
+# build jobs unless told otherwise, which left two files of about 30 MB to
+# compile, so the output is split into 16 groups of small functions that JOBS
+# compilers share.
+TOP_CFLAGS = [
+    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
+    "--output-split", "5000", "--output-split-cfuncs", "1000", "--output-groups", "16",
+    "--build-jobs", str(JOBS), "--verilate-jobs", str(JOBS),
+]
 
 RESULT = re.compile(r"^(PASS|FAIL) ([^\s:]+):?(.*)$")
 
