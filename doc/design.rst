@@ -50,12 +50,29 @@ Block diagram
                                     issue report (unpin and invalidate go to u_sandbox)
 
       congestion_i -> register -> level to u_pf_queue, clamp to u_alloc_table
-      APB -> u_regs -> cfg to every unit
+      fb_unused_i, fb_late_i -> register -> u_throttle, event counters
+      APB -> u_regs (registers the bus) -> cfg to every unit
       u_temporal_engine <-> md_req_o, md_rsp_i (metadata port)
+      u_reset_sync -> md_rsp_ready_o
 
 The reset synchronizer at the top feeds the synchronized reset to every
-unit, and one clock gate per engine gives each engine its own clock (see
-Clocking).
+unit. Every clock gate of the block is a single gate on the free-running
+``clk_i``, and ``yd_pf`` gives each engine an enable formed from flops rather
+than a clock of its own (see Clocking).
+
+Every output of ``yd_pf`` comes straight from a flop. ``pf_valid_o`` and
+``pf_o`` are driven by the queue's output register, ``md_req_valid_o`` and
+``md_req_o`` by the temporal engine's request register, ``md_rsp_ready_o`` by
+the last flop of the reset synchronizer, and ``pready_o``, ``prdata_o`` and
+``pslverr_o`` by the response flops of ``u_regs``. The APB inputs,
+``congestion_i``, ``fb_unused_i``, ``fb_late_i``, ``md_rsp_valid_i`` and
+``md_rsp_i`` are registered on entry, so a feedback event or a metadata
+response transferred in cycle *t* is used in *t*\+1. These entry registers
+load in every cycle without a gate. The congestion register and the valid
+bits of the feedback and response registers are reset, and the APB registers
+take no reset (see Event counters). ``obs_i``, ``pf_ready_i`` and ``md_req_ready_i`` are used in the cycle
+they arrive: the record is registered by the intake and its set launches the
+allocation table's read ahead, and each ready closes its own handshake.
 
 Units
 -----
@@ -136,14 +153,14 @@ synchronizer. The types are in ``yd_pkg``, ``yd_reg_pkg`` and
      - Flops behind group gates
    * - ``yd_intake``
      - none
-     - Record register, history lines
+     - History lines
    * - ``yd_alloc_table``
      - Two copies of the engine states, one for the lookup and one for the
        epoch result, each read a cycle ahead
      - Tags, ages, valid bits, forward register, routed payload
    * - ``yd_sample_table``
      - Two counter banks, demand and dead counters, queued counts
-     - Lane payloads, forward registers, queue slots and push register
+     - Forward registers, queue slots and push register
    * - ``yd_epoch_eval``
      - none
      - Snapshot, stage, verdicts, result
@@ -162,7 +179,7 @@ synchronizer. The types are in ``yd_pkg``, ``yd_reg_pkg`` and
    * - ``yd_temporal_engine``
      - Previous-line and walk tables per PC, metadata cache lines, cache
        line states, written-line map
-     - Trigger, walk and tracker fields, request register
+     - Record trigger and prev key, walk fields, tracker slots, write data
    * - ``yd_cand_merge``
      - none
      - FIFO slots
@@ -173,13 +190,63 @@ synchronizer. The types are in ``yd_pkg``, ``yd_reg_pkg`` and
      - Event counter words
      - Configuration words, high half latch
 
-A ``yd_ram_1r1w`` read returns, at the next edge, the word held before any
-write of the read's own cycle, so a read and a write of one address in one
-cycle return the old word. The allocation table, the sandbox, the sample
-table and the temporal engine rely on this, and each forwards the written
-data from a register to a read of the next cycle that needs it. The prefetch queue instead never reads and
-writes one address in one cycle. The unit sections give the exact arrays and
-widths, and Clocking gives every gate with its enable.
+A ``yd_ram_1r1w`` read returns its word at the next edge. A read of the
+address that is written in the same cycle returns no defined word (X in
+simulation), and no unit uses the word of such a read. Each unit either
+forwards the wanted word from its own write port or never makes the
+colliding read, as its section gives in detail.
+
+.. list-table:: Read collisions by unit
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Unit
+     - Handling
+     - Where
+   * - ``yd_alloc_table``
+     - Forwards
+     - The forward register replaces the word of a state copy read in the
+       cycle that wrote its set.
+   * - ``yd_sample_table``
+     - Forwards
+     - The bank forward registers, the demand state forward register and the
+       push register. A word with a pending clear reads as zero.
+   * - ``yd_sandbox``
+     - Forwards
+     - The insert register replaces the filter, confirmation and replacement
+       tree words of the way it wrote.
+   * - ``yd_stream_engine``
+     - Forwards
+     - The write and retire registers replace the word of a lookup that met
+       a word write.
+   * - ``yd_stride_engine``
+     - Avoids
+     - A table read of the index in the write register is not made, and the
+       entry comes from the retire register. A waiting job that becomes the
+       head as it is written goes to the bypass register without a read.
+   * - ``yd_spatial_engine``
+     - Both
+     - The word of a lookup is forwarded. A prediction read of a row written
+       in the cycle is not made, and the zero writes of the pattern history
+       meet only reads whose word is not used.
+   * - ``yd_temporal_engine``
+     - Both
+     - Training table words and line states are forwarded. No map read is
+       made with a map write, and a probe's pair read that meets a write is
+       discarded as a miss.
+   * - ``yd_pf_queue``
+     - Avoids
+     - The pick read and the release copy read never name the slot written.
+   * - ``yd_event_counters``
+     - Avoids
+     - The sweep writes one word behind its read, and a counter read holds
+       the sweep write of its word for one cycle.
+
+The plusarg ``+ram_collisions`` prints every collision of the simulation
+model. A forwarding unit still makes the colliding read and discards its
+word, so reports from those units are expected, as is one of the queue's
+release copy at the first edge in reset. The unit sections give the exact arrays
+and widths, and Clocking gives every gate with its enable.
 
 Record pipeline
 ---------------
@@ -202,7 +269,8 @@ take effect at the end of the cycle in which they are valid.
    * - ``u_intake.demand_o``, ``flush_req_o``, ``flush_asid_o``
      - *n*\+1, combinational
    * - ``u_alloc_table.lookup_route_o``
-     - *n*\+1, combinational. It enables the stride table read.
+     - *n*\+1, combinational. It enables the table reads of the stream,
+       stride and spatial engines.
    * - ``u_stride_engine.table_read_o``
      - *n*\+1
    * - ``u_alloc_table.routed_o``, ``sample_demand_o``, ``sample_alloc_o``,
@@ -459,10 +527,15 @@ cycle. In the cycle before the result, ``result_next_valid_o`` is high and
 read the entry's states ahead.
 
 The snapshot with its thresholds, the stage register, the collected verdicts
-and the result payload are flops without reset, each group behind a clock gate
-that opens only when the group loads: a take, an issue, a compare of engines
-0 to 2, and a result. Unit synthesis of ``yd_epoch_eval`` gives 1,285 standard
-cells against a share of 1,500, with 195 flops and 4 clock gates.
+and the result payload are flops without reset, each group behind its own
+clock gate. The gates open for a take, in every cycle of an evaluation, for a
+compare of engines 0 to 2, and when the last engine leaves the stage. The
+stage register and the result payload also load for a cancelled evaluation,
+and only their valid flops are cleared, because the entry compare of a dead
+reset is too deep for a gate enable. Unit synthesis of ``yd_epoch_eval``
+gave 1,285 standard cells against a share of 1,500, with 195 flops and 4
+clock gates. That run was made while the stage and result gates still
+opened only for an issue and a result given, and it has not been repeated.
 
 A dead reset on ``kill_i`` with the entry index of a snapshot taken in cycle
 *s*, in any cycle from *s* up to the cycle of its result, cancels that
@@ -682,7 +755,8 @@ The job of a routed training demand is dropped in its *n*\+2 only if all
 three of these hold at the start of that cycle:
 
 * The demand generates at least one line.
-* The job being pushed has two or more candidates left.
+* The job being pushed has two or more candidates left, not counting the one
+  on ``cand_valid_o`` in that cycle.
 * Seven jobs are waiting.
 
 Only the generation is dropped. The demand trains as given under Training,
@@ -716,9 +790,8 @@ see the writes of *n*\+2 and *n*\+3 that are still on their way, so the
 engine keeps the last two written entries in a write register and a retire
 register and forwards them, the newer first.
 
-A ``yd_ram_1r1w`` read of an address that is written in the same cycle has
-no defined result, and the engine never makes one. The table read of a
-demand in its *n*\+1 meets the table write of the demand two records
+The engine never reads an address of either register file in the cycle in
+which it is written. The table read of a demand in its *n*\+1 meets the table write of the demand two records
 earlier, which trained in cycle *n* and writes in *n*\+1. When the write
 register holds the same index,
 the macro read enable stays low, and the training in *n*\+2 takes the entry
@@ -789,11 +862,13 @@ low, and that no read of either register file meets a write of its own
 address.
 
 Unit synthesis of ``yd_stride_engine`` (``YD_TOP=yd_stride_engine bash
-syn/run_synth.sh``) gives 3,467 standard cells and three register file
+syn/run_synth.sh``) gave 3,467 standard cells and three register file
 macros against a share of 3,500, with 453 flops and three clock gates, and a
 worst register-to-register setup slack of 1,874 ps at 320 MHz at the slow
-corner. With the waiting jobs in flops and a separate candidate register the
-unit gave 6,778 cells.
+corner. That run predates the single gate level and the training of every
+routed demand. It was made with the three group gates under an engine gate
+in ``yd_pf``, and it has not been repeated. With the waiting jobs in flops and a separate
+candidate register the unit gave 6,778 cells.
 
 Candidate merge
 ---------------
