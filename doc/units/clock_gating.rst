@@ -34,14 +34,17 @@ Every term is a flop or a shallow decode of flops. The lookup's train bit in
 *n*\+1 is the result of the tag compare, so it drives only the read enable of
 an engine's register file, which is counted as table activity and is never
 high while the enable is low. The temporal engine registers the metadata
-response on entry and opens its own gates from the registered valid.
+response on entry, and the registered valid raises its ``busy_o``, so the
+engine is enabled in the cycle that uses the response.
 
 Clearing an engine's bit in CTRL.ENGINE_EN clears its train bit, so the
 engine gets no new training. Work already inside it keeps its busy flag
 high, and the gate stays open until that work drains. A disabled engine
 therefore never loses a metadata response or blocks a flush. Assertions in
-``yd_pf`` check that an engine with a closed gate pushes no candidate,
-reports no table access, drops no training and reports no page cut.
+``yd_pf`` check that an engine whose enable is low pushes no candidate,
+reports no table access, drops no training and reports no page cut, and that
+the stream, stride and spatial engines get no lookup train bit for a demand
+in such a cycle.
 
 Gated flop groups
 ~~~~~~~~~~~~~~~~~
@@ -56,18 +59,26 @@ engine's ``clk_en_i``.
 
 An enable must settle early in the cycle and must not come from a port,
 so it is formed from registered state or from a shallow decode of it. Where a
-group's only possible enable comes from a deep compare of the same cycle, the
+group's only possible enable comes from a port or from a deep compare of the
+same cycle, the
 group opens its gate on a registered condition that covers every write and
 loads a value that leaves it unchanged otherwise (the allocation table's
 tags and ages), loads a slot that is not yet read (the sample queue), or
-loads in every cycle without a gate (the sample lanes). The order positions
-of the prefetch queue, which depend on the sandbox's filter compare, keep
-their hold multiplexers.
+loads in every cycle without a gate (the sample lanes, the intake's record
+register and the entry registers of ``yd_pf``). These flops keep their hold
+multiplexers instead:
 
-The groups of the intake, the allocation table, the sample table, the
-engines, the queue and the register block carry an assertion that their flops
-hold in a cycle that follows one with the gate closed. The groups of the
-merge and the evaluator have no such assertion.
+* the order positions of the prefetch queue, which depend on the sandbox's
+  filter compare;
+* the queue's output register, whose load depends on ``pf_ready_i``, behind a
+  gate that is open while an entry is held;
+* the conflict buffer slots of the spatial engine, behind gates that open in
+  every cycle in which a slot may change;
+* the record and walk trigger fields and the request payload of the temporal
+  engine.
+
+Every gated group carries an assertion, sampled on the free ``clk_i``, that
+its flops hold in a cycle that follows one with the gate enable low.
 
 .. list-table:: Gated flop groups
    :header-rows: 1
@@ -125,7 +136,7 @@ merge and the evaluator have no such assertion.
    * -
      - Stage register
      - 1
-     - An engine issues
+     - An evaluation is in progress
    * -
      - Collected verdicts
      - 1
@@ -133,7 +144,14 @@ merge and the evaluator have no such assertion.
    * -
      - Result payload
      - 1
-     - A result is given
+     - The last engine leaves the stage, whether or not the evaluation was
+       cancelled
+   * - Each engine
+     - Flops without a group enable
+     - 8
+     - ``clk_en_i`` alone. One gate in the stream and stride engines, two in
+       the spatial engine (the engine and ``u_pattern``) and four in the
+       temporal engine (the engine, walk, tracker and cache)
    * - ``yd_stream_engine``
      - Tag and page size of tracker *i*
      - 32
@@ -141,7 +159,8 @@ merge and the evaluator have no such assertion.
    * -
      - Waiting job slot *k*
      - 3
-     - A routed stream training arrives and the tail points at slot *k*
+     - A routed stream training arrives, the tail points at slot *k*, and
+       the buffer is not full or the job being pushed ends
    * -
      - Job fields of the job being pushed
      - 1
@@ -170,17 +189,29 @@ merge and the evaluator have no such assertion.
      - 32
      - A training touches the entry at position *p* or behind it, or reset
    * -
-     - Conflict buffer slot 0 and slot 1
-     - 2
-     - An update enters the slot, or slot 0 reads
+     - Conflict buffer slot 0
+     - 1
+     - The buffer holds an update, or an update arrives
    * -
-     - Waiting job and current job fields
-     - 2
-     - An allocation makes a job, or the current job ends
+     - Conflict buffer slot 1
+     - 1
+     - The buffer holds an update and an update arrives
+   * -
+     - Waiting job
+     - 1
+     - An allocation makes a job
+   * -
+     - Current job fields
+     - 1
+     - No job is being pushed, or its last candidate is pushed
    * - ``yd_temporal_engine``
      - Record trigger fields
      - 1
-     - A trigger is taken
+     - A demand qualifies
+   * -
+     - Record prev key
+     - 1
+     - The first record cycle
    * - ``yd_temporal_walk``
      - Trigger fields, key, prediction, end key, resumed end
      - 5
@@ -191,30 +222,34 @@ merge and the evaluator have no such assertion.
      - 8
      - The walk reads a pair with *v* lines pushed
    * - ``yd_temporal_tracker``
-     - Fields and mask of slot *s*
-     - 16
-     - Slot *s* is free, or for the mask the record stage's line is pending
-       on it
+     - Fields of slot *s*
+     - 8
+     - Slot *s* is free
    * -
-     - Request register
+     - Mask of slot *s*
+     - 8
+     - Slot *s* is free, or the record stage holds a trigger
+   * - ``yd_temporal_cache``
+     - Write data
      - 1
-     - The register is empty or transfers
+     - The request register is empty, and a victim is registered or the
+       register holds data
    * - ``yd_cand_merge``
      - Slot *k* of engine *e*
-     - 16
-     - A candidate of engine *e* is stored and the tail points at slot *k*
+     - 20
+     - A candidate of engine *e* arrives and the tail points at slot *k*
    * - ``yd_pf_queue``
      - Output register payload and fill level
      - 1
-     - The output register is empty or accepted, and an entry is held
+     - An entry is held (``occupied_q[0]``)
    * - ``yd_regs``
      - Each configuration word
      - 7
-     - An APB write access to the word, or reset
-   * -
+     - The start cycle of an APB write to the word, or reset
+   * - ``yd_event_counters``
      - Latched high half and its index
      - 1
-     - The access phase of a low counter read, or reset
+     - The sum cycle of a low counter read, or reset
 
 The sandbox, the throttle and the flush controller have no gates. Their state
 bits are written by several requests or change in most cycles, so a gate
