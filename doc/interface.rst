@@ -538,9 +538,10 @@ Every other offset is unmapped.
      - 6
      - CLOCK_FORCE
      - 0
-     - Holds the four engine clock gates open. The clock gates inside the
-       units keep their own enables. The field changes no result, only
-       power.
+     - Holds the enables of the four engines high, which opens every gate
+       that an engine enable alone controls. The group gates inside the
+       engines and the gates of the other units keep their own enables. The
+       field changes no result, only power.
    * - THRESH
      - 8:0
      - PB
@@ -827,8 +828,10 @@ are in THROTTLE_STATE\ *e* for the current window.
      - the access
    * - 12 + *e*
      - TRAIN_DROP\ *e*
-     - A routed training that engine *e* drops. For the spatial engine
-       (*k* = 14) a dropped pattern-history update also counts.
+     - A routed training that engine *e* drops. The stride engine
+       (*k* = 13) trains on every routed demand and counts a demand whose
+       generation job it drops. For the spatial engine (*k* = 14) a dropped
+       pattern-history update also counts.
      - the drop
    * - 16 + *e*
      - ISSUED\ *e*

@@ -56,9 +56,8 @@ written back as they were.
 Read collisions
 ~~~~~~~~~~~~~~~
 
-A ``yd_ram_1r1w`` read of the row written in the same cycle returns no defined
-word. Both state copies can meet this, and the table forwards the written word
-in both cases:
+Both state copies can be read at the row written in the same cycle, and the
+table forwards the written word in both cases:
 
 * the lookup copy, when an epoch result writes the set of the record on the
   observation port (a demand of that set follows in the next cycle);

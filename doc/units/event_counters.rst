@@ -183,8 +183,7 @@ clear.
 Register-file collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The register file returns no defined word for a read of the address that is
-written in the same cycle. Every word that the unit uses avoids that case:
+Every word that the unit uses avoids a read collision:
 
 * The sweep writes word *i* in the cycle in which it reads word *i*\+1, so
   its own read and write never meet.

@@ -45,6 +45,8 @@ that follows one with its gate closed.
 Cost
 ~~~~
 
-Unit synthesis of ``yd_intake`` gives 2,390 standard cells against a share of
-3,500, with a worst setup slack of 925 ps at 320 MHz at the slow corner. The
-same unit with a hold multiplexer on every data bit gave 4,490 cells.
+Unit synthesis of ``yd_intake`` gave 2,390 standard cells against a share of
+3,500, with a worst setup slack of 925 ps at 320 MHz at the slow corner. That
+run was made while the record register sat behind a gate enabled by
+``obs_i.valid``, and it has not been repeated. The same unit with a hold
+multiplexer on every data bit gave 4,490 cells.

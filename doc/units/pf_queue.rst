@@ -92,8 +92,7 @@ entry is the push of the previous cycle.
 Register-file collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A read of the address written in the same cycle returns an undefined word.
-The queue avoids every such collision instead of forwarding. The pick read
+The queue avoids every read collision instead of forwarding. The pick read
 names an entry that stays, and the push takes a free slot or the slot that
 leaves in its cycle, so the two payload files are never read and written at
 one slot in one cycle. The release copy is read for the entry that will be

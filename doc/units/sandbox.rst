@@ -55,8 +55,7 @@ against the read data of that way. Neither port multiplexes whole words.
 Register-file collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A read of the address written in the same cycle returns an undefined word.
-Three such collisions can happen, and the sandbox forwards the written word
+Three read collisions can happen, and the sandbox forwards the written word
 in each of them instead of using the read word:
 
 * The filter read of a candidate and the insert of the previous candidate

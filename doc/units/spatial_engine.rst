@@ -273,10 +273,8 @@ drops no update once its own updates fill the buffer.
 Register file collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A register file gives an undefined word for a read of the address that is
-written in the same cycle. Four such collisions can happen in the engine.
-Only the first two deliver a word that is used, and neither of them is
-allowed to use the undefined word.
+Four read collisions can happen in the engine. Only the first two deliver
+a word that is used, and neither of them uses the undefined word.
 
 .. list-table:: Register file collisions
    :header-rows: 1

@@ -301,9 +301,9 @@ its line is filled.
 Register-file collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A ``yd_ram_1r1w`` returns no defined word for a read of the address it
-writes in the same cycle. The engine never uses such a word. The table lists
-every collision that can happen and what the reader uses instead.
+The engine never uses the word of a read whose address is written in the
+same cycle. The table lists every such collision that can happen and what
+the reader uses instead.
 
 .. list-table:: Collisions
    :header-rows: 1
