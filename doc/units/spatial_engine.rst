@@ -29,8 +29,8 @@ offset and pattern bank from that lookup.
      - Free-running block clock and the block reset
    * - ``clk_en_i``
      - in
-     - Engine enable from ``yd_pf``, which opens every clock gate of the
-       engine
+     - Engine enable from ``yd_pf``, which every clock gate of the engine
+       needs to open
    * - ``test_en_i``
      - in
      - Scan enable, which forces every storage clock gate open
@@ -57,7 +57,7 @@ offset and pattern bank from that lookup.
      - Table reads and writes in the cycle, 0 to 5
    * - ``busy_o``
      - out
-     - Work pending, which holds the engine clock gate open
+     - Work pending, which holds the engine enable high
 
 Structure
 ~~~~~~~~~

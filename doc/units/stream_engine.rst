@@ -235,7 +235,7 @@ of this work is normally under way.
 job being pushed or waiting). With ``busy_o`` low, no flush and no demand in
 its *n*\+1 or *n*\+2, a clock edge changes no valid bit, tag, order place,
 word or job. The pipeline registers that it does load are not read before
-they are loaded again, so the engine clock can be stopped in such a cycle.
+they are loaded again, so ``clk_en_i`` can be low in such a cycle.
 Two assertions in the engine check what the flush controller relies on. With
 ``busy_o`` low and no training in the two cycles before, the engine presents
 no candidate, word write or page cut. With ``busy_o`` low and no demand in its

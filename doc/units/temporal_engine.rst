@@ -481,7 +481,7 @@ the end of its cycle.
 walk runs, a candidate is on ``cand_valid_o``, a tracker slot is in use, the
 request register holds a request, the response register holds a response or
 ``activity_o`` is not zero. It is formed from flops with a few gates. With
-``busy_o`` low and the clock stopped, nothing in the engine changes. An
+``busy_o`` low and ``clk_en_i`` low, nothing in the engine changes. An
 assertion checks that, with ``busy_o`` low and no trigger taken in the cycle
 or the one before, the engine shows no candidate, enables no macro and has no
 request on the metadata port. The flush controller's quiet cycles rely on
