@@ -8,7 +8,10 @@ plan found four more cases (S1 to S4), whose fixes are now part of the
 design specification. A review of the plan for the remaining units and the
 first area changes found R1 to R5. A review of the landed storage (register
 files in place of flop arrays, gated flop groups and the split units) found
-A1 to A6.
+A1 to A6. A review of the plan to rebuild the clock tree and the port
+boundary after the first layouts found C1 to C5, and one of the hardening
+plan (register-file collisions, stride training at full rate and
+simulation-only values) found H1 to H3.
 
 Each row gives the failing case, its severity, the fix or the reason for
 none, and the test or run that covers it. Unit tests carry the unit's name,
@@ -343,3 +346,92 @@ except the per-kernel figure that finding O4 asks for.
        tree, so the tree is known whenever it is used.
      - ``sandbox``, ``sandbox_queue`` (the simulations start every
        register file with random contents)
+   * - C1
+     - The stride engine is idle and an IA stride PC arrives in cycle *n*.
+       Its table must be read in *n*\+1, but with gate enables from flops
+       only, the engine gate takes its enable from the registered routing of
+       the previous record and stays closed. The read never happens, and
+       *n*\+2 trains on a stale word.
+     - High
+     - An engine whose table is read in the routing cycle (stream, stride,
+       spatial) is enabled by the intake's registered record valid, and the
+       lookup's train bit drives only the register file's read enable, where
+       activity is counted. ``yd_pf`` asserts that no lookup read happens
+       with the engine enable low.
+     - ``top_latency_idle`` (idle periods of 200 to 2,000 cycles before the
+       trigger), ``top_latency``, ``alloc_table`` (``stale_word``),
+       ``spatial_engine`` (``test_clock_enable``)
+   * - C2
+     - Registering every input port moves the allocation state read, whose
+       address comes from ``obs_i`` through the PC fold, to *n*\+1. Routing
+       then lands in *n*\+3 and the first stride prefetch in *n*\+7.
+     - High
+     - That one path from a port to a register-file pin stays and is timed
+       like any port path. Inputs whose timing is free are registered: the
+       metadata response, feedback and APB.
+     - ``top_latency``, ``top_throughput``
+   * - C3
+     - The virtual clock of the ports has one latency below the tree's
+       insertion delay. ``pf_valid_o`` can launch from a late sink while the
+       far flop is taken as early, so timing passes a hold check that fails
+       on the die.
+     - Medium
+     - The virtual clock has an early source latency at most the tree's
+       shortest sink insertion delay and a late one at least its longest, at
+       WC and at BC. The sign-off report prints the tree beside both figures
+       and fails when they do not bracket it.
+     - ``make pnr`` (``syn/report_pnr.py``)
+   * - C4
+     - A counter read needs a registered address, the counter file read, the
+       pre-counter add and a registered PRDATA, which is two wait states and
+       not one.
+     - Low
+     - ``pready_o`` rises from the flop that marks the read data loaded. The
+       interface specification gives the wait states of each register group
+       (one for writes and plain registers, two for counter reads).
+     - ``top_apb_back_to_back``, ``top_apb_write_read``,
+       ``top_apb_counter_live``, ``regs``
+   * - C5
+     - The boundary registers add about 700 flops, 512 of them for the
+       metadata response data, to a block 4,161 cells under its budget.
+     - Medium
+     - The response data and tag load every cycle on the free clock with no
+       gate and no hold multiplexer, so each bit costs one flop. The flat
+       cell count binds and the shares stay a guide.
+     - ``make synth``
+   * - H1
+     - The units rely on a read of a register-file address written in the
+       same cycle returning the old word. The ASAP7 register-file views state
+       no such rule, so on silicon the word can be the new one or a mix. The
+       allocation state copies, the sandbox tag copies, the spatial pattern
+       banks and the temporal training table used such words.
+     - High
+     - The behavioural model and the gate-level test models return X for
+       such a read. Every unit either issues no such read or takes the word
+       from its own write port, as the design specification lists per unit.
+     - ``alloc_table`` (``state_collisions``), ``spatial_engine``
+       (``test_predict_during_write``), ``temporal_engine``
+       (``prev_forward``, ``probe_meets_allocation``), ``stride_engine``,
+       ``sandbox``, every top-level test (the model's X reaches a used value
+       as a random word)
+   * - H2
+     - Two stride PCs alternate every cycle in a copy loop. The generation
+       buffer covers one PC at one demand a cycle, so a training is dropped,
+       the next demand of that PC looks like a stride change, its generated
+       count restarts and both PCs end blocked after one epoch.
+     - High
+     - Every demand routed to the stride engine trains its entry. Only the
+       generation of a demand's new lines can be dropped, counted in
+       TRAIN_DROP1, and the generated count then stays where it was, so the
+       next demand generates those lines.
+     - ``top_stride_two_pc``, ``stride_engine``
+   * - H3
+     - ``yd_alloc_table.update_o`` is zero in synthesis and reads a
+       simulation-only view of the register file in simulation, so the
+       simulated design is not the one that is built.
+     - Medium
+     - The port is removed. A monitor bound into the allocation table from
+       the testbench rebuilds every state change from the state write port
+       and the unidentified bits.
+     - Every top-level test that checks state transitions (the scoreboard
+       reads the bound monitor)
