@@ -827,7 +827,9 @@ are in THROTTLE_STATE\ *e* for the current window.
      - the access
    * - 12 + *e*
      - TRAIN_DROP\ *e*
-     - A routed training that engine *e* drops. For the spatial engine
+     - A routed training that engine *e* drops. For the stride engine
+       (*k* = 13) it is a demand whose generation job is dropped, because
+       every routed demand still trains its entry. For the spatial engine
        (*k* = 14) a dropped pattern-history update also counts.
      - the drop
    * - 16 + *e*
