@@ -529,3 +529,54 @@ the read data without a read. Every one of these eight faults was caught.
 
 The netlist of the 85,052-cell design before the area work passed the same
 test.
+
+Run time of continuous integration
+----------------------------------
+
+``.ci/run`` must finish within half an hour on two cores (``taskset -c
+0,1``, ``JOBS=2``). It starts ``make formal`` in the background before the
+other targets, because ``ib_release:cover`` is the longest single task, and
+runs ``make lint elab test coverage mutants`` in the foreground. Both share
+the cores, ``make formal`` runs ``FORMAL_JOBS`` tasks at a time (``JOBS``
+unless you set it), longest first, and the run fails when either part fails.
+Its output is kept in ``build/ci_formal.log`` and printed at the end.
+
+The top-level testbench build was the longest chain of ``make test``.
+Verilator joins its C++ into as many files as there are build jobs unless
+``--output-groups`` says otherwise, so with ``--build-jobs 2`` it compiled
+two files of about 30 MB at ``-O1``. The construction code also holds the
+coverage set-up as one function of some 15,000 lines, which took 304 s to
+compile alone at ``-O1``. The build now splits the output into 16 groups of
+small files and functions (``--output-split 5000``,
+``--output-split-cfuncs 1000``, ``--output-groups 16``), runs ``JOBS``
+compilers (``--build-jobs``, ``--verilate-jobs``), and compiles the
+construction code without optimization (``OPT_SLOW=-O0``) and the rest at
+``-O1``. The unit testbenches build with one compiler each, since
+``JOBS`` of them build side by side.
+
+The top-level build was measured before and after this change on the same
+single core (``taskset -c 1``) of a shared machine, with Verilator run
+directly, the object cache off and ``JOBS=1``. The build before the change
+still ran two compilers, because its ``--build-jobs 2`` was fixed.
+
+.. list-table:: Top-level testbench build on one core
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build
+     - Processor time
+     - Wall time
+   * - Before (2 groups, all at ``-O1``)
+     - 1,850 s
+     - 1,956 s
+   * - After (16 groups, construction code at ``-O0``)
+     - 1,007 s
+     - 1,838 s
+
+The processor time fell by 843 s. The wall times are close because the
+second build got about half of its core from the other jobs on the machine,
+so they do not measure the change. Before the change, the group that holds
+the coverage set-up was compiled alone for 13.4 min of processor time, which
+bounds the build from below on any number of cores. The model of the new
+build passed ``top_latency``. The whole ``.ci/run`` has not been timed
+after the change.
