@@ -576,7 +576,7 @@ still ran two compilers, because its ``--build-jobs 2`` was fixed.
 The processor time fell by 843 s. The wall times are close because the
 second build got about half of its core from the other jobs on the machine,
 so they do not measure the change. Before the change, the group that holds
-the coverage set-up was compiled alone for 13.4 min of processor time, which
+the coverage set-up alone took more than 13.4 min of processor time, which
 bounds the build from below on any number of cores. The model of the new
 build passed ``top_latency``. The whole ``.ci/run`` has not been timed
 after the change.
