@@ -828,10 +828,10 @@ are in THROTTLE_STATE\ *e* for the current window.
      - the access
    * - 12 + *e*
      - TRAIN_DROP\ *e*
-     - A routed training that engine *e* drops. The stride engine
-       (*k* = 13) trains on every routed demand and counts a demand whose
-       generation job it drops. For the spatial engine (*k* = 14) a dropped
-       pattern-history update also counts.
+     - A routed training that engine *e* drops. For the stride engine
+       (*k* = 13) it is a demand whose generation job is dropped, because
+       every routed demand still trains its entry. For the spatial engine
+       (*k* = 14) a dropped pattern-history update also counts.
      - the drop
    * - 16 + *e*
      - ISSUED\ *e*
