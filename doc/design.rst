@@ -893,7 +893,8 @@ goes first. A round-robin pointer holds the engine of the last pick at any
 level, and is 0 after reset. Among the heads of the highest level, the winner
 is the first engine in the order pointer + 1, pointer + 2, and so on modulo 4,
 ending with the pointer itself. The pick goes to the sandbox as ``filter_o``
-(``yd_filter_req_t``). ``busy_o`` is high while any FIFO holds a candidate.
+(``yd_filter_req_t``). ``busy_o`` is high while any FIFO holds a candidate
+or a candidate arrives.
 
 .. include:: units/cand_merge.rst
 
