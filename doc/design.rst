@@ -70,9 +70,10 @@ the last flop of the reset synchronizer, and ``pready_o``, ``prdata_o`` and
 response transferred in cycle *t* is used in *t*\+1. These entry registers
 load in every cycle without a gate. The congestion register and the valid
 bits of the feedback and response registers are reset, and the APB registers
-take no reset (see Event counters). ``obs_i``, ``pf_ready_i`` and ``md_req_ready_i`` are used in the cycle
-they arrive: the record is registered by the intake and its set launches the
-allocation table's read ahead, and each ready closes its own handshake.
+take no reset (see Event counters). ``obs_i``, ``pf_ready_i`` and
+``md_req_ready_i`` are used in the cycle they arrive. The intake registers
+the record while its set launches the allocation table's read ahead, and
+each ready closes its own handshake.
 
 Units
 -----
@@ -245,8 +246,8 @@ colliding read, as its section gives in detail.
 The plusarg ``+ram_collisions`` prints every collision of the simulation
 model. A forwarding unit still makes the colliding read and discards its
 word, so reports from those units are expected, as is one of the queue's
-release copy at the first edge in reset. The unit sections give the exact arrays
-and widths, and Clocking gives every gate with its enable.
+release copy at the first edge in reset. The unit sections give the exact
+arrays and widths, and Clocking gives every gate with its enable.
 
 Record pipeline
 ---------------
@@ -791,10 +792,10 @@ engine keeps the last two written entries in a write register and a retire
 register and forwards them, the newer first.
 
 The engine never reads an address of either register file in the cycle in
-which it is written. The table read of a demand in its *n*\+1 meets the table write of the demand two records
-earlier, which trained in cycle *n* and writes in *n*\+1. When the write
-register holds the same index,
-the macro read enable stays low, and the training in *n*\+2 takes the entry
+which it is written. The table read of a demand in its *n*\+1 meets the
+table write of the demand two records earlier, which trained in cycle *n*
+and writes in *n*\+1. When the write register holds the same index, the
+macro read enable stays low, and the training in *n*\+2 takes the entry
 from the retire register, which holds that write by then. The read still
 counts on ``table_read_o``, so the table activity does not change.
 
@@ -867,8 +868,8 @@ macros against a share of 3,500, with 453 flops and three clock gates, and a
 worst register-to-register setup slack of 1,874 ps at 320 MHz at the slow
 corner. That run predates the single gate level and the training of every
 routed demand. It was made with the three group gates under an engine gate
-in ``yd_pf``, and it has not been repeated. With the waiting jobs in flops and a separate
-candidate register the unit gave 6,778 cells.
+in ``yd_pf``, and it has not been repeated. With the waiting jobs in flops
+and a separate candidate register the unit gave 6,778 cells.
 
 Candidate merge
 ---------------
