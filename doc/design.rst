@@ -62,9 +62,10 @@ than a clock of its own (see Clocking).
 
 Every output of ``yd_pf`` comes straight from a flop. ``pf_valid_o`` and
 ``pf_o`` are driven by the queue's output register, ``md_req_valid_o`` and
-``md_req_o`` by the temporal engine's request register, ``md_rsp_ready_o`` by
-the last flop of the reset synchronizer, and ``pready_o``, ``prdata_o`` and
-``pslverr_o`` by the response flops of ``u_regs``. The APB inputs,
+``md_req_o`` by the temporal engine's request and write data registers,
+``md_rsp_ready_o`` by the last flop of the reset synchronizer, and
+``pready_o``, ``prdata_o`` and ``pslverr_o`` by the response flops of
+``u_regs``. The APB inputs,
 ``congestion_i``, ``fb_unused_i``, ``fb_late_i``, ``md_rsp_valid_i`` and
 ``md_rsp_i`` are registered on entry, so a feedback event or a metadata
 response transferred in cycle *t* is used in *t*\+1. These entry registers
