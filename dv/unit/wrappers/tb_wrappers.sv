@@ -168,7 +168,9 @@ module tb_wrappers;
     step();
   endtask
 
-  // Read and write of one word in one cycle return the old word
+  // Read and write of one word in one cycle give no defined word. The model
+  // returns X, which Verilator turns into a random word, so the check is that
+  // it never passes the old word off as defined, and that the write lands.
   task automatic test_read_during_write();
     logic [Width-1:0] old_word;
     $display("[tb_wrappers] 1r1w read during write");
@@ -181,8 +183,8 @@ module tb_wrappers;
       wr_data  = pattern(addr, 1000);
       step();
       ref_mem[addr] = pattern(addr, 1000);
-      check(rd_data === old_word, $sformatf(
-            "read during write of %0d returned %h, expected old %h", addr, rd_data, old_word));
+      check($isunknown(rd_data) || rd_data !== old_word, $sformatf(
+            "read during write of %0d returned the old word %h", addr, rd_data));
       wr_en = 1'b0;
       step();
       check(rd_data === ref_mem[addr], $sformatf(
@@ -205,9 +207,10 @@ module tb_wrappers;
       wr_en   = ($urandom_range(0, 99) < 50);
       wr_addr = ($urandom_range(0, 3) == 0) ? rd_addr : AddrW'($urandom_range(0, Depth - 1));
       wr_data = Width'({$urandom(), $urandom()});
+      // A read that meets a write of its word has no defined result
       if (rd_en) begin
         expected     = ref_mem[rd_addr];
-        expect_valid = 1'b1;
+        expect_valid = !(wr_en && wr_addr == rd_addr);
       end
       step();
       if (wr_en) begin
