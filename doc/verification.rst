@@ -625,12 +625,17 @@ The tests below are grouped by the list that runs them. A test runs with
        reset and no loss of its allocation entry.
    * - ``top_stride_two_pc``
      - With the stride engine alone and the throttle off, two PCs at IA and
-       ``DEGREE`` 9 alternate every cycle over a unit-stride copy in 2 MB
-       pages, 5,000 lines each with no backpressure. Every demand is routed
-       at degree 9, no training is dropped (every job holds one line), each
-       demand pushes exactly one candidate nine lines ahead, and each PC's
-       lines issue in the order that the training rules give, starting
-       from stride 1 and confidence 3.
+       ``DEGREE`` 9 alternate every cycle over a unit-stride copy in 4 KB
+       pages, 5,000 lines each with no backpressure. Every page start asks
+       for nine lines of both PCs, so the generation buffer must drop jobs.
+       Every demand is routed at degree 9. The stride candidates match the
+       training rules replayed with the drops that the engine signals, and
+       both PCs keep stride 1 and confidence 3. A job is dropped only when
+       it would generate a line and at least nine candidates of earlier jobs
+       are still owed. A line of the copy that is never generated belongs
+       to a dropped job, no line is generated twice, each PC's lines issue
+       in order, ``TRAIN_DROP1`` equals the drops signalled and
+       ``FILTER_DUP`` stays 0.
 
 The queue tests run with the stride engine alone (``+ENGINES=2``).
 

@@ -330,11 +330,20 @@ module tb_top;
 
   // Sample the ports and observation points at every rising edge
   logic [YD_NUM_ENGINES-1:0] drops_now;
+  bit clock_started;
 
+  initial clock_started = 1'b0;
+
+  // Skip the reset check at the first rising edge of the run, because the output flops
+  // without reset hold their power-on values until that edge loads them
   always @(posedge clk) begin
     if (in_reset) begin
-      if (pready !== 1'b0 || pf_valid !== 1'b0 || md_req_valid !== 1'b0 ||
-          md_rsp_ready !== 1'b0 || prdata !== '0 || pslverr !== 1'b0) begin
+      if (!clock_started && (pready !== 1'b0 || prdata !== '0 || pslverr !== 1'b0)) begin
+        note($sformatf("before the first edge: pready %b prdata %h pslverr %b", pready, prdata,
+                       pslverr));
+      end
+      if (clock_started && (pready !== 1'b0 || pf_valid !== 1'b0 || md_req_valid !== 1'b0 ||
+          md_rsp_ready !== 1'b0 || prdata !== '0 || pslverr !== 1'b0)) begin
         port_error($sformatf(
                    {
                      "outputs not in their reset state during reset: pready %b pf_valid %b ",
@@ -427,6 +436,7 @@ module tb_top;
                                     pc_hash: u_dut.u_sandbox.filter_report_o.pc_hash});
       end
     end
+    clock_started = 1'b1;
   end
 
   // Engine ports by engine ID

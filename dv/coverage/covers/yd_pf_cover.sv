@@ -30,18 +30,22 @@ module yd_pf_cover
 );
 
   logic running_q;
+  logic running_q2;
   logic outstanding_q;
   logic first_cycle;
+  logic second_cycle;
   logic every_engine_trains;
 
   // Keep the state of the last edge for the reset covers. These flops take
   // no reset on purpose.
   always_ff @(posedge clk_i) begin
     running_q     <= rst_ni;
+    running_q2    <= running_q;
     outstanding_q <= |slot_busy_i;
   end
 
-  assign first_cycle = rst_ni && !running_q;
+  assign first_cycle  = rst_ni && !running_q;
+  assign second_cycle = rst_ni && running_q && !running_q2;
 
   always_comb begin
     every_engine_trains = routed_i.demand.valid;
@@ -64,8 +68,9 @@ module yd_pf_cover
   pinned_set_drops_candidate:
   cover property (@(posedge clk_i) disable iff (!rst_ni) filter_pinned_i);
   close_postponed: cover property (@(posedge clk_i) disable iff (!rst_ni) epoch_postponed_i);
+  // A response taken in the first cycle after reset raises its tag error one cycle later
   tag_error_first_cycle:
-  cover property (@(posedge clk_i) disable iff (!rst_ni) first_cycle && md_tag_error_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) second_cycle && md_tag_error_i);
 
   // Ports in the first cycle after reset
   first_cycle_every_port: cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -12,13 +12,15 @@ module yd_regs_cover (
 );
 
   logic running_q;
+  logic running_q2;
   logic access_q;
 
   // Keep the bus phase of the last edge for the reset covers. These flops
   // take no reset on purpose.
   always_ff @(posedge clk_i) begin
-    running_q <= rst_ni;
-    access_q  <= psel_i && penable_i;
+    running_q  <= rst_ni;
+    running_q2 <= running_q;
+    access_q   <= psel_i && penable_i;
   end
 
   // Writes and errors
@@ -27,10 +29,11 @@ module yd_regs_cover (
   error_response: cover property (@(posedge clk_i) disable iff (!rst_ni)
       psel_i && penable_i && pready_i && pslverr_i);
 
-  // Reset in the access phase and a transfer in the first cycle after reset
+  // Reset in the access phase, and a transfer whose access phase starts in the first cycle
+  // after reset completing one cycle later
   reset_in_access_phase: cover property (@(posedge clk_i) !rst_ni && running_q && access_q);
-  access_in_first_cycle: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      !running_q && psel_i && penable_i && pready_i);
+  access_from_first_cycle: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      running_q && !running_q2 && access_q && psel_i && penable_i && pready_i);
 
 endmodule
 

@@ -120,6 +120,15 @@ package yd_tb_pkg;
       valid = 1'b0;
     endfunction
 
+    function void copy_from(yd_stride_ref other);
+      valid = other.valid;
+      tag = other.tag;
+      last = other.last;
+      stride = other.stride;
+      conf = other.conf;
+      generated = other.generated;
+    endfunction
+
     // Train on one routed demand and return the offsets it generates, nearest
     // first. A dropped job generates nothing and keeps the generated count.
     function void train(yd_pc_t pc, yd_line_t line, logic huge_page, int unsigned degree,

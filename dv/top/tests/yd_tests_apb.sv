@@ -514,22 +514,31 @@ task automatic test_md_reset_midtraffic();
   tp_end();
 endtask
 
-// Two PCs alternating every cycle over a unit-stride copy, both aggressive at degree 9
+// Two PCs alternating every cycle over a unit-stride copy in 4 KB pages, both at degree 9. Each
+// page start asks for nine lines of both PCs at once, which the generation buffer cannot hold.
 task automatic test_stride_two_pc();
   yd_pc_t pcs[2];
   yd_line_t lines[2];
   yd_stride_ref refs[2];
+  yd_stride_ref ideal[2];
   yd_line_t expected[2][$];
+  bit ideal_lines[2][yd_line_t];
+  bit dropped_lines[2][yd_line_t];
+  bit pushed_lines[2][yd_line_t];
   longint start;
   int start_cand;
   int start_pf;
   int start_routed;
   int seen[2];
+  int copy_drops;
+  int made_up;
+  int lost[2];
+  longint owed;
+  int next_cand;
+  longint unsigned counted;
   begin_test(200_000);
   pcs[0] = pc_for_hash(10'h0e3, 9);
   pcs[1] = pc_for_hash(10'h3a6, 9);
-
-  // Huge pages keep the copy inside one page, so no demand starts a long job at a page edge
   lines[0] = 50'h1_0000_0000;
   lines[1] = 50'h2_0000_0000;
 
@@ -541,11 +550,11 @@ task automatic test_stride_two_pc();
   set_epoch_len(255);
   reg_write(YD_REG_DEGREE, BusCopyDegree);
 
-  // Two spaced steps each reach the steady state, where every step adds one line
+  // Settle both PCs at degree 9 with spaced steps
   for (int step = 0; step < 2; step++) begin
     for (int p = 0; p < 2; p++) begin
       lines[p] = line_add(lines[p], 1);
-      send(pcs[p], lines[p], 14, 1'b1);
+      send(pcs[p], lines[p], 14);
     end
   end
   wait_sent(40);
@@ -555,38 +564,25 @@ task automatic test_stride_two_pc();
       fail($sformatf("PC %0d is %s on the stride engine before the copy", p,
                      state_text(state_of(pc_fold(pcs[p]), YD_ENG_STRIDE))));
     end
-
-    // Steady state by the training rules: stride 1, confidence 3, nine lines generated
-    refs[p] = new();
-    refs[p].valid = 1'b1;
-    refs[p].tag = pcs[p][31:0];
-    refs[p].last = lines[p][15:0];
-    refs[p].stride = 1;
-    refs[p].conf = 3;
-    refs[p].generated = BusCopyDegree;
   end
 
-  // The copy at full rate with no backpressure
+  // Run the copy at one record a cycle with no backpressure
   start = cycle;
   start_cand = cand_log.size();
   start_pf = pf_log.size();
   start_routed = routed_log.size();
   for (int step = 0; step < BusCopySteps; step++) begin
     for (int p = 0; p < 2; p++) begin
-      longint offsets[$];
       lines[p] = line_add(lines[p], 1);
-      send(pcs[p], lines[p], 0, 1'b1);
-      refs[p].train(pcs[p], lines[p], 1'b1, BusCopyDegree, offsets);
-      foreach (offsets[j]) expected[p].push_back(line_add(lines[p], offsets[j]));
-      if (refs[p].stride != 1 || refs[p].conf != 3 || offsets.size() != 1) begin
-        fail("test error: the reference left its steady state");
-      end
+      send(pcs[p], lines[p], 0);
     end
   end
   wait_sent(60);
-  note($sformatf("copy of %0d lines per PC in %0d cycles, %s", BusCopySteps, cycle - start, drops_text()));
+  wait_issue_idle();
+  note($sformatf("copy of %0d lines per PC in %0d cycles, %s", BusCopySteps, cycle - start,
+                 drops_text()));
 
-  // Every demand routed to the stride engine at degree 9
+  // Check the routing: every copy demand trains the stride engine at degree 9
   for (int i = start_routed; i < routed_log.size(); i++) begin
     yd_route_t route;
     route = routed_log[i].routed.route;
@@ -597,18 +593,76 @@ task automatic test_stride_two_pc();
     end
   end
   if (routed_log.size() - start_routed != 2 * BusCopySteps) begin
-    fail($sformatf("%0d demands routed, expected %0d", routed_log.size() - start_routed, 2 * BusCopySteps));
+    fail($sformatf("%0d demands routed, expected %0d", routed_log.size() - start_routed,
+                   2 * BusCopySteps));
   end
 
-  // No training dropped: every job holds one line, so the drop rule never applies
-  foreach (train_drop_log[i]) begin
-    if (train_drop_log[i] >= start) begin
-      fail($sformatf("stride training dropped in cycle %0d, %0d drops in the copy", train_drop_log[i],
-                     train_drop_log.size()));
+  // Replay every demand of the test through the training rules with the drops the engine
+  // signalled, beside a copy of each PC that never drops
+  void'(check_stride_replay("two PCs at full rate"));
+  copy_drops = 0;
+  next_cand = 0;
+  owed = 0;
+  foreach (routed_log[i]) begin
+    yd_routed_t routed;
+    longint offsets[$];
+    int p;
+    routed = routed_log[i].routed;
+    if (!routed.route.eng[YD_ENG_STRIDE].train) continue;
+    p = routed.demand.pc_hash == pc_fold(pcs[0]) ? 0 : 1;
+    if (routed.demand.pc_hash != pc_fold(pcs[p])) fail("demand of an unknown PC");
+    if (refs[p] == null) refs[p] = new();
+
+    // Count the candidates still owed by earlier jobs at the start of this cycle
+    while (next_cand < cand_log.size() && cand_log[next_cand].cycle < routed_log[i].cycle) begin
+      next_cand++;
+      owed--;
+    end
+
+    if (i >= start_routed) begin
+      if (ideal[p] == null) begin
+        ideal[p] = new();
+        ideal[p].copy_from(refs[p]);
+      end
+      ideal[p].train(routed.demand.pc, routed.demand.line, routed.demand.huge,
+                     routed.route.eng[YD_ENG_STRIDE].degree, offsets);
+      foreach (offsets[j]) ideal_lines[p][line_add(routed.demand.line, offsets[j])] = 1'b1;
+    end
+
+    // A dropped job: the lines it would have held, and the backlog that allows the drop
+    if (routed_log[i].train_drop) begin
+      yd_stride_ref probe;
+      probe = new();
+      probe.copy_from(refs[p]);
+      probe.train(routed.demand.pc, routed.demand.line, routed.demand.huge,
+                  routed.route.eng[YD_ENG_STRIDE].degree, offsets);
+      if (offsets.size() == 0) begin
+        fail($sformatf("job of the demand of line %h dropped in cycle %0d, which generates no line",
+                       routed.demand.line, routed_log[i].cycle));
+      end
+
+      // Seven waiting jobs of one line or more and two candidates left in the job being pushed
+      if (owed < 9) begin
+        fail($sformatf("job dropped in cycle %0d with %0d candidates owed by earlier jobs",
+                       routed_log[i].cycle, owed));
+      end
+      foreach (offsets[j]) dropped_lines[p][line_add(routed.demand.line, offsets[j])] = 1'b1;
+      if (i >= start_routed) copy_drops++;
+    end
+
+    refs[p].train(routed.demand.pc, routed.demand.line, routed.demand.huge,
+                  routed.route.eng[YD_ENG_STRIDE].degree, offsets, routed_log[i].train_drop);
+    owed += offsets.size();
+    if (i >= start_routed) begin
+      foreach (offsets[j]) expected[p].push_back(line_add(routed.demand.line, offsets[j]));
+      if (refs[p].stride != 1 || refs[p].conf != 3) begin
+        fail($sformatf("PC %0d left stride 1 confidence 3 in the training rules at line %h", p,
+                       routed.demand.line));
+      end
     end
   end
 
-  // Stride and confidence kept: one candidate per demand, nine lines ahead, in order
+  // Check the stride candidates against the replay, PC by PC, in order and each line once
   seen = '{0, 0};
   for (int i = start_cand; i < cand_log.size(); i++) begin
     int p;
@@ -616,13 +670,16 @@ task automatic test_stride_two_pc();
     p = cand_log[i].cand.pc_hash == pc_fold(pcs[0]) ? 0 : 1;
     line = line_add(cand_log[i].cand.trigger, longint'(cand_log[i].cand.offset));
     if (cand_log[i].cand.pc_hash != pc_fold(pcs[p])) fail("candidate of an unknown PC");
-    if (seen[p] >= expected[p].size() || line != expected[p][seen[p]] ||
-        cand_log[i].cand.offset != BusCopyDegree) begin
+    if (seen[p] >= expected[p].size() || line != expected[p][seen[p]]) begin
       fail($sformatf("PC %0d candidate %0d in cycle %0d is trigger %h offset %0d, expected line %h",
                      p, seen[p], cand_log[i].cycle, cand_log[i].cand.trigger,
                      int'(cand_log[i].cand.offset),
                      seen[p] < expected[p].size() ? expected[p][seen[p]] : '0));
     end
+    if (pushed_lines[p].exists(line)) begin
+      fail($sformatf("PC %0d line %h pushed twice, again in cycle %0d", p, line, cand_log[i].cycle));
+    end
+    pushed_lines[p][line] = 1'b1;
     seen[p]++;
   end
   for (int p = 0; p < 2; p++) begin
@@ -632,7 +689,32 @@ task automatic test_stride_two_pc();
     end
   end
 
-  // Each PC's new lines issue in order
+  // Check that a line the copy never generated belongs to a dropped job
+  made_up = 0;
+  for (int p = 0; p < 2; p++) begin
+    lost[p] = 0;
+    foreach (ideal_lines[p][line]) begin
+      if (pushed_lines[p].exists(line)) begin
+        if (dropped_lines[p].exists(line)) made_up++;
+        continue;
+      end
+      if (!dropped_lines[p].exists(line)) begin
+        fail($sformatf("PC %0d line %h was never generated and belongs to no dropped job", p, line));
+      end
+      lost[p]++;
+    end
+    foreach (pushed_lines[p][line]) begin
+      if (!ideal_lines[p].exists(line)) begin
+        fail($sformatf("PC %0d line %h pushed, which the copy without drops never generates", p,
+                       line));
+      end
+    end
+  end
+  if (copy_drops == 0) fail("the copy never met the drop rule of the generation buffer");
+  note($sformatf("%0d jobs dropped in the copy, %0d of their lines made up, %0d and %0d lost",
+                 copy_drops, made_up, lost[0], lost[1]));
+
+  // Check that each PC's lines issue in order
   seen = '{0, 0};
   for (int i = start_pf; i < pf_log.size(); i++) begin
     int p;
@@ -652,8 +734,17 @@ task automatic test_stride_two_pc();
       fail($sformatf("PC %0d left IA on the stride engine", p));
     end
   end
-  void'(check_stride_replay("two PCs at full rate"));
-  note($sformatf("both PCs kept stride 1 and confidence 3, %0d lines each issued in order", BusCopySteps));
+
+  // Check the drop and duplicate counters
+  read_event_counter(YD_CNT_TRAIN_DROP + YD_ENG_STRIDE, counted);
+  if (counted != longint'(train_drop_log.size())) begin
+    fail($sformatf("TRAIN_DROP1 reads %0d, the engine signalled %0d drops", counted,
+                   train_drop_log.size()));
+  end
+  read_event_counter(YD_CNT_FILTER_DUP, counted);
+  if (counted != 0) fail($sformatf("FILTER_DUP reads %0d, a line was sent again", counted));
+  note($sformatf("both PCs kept stride 1 and confidence 3, %0d and %0d lines issued in order",
+                 expected[0].size(), expected[1].size()));
 endtask
 
 // The first prefetch of an aggressive PC after the stride engine has idled for long

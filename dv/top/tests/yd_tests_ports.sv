@@ -341,7 +341,7 @@ task automatic test_reset_midtraffic();
 
     if (round >= 2) begin
       // Reset in the access phase of a write to EPOCH, before its completing edge. Round 2
-      // drops the transfer, round 3 holds it through reset, so it completes in R.
+      // drops the transfer, round 3 holds it through reset, so its access phase counts from R.
       u_apb.hold_in_reset = round == 3;
       held_done = 1'b0;
       fork
@@ -353,7 +353,7 @@ task automatic test_reset_midtraffic();
           if (round == 2 && completed)
             fail("APB write completed although reset hit its access phase");
           if (round == 3 && !(completed && !err && apb_done_cycle == reset_end_cycle())) begin
-            fail("APB write held through reset did not complete in R");
+            fail("APB write held through reset did not take R as its first access cycle");
           end
           held_done = 1'b1;
         end
@@ -749,7 +749,8 @@ task automatic test_regs();
     reg_read(YD_REG_EPOCH, data);
     if (data != 32'h64) fail($sformatf("EPOCH reads %h after reset", data));
   end
-  // An access phase held through reset completes in R, a write taking effect at its end
+  // An access phase held through reset takes R as its first access cycle, and a write takes
+  // effect at the end of R
   for (int kind = 0; kind < 2; kind++) begin
     u_apb.hold_in_reset = 1'b1;
     reset_assert(2);

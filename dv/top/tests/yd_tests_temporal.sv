@@ -12,8 +12,9 @@ function automatic bit tp_flushing();
   return u_dut.u_temporal_engine.flush_active_i === 1'b1;
 endfunction
 
-// Count engine clock edges and intake flush drops
-always @(posedge u_dut.u_temporal_engine.clk_i) tp_engine_edges++;
+// Count the temporal engine's gated edges and the intake flush drops. The engine takes the free
+// clock, so an edge counts when yd_pf's engine enable was high in the cycle it ends.
+always @(posedge clk) if (u_dut.engine_clk_en[YD_ENG_TEMPORAL] === 1'b1) tp_engine_edges++;
 
 always @(posedge clk) begin
   if (!in_reset) begin
