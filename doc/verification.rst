@@ -624,11 +624,13 @@ The tests below are grouped by the list that runs them. A test runs with
        region reaches IA and holds it for at least 20 epochs, with no dead
        reset and no loss of its allocation entry.
    * - ``top_stride_two_pc``
-     - With the stride engine alone and the throttle off, two PCs at IA and
-       ``DEGREE`` 9 alternate every cycle over a unit-stride copy in 4 KB
-       pages, 5,000 lines each with no backpressure. Every page start asks
-       for nine lines of both PCs, so the generation buffer must drop jobs.
-       Every demand is routed at degree 9. The stride candidates match the
+     - With the stride engine alone in allocation bypass, the throttle off
+       and ``DEGREE`` 9, two PCs alternate every cycle over a unit-stride
+       copy in 4 KB pages, 5,000 lines each with no backpressure. Every page
+       start asks for nine lines of both PCs, so the generation buffer must
+       drop jobs. Bypass keeps the late prefetches of the backlog from
+       moving the PCs out of IA. Every demand is routed at degree 9 and
+       level 0. The stride candidates match the
        training rules replayed with the drops that the engine signals, and
        both PCs keep stride 1 and confidence 3. A job is dropped only when
        it would generate a line and at least nine candidates of earlier jobs
@@ -877,8 +879,9 @@ per cycle.
        cache lines, and a second PC evicts them, so that each must be read
        back. With read responses held, a new PC walks the ten, which leaves
        exactly eight reads outstanding and makes no further request. Temporal
-       is then disabled. Its clock runs until every response is taken and
-       stops once the engine is idle. The next ASID flush completes, and after
+       is then disabled. Its engine enable in ``yd_pf`` (``engine_clk_en``)
+       stays high until every response is taken and is low in every cycle
+       once the engine is idle. The next ASID flush completes, and after
        re-enabling the engine makes metadata accesses again, and the same
        priming leaves exactly eight reads outstanding again.
    * - ``top_tp_clear_drops``

@@ -1232,18 +1232,11 @@ module yd_scoreboard
   // Sampling
   // ---------------------------------------------------------------------
 
-  // The feedback ports are registered on entry, so the throttle takes an
-  // event of cycle t in cycle t+1
-  yd_feedback_t fb_unused_q;
-  yd_feedback_t fb_late_q;
-
   // The model is stepped in program order inside this one process, so its
   // state is written with blocking assignments.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fb_unused_q = '0;
-      fb_late_q = '0;
       release_edges = 0;
       active = 1'b0;
       fb_unused_q = '0;

@@ -386,7 +386,14 @@ module yd_md_responder
         end
       end
       md_rsp_valid_o <= presenting;
-      md_req_ready_o <= ($urandom % 100) < req_ready_pct;
+
+      // Take no request in the cycle of an injected response. The block checks the tag a cycle
+      // later, so a request transferred with the response would make its tag outstanding.
+      begin
+        bit ready;
+        ready = ($urandom % 100) < req_ready_pct;
+        md_req_ready_o <= ready && !(presenting && presenting_injected);
+      end
     end
   end
 

@@ -542,16 +542,15 @@ task automatic test_stride_two_pc();
   lines[0] = 50'h1_0000_0000;
   lines[1] = 50'h2_0000_0000;
 
-  // Stride alone with the throttle off, both PCs to IA, then degree 9 from the registers
-  reg_write(YD_REG_CTRL, {25'd0, 1'b0, 1'b1, 1'b0, 4'b0010});
+  // Stride alone in allocation bypass with the throttle off, so every demand trains at DEGREE.
+  // Generation falls behind the copy at page starts and many prefetches issue after their
+  // demand, which would move both PCs out of IA through their epoch verdicts.
+  reg_write(YD_REG_CTRL, {25'd0, 1'b0, 1'b1, 1'b1, 4'b0010});
   reg_write(YD_REG_THROTTLE, 32'h0000_4000);
-  set_epoch_len(16);
-  for (int p = 0; p < 2; p++) train_to_ia(pcs[p], lines[p], 1, 0);
-  set_epoch_len(255);
   reg_write(YD_REG_DEGREE, BusCopyDegree);
 
-  // Settle both PCs at degree 9 with spaced steps
-  for (int step = 0; step < 2; step++) begin
+  // Train both PCs on their stride with spaced steps
+  for (int step = 0; step < 4; step++) begin
     for (int p = 0; p < 2; p++) begin
       lines[p] = line_add(lines[p], 1);
       send(pcs[p], lines[p], 14);
@@ -559,12 +558,6 @@ task automatic test_stride_two_pc();
   end
   wait_sent(40);
   wait_issue_idle();
-  for (int p = 0; p < 2; p++) begin
-    if (!state_is_ia(state_of(pc_fold(pcs[p]), YD_ENG_STRIDE))) begin
-      fail($sformatf("PC %0d is %s on the stride engine before the copy", p,
-                     state_text(state_of(pc_fold(pcs[p]), YD_ENG_STRIDE))));
-    end
-  end
 
   // Run the copy at one record a cycle with no backpressure
   start = cycle;
@@ -586,7 +579,8 @@ task automatic test_stride_two_pc();
   for (int i = start_routed; i < routed_log.size(); i++) begin
     yd_route_t route;
     route = routed_log[i].routed.route;
-    if (!route.eng[YD_ENG_STRIDE].train || route.eng[YD_ENG_STRIDE].degree != BusCopyDegree) begin
+    if (!route.eng[YD_ENG_STRIDE].train || route.eng[YD_ENG_STRIDE].degree != BusCopyDegree ||
+        route.eng[YD_ENG_STRIDE].level != 0) begin
       fail($sformatf("demand of line %h in cycle %0d routed to stride with train %b degree %0d",
                      routed_log[i].routed.demand.line, routed_log[i].cycle,
                      route.eng[YD_ENG_STRIDE].train, route.eng[YD_ENG_STRIDE].degree));
@@ -729,9 +723,6 @@ task automatic test_stride_two_pc();
   for (int p = 0; p < 2; p++) begin
     if (seen[p] != expected[p].size()) begin
       fail($sformatf("PC %0d issued %0d lines, expected %0d", p, seen[p], expected[p].size()));
-    end
-    if (!state_is_ia(state_of(pc_fold(pcs[p]), YD_ENG_STRIDE))) begin
-      fail($sformatf("PC %0d left IA on the stride engine", p));
     end
   end
 
