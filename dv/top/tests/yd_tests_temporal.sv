@@ -78,14 +78,12 @@ always @(posedge clk) begin
   end
 end
 
-// The engine clock must run while the engine has work
-longint tp_edges_seen = 0;
+// The engine enable must be high in every cycle in which the engine has work
 always @(negedge clk) begin
   if (!in_reset && (u_dut.u_temporal_engine.busy_o === 1'b1 || u_md.outstanding_count() != 0) &&
-      tp_engine_edges == tp_edges_seen) begin
+      u_dut.engine_clk_en[YD_ENG_TEMPORAL] !== 1'b1) begin
     tp_clock_gaps++;
   end
-  tp_edges_seen = tp_engine_edges;
 end
 
 // Start a test with the responder and the checker at their defaults
@@ -210,7 +208,7 @@ task automatic tp_end();
     fail($sformatf("%0d requests and %0d injected responses, but %0d responses taken and %0d lost at reset",
                    u_md.requests, u_md.injected_responses, u_md.responses, u_md.lost_at_reset));
   end
-  if (tp_clock_gaps != 0) fail($sformatf("temporal clock stopped in %0d cycles with work pending",
+  if (tp_clock_gaps != 0) fail($sformatf("temporal engine enable low in %0d cycles with work pending",
                                          tp_clock_gaps));
   if (u_temporal_checker.errors != 0) begin
     fail($sformatf("temporal checker reported %0d errors", u_temporal_checker.errors));
@@ -237,10 +235,7 @@ task automatic tp_check_counter(int unsigned index, longint unsigned expected, s
   longint unsigned value;
   bit built;
   tp_counter(index, value, built);
-  if (!built) begin
-    note($sformatf("%s checked at the unit port only: the counter range is not built", what));
-    return;
-  end
+  if (!built) fail($sformatf("event counter %0d (%s) answers PSLVERR", index, what));
   note($sformatf("event counter %0d (%s) reads %0d, %0d seen", index, what, value, expected));
   if (value != expected) fail($sformatf("event counter %0d (%s) reads %0d, %0d seen", index, what,
                                         value, expected));
