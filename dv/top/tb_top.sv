@@ -776,11 +776,11 @@ module tb_top;
              i,
              cand_log[i].cycle,
              cand_log[i].cand.trigger,
-             cand_log[i].cand.offset,
+             int'(cand_log[i].cand.offset),
              cand_log[i].cand.level,
              cand_log[i].cand.pc_hash,
              expected[i].trigger,
-             expected[i].offset,
+             int'(expected[i].offset),
              expected[i].level,
              expected[i].pc_hash
              ));
