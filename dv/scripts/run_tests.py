@@ -23,7 +23,7 @@ SELECT = re.compile(os.environ.get("TESTS", ".*"))
 # Every build carries line, branch and cover-point counters, so that one run
 # serves both make test and make coverage
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Werror-IMPLICIT",
     "--x-assign", "unique", "--x-initial", "unique",
     "--coverage-line", "--coverage-user",
     "-Irtl/pkg", "rtl/lint.vlt",

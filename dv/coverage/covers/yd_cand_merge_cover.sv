@@ -12,20 +12,9 @@ module yd_cand_merge_cover
     input logic [YD_NUM_ENGINES-1:0] full_i,
     input logic [YD_NUM_ENGINES-1:0] pop_i,
     input logic [YD_NUM_ENGINES-1:0] fifo_drop_i,
-    input logic [YD_NUM_ENGINES-1:0] page_drop_i
+    input yd_degree_t stream_page_cut_i,
+    input yd_degree_t stride_page_cut_i
 );
-
-  logic small_page_drop;
-  logic huge_page_drop;
-
-  always_comb begin
-    small_page_drop = 1'b0;
-    huge_page_drop  = 1'b0;
-    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
-      small_page_drop |= page_drop_i[e] && !cand_i[e].huge;
-      huge_page_drop  |= page_drop_i[e] && cand_i[e].huge;
-    end
-  end
 
   // Candidate of every engine at its push
   stream_candidate_pushed:
@@ -48,9 +37,9 @@ module yd_cand_merge_cover
   full_fifo_arrival_on_pop:
   cover property (@(posedge clk_i) disable iff (!rst_ni) |(cand_valid_i & full_i & pop_i));
 
-  // Page drops on both page sizes
-  page_drop_4k: cover property (@(posedge clk_i) disable iff (!rst_ni) small_page_drop);
-  page_drop_2m: cover property (@(posedge clk_i) disable iff (!rst_ni) huge_page_drop);
+  // Lines cut at the page edge by each clamping engine
+  stream_page_cut: cover property (@(posedge clk_i) disable iff (!rst_ni) stream_page_cut_i != '0);
+  stride_page_cut: cover property (@(posedge clk_i) disable iff (!rst_ni) stride_page_cut_i != '0);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
@@ -63,5 +52,6 @@ bind yd_cand_merge yd_cand_merge_cover u_cover (
     .full_i      (full),
     .pop_i       (pop),
     .fifo_drop_i (fifo_drop),
-    .page_drop_i (page_drop)
+    .stream_page_cut_i(stream_page_cut_i),
+    .stride_page_cut_i(stride_page_cut_i)
 );
