@@ -2,7 +2,7 @@ Known issues
 ============
 
 This list holds every failing test, missed target, unbuilt feature and known
-weakness of release 1.0. Each line gives the reason. A failing test named here
+weakness of the release candidate. Each line gives the reason. A failing test named here
 is also listed in ``dv/known_failures.txt``, so it is reported as ``KNOWN``
 and does not fail ``make test``. No entry is a data corruption, a candidate
 lost outside a counted drop, or a hang.
@@ -19,17 +19,22 @@ Failing tests
    * - ``top_sample_lane_stress``
      - The test wants issue and confirmation reports in the same cycle on at
        least 5,000 of its 10,000 cycles, to stress both sample-table lanes.
-       With two stride PCs at one demand a cycle the candidate path falls
-       behind, dropped stride trainings restart the generated count, and
-       most demands arrive before their prefetch is filtered, so only about
-       1,000 cycles carry both reports. The scoreboard finds no count error.
-   * - ``top_sys_throttle``
-     - The test's own throttle model counts a feedback event in the cycle it
-       is sent. ``yd_pf`` registers the feedback ports on entry, so the
-       throttle counts the event a cycle later, and a THROTTLE_STATE read can
-       find one event fewer than the model expects.
-       ``top_sample_lane_ahead`` reaches both reports in the same cycle on
-       8,218 of 10,000 cycles with lines issued ahead, and passes.
+       With two stride PCs at one demand a cycle the candidate path (one
+       candidate a cycle) falls behind, and most demands arrive before their
+       prefetch is issued, so only about 1,260 cycles carry both reports. The
+       stride entries now train on every demand, but the candidate path's
+       rate is the same. The scoreboard finds no count error.
+       ``top_sample_lane_ahead`` reaches both reports in the same cycle with
+       lines issued ahead, and passes.
+   * - ``top_md_rsp_every_cycle``
+     - The test wants eight metadata accesses outstanding with responses at
+       the minimum latency. With responses held and records of the warm-up
+       lap one a cycle, only four are outstanding after 3,000 cycles. It is
+       not known whether the stimulus cannot reach eight at a latency of one
+       or the engine stops requesting. ``top_md_reset_midtraffic``, which
+       warms up the same way at a latency of four, reaches eight, and the
+       temporal unit test ``temporal_responses_every_cycle`` passes with
+       eight outstanding.
 
 Missed targets
 --------------
@@ -43,50 +48,49 @@ Missed targets
      - Reason
    * - Place and route of the whole block at 320 MHz, no negative setup or
        hold slack at WC and BC, every net routed, no DRC violation
-     - Setup met after clock tree synthesis (+1.18 ps at WC, attempt 2);
-       hold -259.7 ps at WC in global routing (attempt 1). Not routed.
-     - Two attempts were made on the release netlist (57,476 standard cells
-       and 46 macros after the floorplan step, ``make pnr``), and neither
-       reached detailed routing within its time. Attempt 1 used
-       ``syn/config.mk`` as committed. Clock tree synthesis balanced the
-       gated branches with 210 delay buffers, which took the insertion delay
-       to 1,004 ps at WC with 731 ps of setup skew. After clock tree
-       synthesis the worst setup slack was -62.08 ps at WC (total -961.75
-       ps), on the APB read data outputs (``u_regs.read_q`` to
-       ``prdata_o``), and the worst hold slack -563.68 ps at WC, on the
-       observation inputs into the intake's gated record register
-       (``obs_i`` to ``u_intake.demand_o``). The hold repair of global
-       routing had reached -259.7 ps after more than 100 minutes and was still running when the figures were taken. Attempt 2
-       turned the latency balancing off (``CTS_ARGS`` with
-       ``-no_insertion_delay``) and lowered ``CORE_UTILIZATION`` to 35,
-       because at 40 detailed placement could not place 353 tie cells at
-       the macro pins. Setup then met after clock tree synthesis (+1.18 ps
-       at WC), but hold fell to -570.80 ps at WC on the metadata response
-       data written straight into the temporal cache's register files
-       (``md_rsp_i`` to ``u_temporal_engine.u_cache``), which the repair
-       could not fix without breaking the 1 ps of setup on the same paths.
-       Peak memory stayed under 3 GB in both. The fixes are in the RTL:
-       register the metadata response data before the cache write, take the
-       observation record into ungated flops before the intake's gated
-       group, register the APB read data path, and avoid clock gates nested
-       under the engine gates so the tree is shallower.
+     - Setup met after clock tree synthesis, worst hold -578.5 ps before
+       repair (attempt 1). Not routed.
+     - See Whole-block layout below.
    * - ``.ci/run`` within half an hour on two cores
-     - 1,866 s (31.1 min)
-     - Measured on a clean clone with an empty HOME, restricted to two cores
-       (``taskset -c 0,1``, ``JOBS=2``), while two layout runs used the
-       other six cores. On all eight cores, with the same layouts running,
-       it took 1,248 s. It is under CI's limit of two hours. The largest
-       parts are the top-level testbench build with coverage (about 650 s),
-       ``make mutants`` (56 rows) and ``ib_release:cover`` (492 s), which is
-       the next place to save time.
+     - Not measured on two cores for this tree
+     - See the README's results table for the run that was made.
+
+Whole-block layout
+~~~~~~~~~~~~~~~~~~
+
+Two attempts were made after the clock tree was rebuilt with one gate
+level, both with ``make pnr`` and the committed configuration. Attempt 1
+took the committed port latencies (early 70 ps, late 450 ps). Clock tree
+synthesis balanced the tree with 127 delay buffers, and the tree's sinks
+came out between 503.1 and 740.5 ps at WC and between 338.5 and 510.6 ps at
+BC (placement parasitics, from a copy of the run with timing repair
+skipped). The late latency of 450 ps is below the tree, so the port setup
+checks of that attempt were optimistic, and the early latency of 70 ps left
+4,730 endpoints short of hold, the worst by 578.5 ps (the metadata response
+register). Hold repair inserted 14,198 buffers and stopped at the flow's
+buffer limit (RSZ-0060) in clock tree synthesis. Setup had no violation.
+
+Attempt 2 took port latencies that bracket the tree of attempt 1 (early
+300 ps, late 800 ps) and was still running when these figures were
+recorded, so no result of it is claimed here.
+
+The cause is the spread of the tree across the two corners. One SDC serves
+both corners, so the early latency must lie below the shortest sink at BC
+and the late latency above the longest at WC. Every input is then checked
+for hold from a launch near 300 ps to a capture near 740 ps at WC, and
+every output from its own flop to a capture at 800 ps at BC, which asks
+for about 400 ps of delay on each of some 1,400 port bits. The next step is
+a shallower tree (no latency balancing into the gated branches, the port
+registers near the clock root) rather than more hold buffers. Peak memory
+stayed under 3 GB.
 
 Units over their guide shares
 -----------------------------
 
-The block meets its budget of 60,000 standard cells (55,839 flat in
+The block meets its budget of 60,000 standard cells (58,461 flat in
 ``make synth``), and the shares of the architecture are a guide. These units
-are still over their shares in the hierarchical run of ``make synth``, whose
-total (60,011) is higher than the flat figure because it optimizes each unit
+are over their shares in the hierarchical run of ``make synth``, whose total
+(63,335) is higher than the flat figure because it optimizes each unit
 alone.
 
 .. list-table::
@@ -97,33 +101,36 @@ alone.
      - Standard cells
      - Share
      - What is left
+   * - Temporal engine
+     - 9,707
+     - 5,500
+     - The two 512-bit metadata data paths, now with a 516-bit response
+       register and a 512-bit write data register in front of the port.
    * - Sample table
-     - 8,044
+     - 8,052
      - 6,000
      - The counter banks: three readers each pick between two banks, a
        forward register and a pending clear for a 64-bit word.
-   * - Temporal engine
-     - 7,821
-     - 5,500
-     - The two 512-bit metadata data paths and the walk's registers.
    * - Spatial engine
-     - 7,601
+     - 8,006
      - 4,500
      - 32 region tags compared in gated flops, 128 shared row valid flops
-       with their zero-fill writes, and the two-job generation buffer. A
-       clear sweep of the pattern history would save about 1,100 cells, but
-       would drop spatial training for 128 cycles after every reset and
-       lengthen every flush, so it was not taken.
+       with their zero-fill writes, the two-job generation buffer and the
+       hold multiplexers of the conflict buffer.
    * - Registers, counters, throttle, flush
-     - 4,537
+     - 4,748
      - 4,000
-     - The 32 pre-counters and the throttle's 8 x 8 product, which clock
-       gates do not reduce.
+     - The 32 pre-counters, the throttle's 8 x 8 product and the registered
+       APB inputs and response.
    * - Candidate merge
-     - 3,200
+     - 3,480
      - 3,000
-     - The 16 FIFO slots and the one-hot pick over 16 slots and four
-       arrivals.
+     - The 20 FIFO slots (a fifth slot per engine lets the free slot load
+       on every arrival) and the one-hot pick.
+   * - Stream engine
+     - 4,592
+     - 4,500
+     - The one-hot next victim kept in flops for the tag gate enables.
 
 Known weaknesses
 ----------------
@@ -131,13 +138,13 @@ Known weaknesses
 Design
 ~~~~~~
 
-- The stride engine's generation buffer covers one PC at one demand a cycle.
-  Two or more PCs at full rate and high degree can drop training in steady
-  state. A dropped training makes the next demand of that PC look like a
-  stride change, which restarts its generated count and re-sends lines that
-  the sandbox then filters. Two PCs alternating every cycle in a copy loop
-  fall behind in the same way: every prefetch meets its demand while still
-  pinned, nothing is confirmed, and both PCs end blocked after one epoch.
+- Two stride PCs at one demand a cycle load the candidate path (one
+  candidate a cycle) to its full rate, so the backlog of every page start
+  never drains. The stride entries keep training, and the lines of a dropped
+  generation job are made up by the next demand of the PC, but many
+  prefetches issue after their demand, and the epoch verdicts then take the
+  PCs out of IA (``top_copy_loop`` at gap 0, ``top_stride_two_pc`` in
+  allocation mode).
 - A demand whose confirmation compare falls in the issue-handshake cycle of
   its line sees the entry still pinned. It marks the entry used and counts
   nothing, so that prefetch is never counted as confirmed. Changing the
@@ -151,29 +158,24 @@ Design
   half of its destination candidates as false duplicates.
 - The temporal engine's training is port-limited by design. In
   ``top_throughput`` (one record a cycle, every engine training) it drops
-  about 43,000 of 93,000 demands, which the event counters report as its
+  about 50,700 of 93,500 demands, which the event counters report as its
   training drops.
 - In the trace set the list kernel, an index-chasing loop over pages that no
-  engine but the temporal one serves, makes about 1% more table accesses
-  with allocation than in bypass, and the gather kernel only about 23% fewer
+  engine but the temporal one serves, makes about 1% fewer table accesses
+  with allocation than in bypass, and the gather kernel about 21% fewer
   (finding O4). The mixed-set target holds.
 - The merge no longer checks that a candidate lies in its trigger's page. A
   clamp fault in an engine would form a wrong line, which only the
   simulation assertions (``cand_within_page`` in the merge, ``CAND_PAGE`` in
   the scoreboard) would see.
-- The units rely on a same-cycle read and write of one register-file address
-  returning the old word. The ASAP7 register files are abstract macros whose
-  views state no such rule, so the rule rests on the behavioural model of
-  ``yd_ram_1r1w`` and the gate-level test models.
 - The sandbox's replacement trees and the temporal engine's line states and
   map sit in register files with no reset. The trees are written in full
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
-- The enables of the temporal record and walk trigger fields come from the
-  record stage's completion. They are not as shallow as the clocking rule
-  asks, and are covered only by the timing of the clock-gate enable pins.
-- The gated flop groups of the merge and the evaluator have no hold
-  assertion.
+- The APB input flops have no reset and load during reset, so that a setup
+  phase in the last cycle of reset or an access held through reset is taken
+  in the first cycle after it. A master that drops such a transfer at reset
+  must leave the bus idle before the last cycle of reset.
 - With ``test_en_i`` high outside reset every gated group loads new data
   each cycle, and the spatial engine's one-hot order assertion fires. Scan
   mode is not a functional mode, and only the register block and the
@@ -207,6 +209,22 @@ Verification
 - ``make gls`` runs one directed stride test with zero-delay cells (100 ps on
   flop outputs) and no timing checks. No unit netlist is simulated at gate
   level.
-- The ports are timed against a virtual clock whose source latency is an
-  assumed figure, which must be replaced by the real insertion delay of the
-  clock tree at integration.
+- At power-on the testbench holds ``rst_ni`` low from 1 ns and gives the
+  first clock edge at 5 ns. Verilator starts the reset synchronizer's flops
+  at random values, so when they start low no falling edge reaches the
+  flops behind them, and ``pready_o`` and ``prdata_o`` show their random
+  start values until the first edge applies the reset. The flops have
+  asynchronous resets, which act at once on silicon and in the gate-level
+  run, so this is a simulation effect, and the testbench's reset check
+  skips that first edge.
+- ``top_stride_two_pc`` runs in allocation bypass. At one record a cycle
+  from two stride PCs, generation falls behind at every page start, many
+  prefetches issue after their demand, and the epoch verdicts take the PCs
+  out of IA, which the specification allows. The test checks the training
+  of every demand, the order of each PC's lines and the counted generation
+  drops, but not that both PCs stay aggressive.
+- The spatial engine's entry, recency and waiting-job gate enables pass
+  through the drop decision after the pattern read, about a dozen gates
+  after its flops. They come from flops, but are deeper than the few gates
+  that the clocking rule aims at, and only the clock-gate timing checks
+  cover them.

@@ -26,13 +26,18 @@ Dynamic Request Allocation Improves Prefetching Efficiency" (sections 3.1 to
  APB4 <--> registers, 32 event counters;  ASID flush controller;  clock gates
 ```
 
-## Release 1.0
+## Status
 
-This is release 1.0. Every unit of the design specification is built and
-runs inside `yd_pf`, and no port or unit is tied off. The block is 55,839
-standard cells after synthesis, within its budget of 60,000. The misses of
-the release are listed under Known issues below and in full in
-`doc/known_issues.rst`.
+This tree is a release candidate for 1.0, and its layout sign-off is open.
+Every unit of the design specification is built and runs inside `yd_pf`,
+and no port or unit is tied off. The clock tree has one gate level, every
+output of `yd_pf` comes from a flop, and no combinational path joins an
+input port to an output port (`make elab` checks both). The block is 58,461
+standard cells after synthesis, within its budget of 60,000. Neither
+whole-block layout attempt closed, and the unit-by-unit layout that the
+requirements allow past 40,000 cells has not passed for every unit, so the
+block is not released. The misses are listed under Known issues below and
+in full in `doc/known_issues.rst`.
 
 ## Features
 
@@ -49,8 +54,9 @@ the release are listed under Known issues below and in full in
   divider-free evaluator that takes its thresholds with each snapshot.
 - Stream engine with 32 trackers over 4 KB or 2 MB regions and a frontier
   that moves with the degree.
-- Stride engine with 128 entries in a register file, generation of new lines
-  only, and forwarding past the register file.
+- Stride engine with 128 entries in a register file, training on every
+  routed demand at one record a cycle, generation of new lines only, and
+  forwarding past the register file.
 - One page clamp shared by the stream and stride engines, with the lines it
   cuts counted in PAGE_DROP.
 - Spatial engine with a 32-entry accumulation table over 2 KB regions and a
@@ -67,9 +73,15 @@ the release are listed under Known issues below and in full in
 - Prefetch queue of 32 entries with its payload in register files, issuing
   the oldest of the highest level, dropping the oldest when full, with the
   fill level chosen from the congestion level.
-- Feedback throttle with per-engine degree caps, 32 event counters of 48
-  bits, and clock gates on every engine and on the flop groups that share a
-  write enable (`doc/units/clock_gating.rst`).
+- Feedback throttle with per-engine degree caps, and 32 event counters of 48
+  bits read through APB4 with one wait state, two for a counter.
+- One level of clock gates on the flop groups that share a write enable,
+  with every enable taken from flops, each engine's enable ANDed into its
+  groups' enables (`doc/units/clock_gating.rst`).
+- Registered boundary: the APB, feedback and metadata response inputs are
+  registered on entry, and every output comes from a flop.
+- No unit uses the word of a register-file read whose address is written in
+  the same cycle. The simulation models return X for such a read.
 
 Tie `test_en_i` low in functional use. When it is high, every clock gate is
 open and `rst_ni` bypasses the reset synchronizer.
@@ -79,7 +91,7 @@ open and `rst_ni` bypasses the reset synchronizer.
 | command | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
-| `make elab` | Yosys reads the synthesis build and checks for latches, loops and bad nets |
+| `make elab` | Yosys reads the synthesis build and checks for latches, loops and bad nets, a combinational path from an input port to an output port, and a clock gate not clocked by `clk_i` |
 | `make test` | every unit testbench and the top-level tests, from random initial state with assertions on, built with coverage counters |
 | `make coverage` | merges the coverage that `make test` wrote for the files of `rtl/yd_pf.f`, prints line and branch totals with and without `dv/coverage/exclusions.txt` and every cover point, and fails below 90% or on a cover point never hit |
 | `make formal` | the seven SymbiYosys proofs and six covers of `dv/formal` in one run |
