@@ -262,6 +262,22 @@ word from elsewhere as follows, so no collided word is ever used.
 
 No close ever writes a valid slot, so the row of a waiting head never changes.
 
+Read collisions happen in every register file of the unit, and the unit
+forwards every one whose word it needs:
+
+* a count copy of bank *b*, when a reader reads the entry that lane *b*
+  writes in the same cycle. The entry's latest bank is then *b*, and the
+  forward register of bank *b* holds the written word, so the read word is
+  never used. A collision in the other bank's copy is not selected either.
+* ``u_demand_state``, when the demand in *n*\+1 reads the entry that the
+  demand in *n*\+2 writes (back-to-back demands of one entry). The demand
+  state forward register supplies the word.
+* ``u_slot_counts``, when a close is written into slot 0 of an emptying
+  queue, which is the row read for the next head. The push register supplies
+  the word.
+
+A read of an entry with a pending clear may also collide, and reads as zero.
+
 Assertions
 ~~~~~~~~~~
 
@@ -329,7 +345,7 @@ free slot, which is not read until a close makes it valid.
 Cost
 ~~~~
 
-Unit synthesis (``syn/run_synth.sh`` with ``YD_TOP`` set to the unit) gives the
+Unit synthesis (``syn/run_synth.sh`` with ``YD_TOP`` set to the unit) gave the
 figures below, against a share of 6,000 for the whole sample table, which is
 still 1,319 cells over. Each lookup picks the four tags of a set with a one-hot
 AND-OR, which took a lookup from 988 to 662 cells. The counter banks are the
@@ -338,7 +354,9 @@ and a pending clear for 64 bits, and two lanes halve and increment a whole
 word. The worst register-to-register setup slack of ``yd_sample_table`` is
 1,727.4 ps at 320 MHz at the slow corner, and the worst path overall has
 177.6 ps. Each unit row was measured on that unit alone, so the rows do not add
-up to the total exactly.
+up to the total exactly. These runs were made while the lane payloads sat
+behind gates opened by the lane valid and the queue gates opened for a close,
+and they have not been repeated.
 
 .. list-table:: Standard cells of the sample table
    :header-rows: 1

@@ -29,8 +29,8 @@ offset and pattern bank from that lookup.
      - Free-running block clock and the block reset
    * - ``clk_en_i``
      - in
-     - Engine enable from ``yd_pf``, which opens every clock gate of the
-       engine
+     - Engine enable from ``yd_pf``, which every clock gate of the engine
+       needs to open
    * - ``test_en_i``
      - in
      - Scan enable, which forces every storage clock gate open
@@ -57,7 +57,7 @@ offset and pattern bank from that lookup.
      - Table reads and writes in the cycle, 0 to 5
    * - ``busy_o``
      - out
-     - Work pending, which holds the engine clock gate open
+     - Work pending, which holds the engine enable high
 
 Structure
 ~~~~~~~~~
@@ -273,10 +273,8 @@ drops no update once its own updates fill the buffer.
 Register file collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A register file gives an undefined word for a read of the address that is
-written in the same cycle. Four such collisions can happen in the engine.
-Only the first two deliver a word that is used, and neither of them is
-allowed to use the undefined word.
+Four read collisions can happen in the engine. Only the first two deliver
+a word that is used, and neither of them uses the undefined word.
 
 .. list-table:: Register file collisions
    :header-rows: 1
@@ -488,6 +486,6 @@ row in the write cycle of its update and checks the candidates against the
 counters as they stood before the write.
 
 Unit synthesis of ``yd_spatial_engine`` (``YD_TOP=yd_spatial_engine`` with
-``syn/run_synth.sh``) gives 7,178 standard cells and 5 register file
-macros, with a worst register to register slack of 1,648 ps at
-320 MHz at the slow corner.
+``syn/run_synth.sh``) gives 7,519 standard cells with 1,305 flops and 70
+clock gates, and 5 register file macros, with a worst register to register
+slack of 1,729 ps at 320 MHz at the slow corner.

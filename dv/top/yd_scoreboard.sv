@@ -1251,6 +1251,8 @@ module yd_scoreboard
       if (release_edges < 2) begin
         // still in reset at the first two edges after release
         release_edges++;
+        fb_unused_q = '0;
+        fb_late_q = '0;
       end else if (enabled) begin
         yd_sample_out_t sample_out;
         yd_lookup_t lookup;
