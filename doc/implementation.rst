@@ -185,7 +185,8 @@ Synthesis results
 -----------------
 
 The synthesis figures of the whole block come from the flat run of
-``make synth`` on release 1.0.
+``make synth`` on this tree, with the clock tree of one gate level and the
+registered port boundary.
 
 .. list-table:: Cells of the flat netlist (``make synth``)
    :header-rows: 1
@@ -195,25 +196,26 @@ The synthesis figures of the whole block come from the flat run of
      - Count
      - Note
    * - Standard cells
-     - 55,839
+     - 58,461
      - The target is at most 60,000.
    * - Register file macros
      - 46
      - 11 ``fakeregfile_32x46``, 30 ``fakeregfile_64x64``, 5
        ``fakeregfile_128x64``
    * - Flops
-     - 9,227
-     - 2,861 ``DFFASRHQNx1`` with reset, 6,366 ``DFFHQx4`` without
+     - 10,727
+     - 2,944 ``DFFASRHQNx1`` with reset, 7,783 ``DFFHQx4`` without
    * - Clock gates
-     - 300
-     - ``ICGx1``
+     - 306
+     - ``ICGx1``, every one clocked by ``clk_i`` (``make elab``)
    * - Buffers
-     - 4,445
-     - 4,408 of them ``BUFx2``
+     - 4,580
+     - 4,556 of them ``BUFx2``
    * - Standard cells after the floorplan step
      - 57,476
-     - 4,445 buffers removed and 6,084 tie cells added (``make pnr``,
-       ``2_1_floorplan`` metrics)
+     - Release 1.0 netlist before this change (55,839 cells): 4,445 buffers
+       removed and 6,084 tie cells added (``make pnr``, ``2_1_floorplan``
+       metrics). Not taken again for this netlist.
 
 The ``BUFx2`` cells are the fanout trees that ABC builds in the ``buffer``
 steps of the flow's mapping script (``abc_speed.script``). In the 85,052-cell
@@ -248,12 +250,50 @@ kept in ``yd_run.txt`` in the folder. The flow reruns any step whose inputs
 changed since the layout was made, so to report an existing layout you set
 ``YD_PNR_REPORT_ONLY=1``, which runs the report script alone.
 
-The whole block fits the machine easily: its layout stayed under 3 GB of
-memory through global routing. It has not closed timing. Two attempts on the
-release netlist stopped on hold violations at input paths before detailed
-routing, and ``doc/known_issues.rst`` gives their figures and the RTL changes
-that they call for. The two units below were placed and routed alone to prove
-the flow and the sign-off report end to end.
+The whole block fits the machine easily: its layouts stayed under 3 GB of
+memory. It has not closed timing. Two attempts were made after the clock
+tree was rebuilt with one gate level.
+
+.. list-table:: Whole-block attempts (``make pnr``)
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Figure
+     - Attempt 1
+     - Attempt 2
+   * - Port latencies (early, late)
+     - 70 ps, 450 ps (committed)
+     - 300 ps, 800 ps (``YD_IO_LATENCY_EARLY``, ``YD_IO_LATENCY_LATE``)
+   * - Cells after synthesis (flow's report, macros included)
+     - 58,507
+     - 58,507
+   * - Clock tree after clock tree synthesis, WC
+     - 503.1 to 740.5 ps (237.4 ps skew)
+     - Not measured (the step stopped before it wrote the tree)
+   * - Clock tree after clock tree synthesis, BC
+     - 338.5 to 510.6 ps (172.2 ps skew)
+     - Not measured
+   * - Outcome
+     - Stopped in clock tree synthesis. 4,730 endpoints short of hold, the
+       worst by 578.5 ps (the metadata response register), and hold repair
+       reached the flow's buffer limit (RSZ-0060) after 14,198 buffers.
+       The worst hold slack after repair was -268.7 ps (total -113,219 ps).
+       No setup violation.
+     - Stopped in clock tree synthesis. 3,553 endpoints short of hold, the
+       worst by 459.4 ps (total -305,587 ps), and hold repair reached the
+       flow's buffer limit after 14,198 buffers with -245.8 ps left (total
+       -134,014 ps). No setup violation.
+
+Attempt 1 ran on the tree before the last collision fixes of the spatial,
+stride and stream engines, and attempt 2 on the tree of ``make synth``
+above. The tree figures of attempt 1 come from a copy of its placement with the
+clock tree step rerun without timing repair (``SKIP_CTS_REPAIR_TIMING=1``)
+and reported with ``report_clock_latency`` at both corners on placement
+parasitics. The late latency of attempt 1 lies below that tree, so its port
+setup checks were optimistic as well. ``doc/known_issues.rst`` gives the cause
+and the next step. An earlier run with 90 ps and 400 ps was stopped in global
+placement, before clock tree synthesis, once attempt 1 had shown that 400 ps
+lies below its tree.
 
 Sign-off report
 ~~~~~~~~~~~~~~~

@@ -48,8 +48,8 @@ Missed targets
      - Reason
    * - Place and route of the whole block at 320 MHz, no negative setup or
        hold slack at WC and BC, every net routed, no DRC violation
-     - Setup met after clock tree synthesis, worst hold -578.5 ps before
-       repair (attempt 1). Not routed.
+     - Setup met after clock tree synthesis. Worst hold -245.8 ps after
+       14,198 hold buffers (attempt 2). Not routed.
      - See Whole-block layout below.
    * - ``.ci/run`` within half an hour on two cores
      - Not measured on two cores for this tree
@@ -71,8 +71,10 @@ register). Hold repair inserted 14,198 buffers and stopped at the flow's
 buffer limit (RSZ-0060) in clock tree synthesis. Setup had no violation.
 
 Attempt 2 took port latencies that bracket the tree of attempt 1 (early
-300 ps, late 800 ps) and was still running when these figures were
-recorded, so no result of it is claimed here.
+300 ps, late 800 ps). It also stopped in clock tree synthesis: 3,553
+endpoints were short of hold, the worst by 459.4 ps, and hold repair reached
+the buffer limit after 14,198 buffers with -245.8 ps left. Neither attempt
+had a setup violation, and neither reached routing.
 
 The cause is the spread of the tree across the two corners. One SDC serves
 both corners, so the early latency must lie below the shortest sink at BC

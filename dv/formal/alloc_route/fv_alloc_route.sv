@@ -120,6 +120,27 @@ module fv_alloc_route
 
   // The two state copies agree on every live entry, and the lookup reads the
   // states the table holds
+  // The table's registered read-ahead holds the demand of this cycle, and the
+  // record register in front of the table is reset, so no demand comes from
+  // the reset cycle. Nor does an evaluation result.
+  always_comb begin
+    if (!rst_ni) begin
+      assume (!demand_early_i.valid);
+      assume (!eval_early_i.valid);
+    end
+  end
+
+  // Every set's ages stay a permutation of its ways, so a set has one oldest
+  // way, which is the only one whose tag gate opens
+  alloc_ages_permuted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.ages_permuted);
+
+  read_ahead_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (u_dut.next_valid_q == demand_i.valid)
+    && (!demand_i.valid || (u_dut.next_set_q == demand_i.pc_hash[YD_ALLOC_SET_W-1:0]))
+    && (!eval_result_i.valid || u_dut.eval_next_valid_q));
+
   state_copies_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.copies_agree);
   update_reads_states :

@@ -246,6 +246,27 @@ module fv_dead_reset
 
   // The two state copies agree on every live entry, and both reads return the
   // states the table holds
+  // The table's registered read-ahead holds the demand of this cycle, and the
+  // record register in front of the table is reset, so no demand comes from
+  // the reset cycle. Nor does an evaluation result.
+  always_comb begin
+    if (!rst_ni) begin
+      assume (!demand_early_i.valid);
+      assume (!eval_early_i.valid);
+    end
+  end
+
+  // Every set's ages stay a permutation of its ways, so a set has one oldest
+  // way, which is the only one whose tag gate opens
+  alloc_ages_permuted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_alloc_table.ages_permuted);
+
+  read_ahead_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (u_alloc_table.next_valid_q == demand_i.valid)
+    && (!demand_i.valid || (u_alloc_table.next_set_q == demand_i.pc_hash[YD_ALLOC_SET_W-1:0]))
+    && (!eval_result_i.valid || u_alloc_table.eval_next_valid_q));
+
   state_copies_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_alloc_table.copies_agree);
   lookup_reads_states :

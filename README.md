@@ -125,62 +125,67 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| standard cells after synthesis | at most 60,000 | 55,839 flat, with 46 register file macros, 9,227 flops, 300 clock gates and 4,445 buffers (4,408 BUFx2) | `make synth` |
-| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | +506.0 ps input to register, +529.0 ps port to port, +1,338.6 ps register to register, before placement | `make synth` |
-| place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not closed after two attempts: setup met after clock tree synthesis (+1.18 ps at WC), hold -259.7 ps at WC at best, and neither attempt reached detailed routing (see the known issues) | `make pnr` |
-| place and route of single units | as above | `yd_epoch_eval` and `yd_intake` pass the sign-off report (every net routed, no DRC violation, no negative slack at WC and BC) | `YD_TOP=<unit> make pnr` |
-| layout memory of the whole block | within the machine's 24 GB | under 3 GB peak through global routing, 57,476 standard cells and 46 macros after the floorplan step | `make pnr` |
-| gate-level simulation | control outputs known after reset, one top-level test passes | control outputs known from the first cycle after reset, `gls_stride_aggressive` passes on the netlist of `make synth` (59 prefetches in order at their cycles, ISSUED1 and CONFIRMED1 as expected) | `make gls` |
-| table activity, allocated against bypass, mixed trace set | at least 35% lower | 55.1% lower (5,684.1 against 12,670.8 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
-| table activity per kernel | reported | copy 85.5%, column 82.3%, gather 21.2% lower, list 0.9% higher, mixed 55.5% lower | `make test` (`top_trace_activity`) |
+| standard cells after synthesis | at most 60,000 | 58,461 flat, with 46 register file macros, 10,727 flops, 306 clock gates and 4,580 buffers (4,556 BUFx2) | `make synth` |
+| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | +304.6 ps input to register, +2,012.1 ps register to output, +1,288.6 ps register to register, before placement; no path from an input port to an output port | `make synth`, `make elab` |
+| place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not closed after two attempts: attempt 1 stopped in clock tree synthesis with hold 578.5 ps short at worst and the hold buffer limit reached; attempt 2, with port latencies that bracket that tree, stopped there too with hold 245.8 ps short after 14,198 buffers; setup met in both (see the known issues) | `make pnr` |
+| place and route of single units | as above, every unit | UNIT_RESULTS | `YD_TOP=<unit> make pnr` |
+| layout memory of the whole block | within the machine's 24 GB | 1.4 GB peak through clock tree synthesis (attempt 1) | `make pnr` |
+| gate-level simulation | control outputs known after reset, one top-level test passes | control outputs X before reset and known from the first cycle after it, `gls_stride_aggressive` passes on the netlist of `make synth` (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked) | `make gls` |
+| table activity, allocated against bypass, mixed trace set | at least 35% lower | 55.2% lower (5,575.4 against 12,438.2 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
+| table activity per kernel | reported | copy 85.2%, column 82.3%, gather 21.1%, list 1.1%, mixed 55.4% lower | `make test` (`top_trace_activity`) |
 | confirmed over issued, mixed trace set | at least 0.55 | 0.916 allocated (0.480 in bypass) | `make test` (`top_trace_quality`) |
-| bypass-covered L2 demand misses also covered with allocation | at least 90% | 93.3% (12,554 of 13,461) | `make test` (`top_trace_quality`) |
-| records accepted, one a cycle for 100,000 cycles, every engine present | none dropped by intake | 100,000 records in 100,000 cycles, none dropped by intake (6,978 repeats suppressed; training drops: stream 567, stride 81, spatial 1, temporal 39,518) | `make test` (`top_throughput`) |
-| first stride prefetch of an aggressive PC | by cycle n+6 | n+6 for isolated, steady-state and back-to-back triggers, and with lower-level entries waiting in the queue | `make test` (`top_latency`, `top_queue_latency_waiting`) |
-| line and branch coverage of the shipped RTL | at least 90% | lines 99.1% (2,524 of 2,548), branches 95.6% (723 of 756) without exclusions; 99.8% and 97.8% with the 20 lines and 17 arms of `dv/coverage/exclusions.txt`; 203 of 203 cover points hit | `make coverage` |
-| formal properties | proved at small sizes | all seven proved and all six covers reached in one run, the queue at 8 entries (see `doc/formal.rst`) | `make formal` |
-| mutants | 30 drawn, at most two waived | 56 rows: 54 killed, m50 and m58 waived (reset values that no logic reads) | `make mutants` |
-| `.ci/run` time on a clean clone with an empty HOME | half an hour on two cores, two hours at most | 1,866 s (31.1 min) on two cores (`taskset -c 0,1`, `JOBS=2`); 1,248 s (20.8 min) on all eight cores with the same two layouts running | `.ci/run` |
+| bypass-covered L2 demand misses also covered with allocation | at least 90% | 93.3% (12,554 of the 13,462 misses that bypass covers) | `make test` (`top_trace_quality`) |
+| records accepted, one a cycle for 100,000 cycles, every engine present | none dropped by intake | 100,000 records in 100,000 cycles, none dropped by intake (6,448 repeats suppressed; training drops: stream 490, stride 51 generation jobs, spatial 10, temporal 50,697) | `make test` (`top_throughput`) |
+| first stride prefetch of an aggressive PC | by cycle n+6 | n+6 for isolated, steady-state and back-to-back triggers, with lower-level entries waiting in the queue, and after the stride engine idled for 200 to 2,000 cycles | `make test` (`top_latency`, `top_queue_latency_waiting`, `top_latency_idle`) |
+| line and branch coverage of the shipped RTL | at least 90% | lines 99.1% (2,662 of 2,687), branches 95.9% (777 of 810) without exclusions; 99.8% and 98.0% with the 20 lines and 17 arms of `dv/coverage/exclusions.txt`; 211 of 211 cover points hit | `make coverage` |
+| formal properties | proved at small sizes | FORMAL_RESULT | `make formal` |
+| mutants | 30 drawn, at most two waived | 71 rows: 67 killed, m70 and m74 proved equivalent, m50 and m58 waived (reset values that no logic reads) | `make mutants` |
+| `.ci/run` time on a clean clone with an empty HOME | half an hour on two cores, two hours at most | CI_RESULT | `.ci/run` |
 
 Per-unit standard cells from the hierarchical run of `make synth` (the shares
 are a guide; the flat total binds):
 
 | unit | standard cells | share |
 |---|---|---|
-| sample table | 8,044 | 6,000 |
-| temporal engine | 7,821 | 5,500 |
-| spatial engine | 7,601 | 4,500 |
-| allocation table | 6,579 | 12,000 |
-| sandbox | 6,163 | 7,000 |
-| prefetch queue | 4,486 | 5,000 |
-| stream engine | 4,389 | 4,500 |
-| registers, counters, throttle, flush | 4,537 | 4,000 |
-| stride engine | 3,365 | 3,500 |
-| candidate merge | 3,200 | 3,000 |
-| intake | 2,375 | 3,500 |
-| epoch evaluator | 1,329 | 1,500 |
-| top-level glue | 122 | |
-| hierarchical total | 60,011 | 60,000 |
+| temporal engine | 9,707 | 5,500 |
+| sample table | 8,052 | 6,000 |
+| spatial engine | 8,006 | 4,500 |
+| allocation table | 6,708 | 12,000 |
+| sandbox | 6,101 | 7,000 |
+| prefetch queue | 4,656 | 5,000 |
+| stream engine | 4,592 | 4,500 |
+| registers, counters, throttle, flush | 4,748 | 4,000 |
+| candidate merge | 3,480 | 3,000 |
+| stride engine | 3,384 | 3,500 |
+| intake | 2,380 | 3,500 |
+| epoch evaluator | 1,293 | 1,500 |
+| top-level glue | 228 | |
+| hierarchical total | 63,335 | 60,000 |
 
-The hierarchical run optimizes each unit alone and ends 11 cells above the
-budget, while the flat netlist that is laid out is 55,839.
+The hierarchical run optimizes each unit alone and ends 3,335 cells above
+the budget, while the flat netlist that is laid out is 58,461.
 
 The figures of `make test` come from seed 1 of each test.
 
 ## Known issues
 
-- Layout of the whole block at 320 MHz does not close: both attempts stop
-  with hold violations on input paths (the best hold slack at WC is -259.7 ps). The fixes named in the
-  known issues are RTL changes for the next release.
-- `top_sample_lane_stress` fails its own traffic threshold; the scoreboard
+- The layout sign-off is open. Neither whole-block attempt closed: with one
+  SDC for both corners, the port latencies that bracket the clock tree (503
+  to 740 ps at WC, 338 to 511 ps at BC) ask for about 400 ps of hold delay
+  on every port bit, and hold repair reached the flow's buffer limit. The
+  unit-by-unit sign-off UNIT_SIGNOFF_SHORT.
+- `top_sample_lane_stress` fails its own traffic threshold, because two
+  stride PCs at one demand a cycle fill the candidate path. The scoreboard
   finds no count error.
-- `.ci/run` takes 31 min on two cores, a minute past the half-hour aim.
-- Five units are over their guide shares while the block is within its
+- `top_md_rsp_every_cycle` reaches four metadata accesses outstanding, not
+  eight, and the cause is not yet known.
+- CI_SHORT
+- Six units are over their guide shares while the block is within its
   budget.
-- Further weaknesses of the design and of the tests (a confirmation lost in
-  the issue-handshake cycle, sandbox tag aliasing above line bit 39, stride
-  training drops with several PCs at full rate, and the limits of the
-  proofs and of the gate-level test).
+- Further weaknesses of the design and of the tests (two stride PCs at full
+  rate leave IA through their verdicts, a confirmation lost in the
+  issue-handshake cycle, sandbox tag aliasing above line bit 39, and the
+  limits of the proofs and of the gate-level test).
 
 Every failing test, missed target and known weakness is listed with its
 reason in `doc/known_issues.rst`.
