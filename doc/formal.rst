@@ -75,7 +75,7 @@ shows the property's trigger can be reached, with the depth given below.
        bit *e* clear, both on ``lookup_route_o`` and on ``routed_o``.
      - ``yd_alloc_table``
      - 4
-     - yices, 600 s
+     - bitwuzla, 600 s
    * - ``eval_verdict:verdict``
      - Each result carries, per engine, the verdict of the exact comparison
        of its snapshot's counts with the PB and DB of the cycle the snapshot
@@ -237,6 +237,15 @@ does, drive the read-ahead ports from them and register them into the table,
 and ``ib_release`` does the same for the demand. ``yd_formal_defs.svh`` defines
 ``YD_ONE_CLOCK``, under which the units read each clock gate as an enable of
 the flops behind it, so the proofs keep one clock.
+
+The allocation table opens its tag, age and valid gates from a registered
+copy of the record valid and set, and only the oldest way's tag gate opens.
+The three proofs of the table therefore also prove, as induction helpers,
+that the registered copy holds the demand of the cycle (the wrappers assume
+no demand and no result in the reset cycle, as the reset record register of
+the intake gives) and that every set's ages stay a permutation of its ways.
+With these helpers ``alloc_route:prove`` passed in 43 s with Bitwuzla and in
+372 s with Yices on a loaded machine, so it now runs on Bitwuzla.
 
 Queue size
 ~~~~~~~~~~
