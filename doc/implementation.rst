@@ -449,6 +449,294 @@ work folder. Run 2 set the figures from that tree with about 19 ps of margin
 below and 37 ps above. The routed tree stayed within them, and the sign-off
 report printed the tree beside the figures and passed.
 
+Unit-by-unit sign-off
+~~~~~~~~~~~~~~~~~~~~~
+
+Every unit of ``yd_pf`` is placed and routed alone with ``YD_TOP=<unit>
+make pnr``, from the configuration and constraints as committed. The figures
+below were obtained on the RTL of commit ``7541f46``. Each run used one
+thread (``NUM_CORES=1``), and at most three ran at a time on a machine shared
+with two whole-block layouts and several simulations, so the run times are
+long.
+
+Each unit gets its own port latencies from two runs in separate work
+folders.
+
+1. A clock tree pass stops at the flow's ``cts`` target with
+   ``SKIP_CTS_REPAIR_TIMING=1`` and port latencies of 60 and 220 ps. A
+   hook given in ``POST_CTS_TCL`` then measures the shortest and longest
+   sink insertion delay of ``clk`` at WC and BC on placement parasitics,
+   with the clock tree procedure of ``syn/report_corners.tcl``. The hook is
+   not kept in the repository.
+2. The full run sets ``YD_IO_LATENCY_EARLY`` to the shortest BC delay less
+   15 ps, rounded down to a multiple of 5 ps, and ``YD_IO_LATENCY_LATE`` to
+   the longest WC delay plus 30 ps, rounded up to a multiple of 5 ps.
+
+The figures therefore sit 15 to 20 ps below the tree of the pass and 30 to
+35 ps above it. A wider bracket would only cost more hold buffers at the
+ports.
+
+.. list-table:: Unit layouts
+   :header-rows: 1
+   :widths: 22 12 10 10 12 7 11 16
+
+   * - Unit
+     - Cells after synthesis
+     - Cells after routing
+     - Die (um)
+     - Nets routed, unrouted
+     - DRC
+     - Run time (s), pass and full
+     - Result
+   * - ``yd_flush_ctrl``
+     - 28
+     - 45
+     - 5.2 x 5.2
+     - 52, 0
+     - 0
+     - 242, 361
+     - PASS
+   * - ``yd_throttle``
+     - 1,342
+     - 1,571
+     - 22.2 x 22.2
+     - 1,593, 0
+     - 0
+     - 299, 1,165
+     - PASS
+   * - ``yd_regs``
+     - 3,281 + 1 macro
+     - 5,184
+     - 44.2 x 44.2
+     - 5,427, 0
+     - 0
+     - 406, 4,315
+     - FAIL (final report)
+   * - ``yd_epoch_eval``
+     - 1,266
+     - 2,014
+     - 23.9 x 23.9
+     - 2,107, 0
+     - 0
+     - 277, 1,607
+     - PASS
+   * - ``yd_intake``
+     - 2,353
+     -
+     -
+     -
+     -
+     - 336
+     - not finished (detailed routing)
+   * - ``yd_cand_merge``
+     - 3,294
+     -
+     -
+     -
+     -
+     - 340, 357
+     - FAIL (clock tree synthesis)
+   * - ``yd_stride_engine``
+     - 3,475 + 3 macros
+     -
+     -
+     -
+     -
+     - 388
+     - not finished (detailed routing)
+   * - ``yd_stream_engine``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not started
+   * - ``yd_spatial_engine``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not started
+   * - ``yd_pf_queue``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not started
+   * - ``yd_temporal_engine``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not started
+   * - ``yd_sample_table``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not started
+   * - ``yd_sandbox``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not started
+   * - ``yd_alloc_table``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not started
+
+.. list-table:: Slack of the unit layouts in ps, worst and total
+   :header-rows: 1
+   :widths: 24 17 17 17 17 8
+
+   * - Unit
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Clock gates
+   * - ``yd_flush_ctrl``
+     - +1,825.14, 0
+     - +31.43, 0
+     - +1,916.69, 0
+     - +36.27, 0
+     - 0
+   * - ``yd_throttle``
+     - +738.05, 0
+     - +28.99, 0
+     - +1,384.04, 0
+     - +10.92, 0
+     - 0
+   * - ``yd_regs``
+     - +1,452.68, 0
+     - +38.92, 0
+     - +1,667.73, 0
+     - -1.03, -2.39
+     - 8
+   * - ``yd_epoch_eval``
+     - +604.98, 0
+     - +21.74, 0
+     - +778.47, 0
+     - +16.44, 0
+     - 4
+
+.. list-table:: Clock tree of the units in ps, min to max insertion delay
+   :header-rows: 1
+   :widths: 24 16 16 12 16 16
+
+   * - Unit
+     - WC, pass
+     - BC, pass
+     - Early, late
+     - WC, routed
+     - BC, routed
+   * - ``yd_flush_ctrl``
+     - 47.99 to 51.47
+     - 24.48 to 25.88
+     - 5, 85
+     - 47.30 to 50.99
+     - 23.55 to 25.01
+   * - ``yd_throttle``
+     - 96.91 to 109.10
+     - 50.13 to 56.06
+     - 35, 140
+     - 91.13 to 105.41
+     - 45.19 to 52.87
+   * - ``yd_regs``
+     - 177.25 to 212.16
+     - 98.26 to 123.56
+     - 80, 245
+     - 161.31 to 194.65
+     - 84.38 to 98.49
+   * - ``yd_epoch_eval``
+     - 150.38 to 182.74
+     - 79.24 to 96.97
+     - 60, 215
+     - 147.59 to 179.94
+     - 75.71 to 92.79
+   * - ``yd_intake``
+     - 173.89 to 221.18
+     - 92.07 to 122.17
+     - 75, 255
+     -
+     -
+   * - ``yd_cand_merge``
+     - 206.50 to 240.29
+     - 113.53 to 132.17
+     - 95, 275
+     -
+     -
+   * - ``yd_stride_engine``
+     - 200.02 to 252.16
+     - 114.62 to 158.92
+     - 95, 285
+     -
+     -
+
+Cells after synthesis are the standard cells of the clock tree pass, with
+the register file macros counted apart. Cells after routing exclude tap and
+filler cells. The run times are the flow's own times of the clock tree pass
+and of the full run. In the clock tree table, "pass" is the tree of the clock
+tree pass on placement parasitics and "routed" is the tree of the sign-off
+report.
+
+In the three units that passed, the routed tree was 0.5 to 5.8 ps shorter
+than in the clock tree pass at each end and corner. Their early figures ended
+10.2 to 18.6 ps below the routed BC minimum and their late figures 34.0 to
+35.1 ps above the routed WC maximum.
+
+``yd_regs`` routed cleanly but failed the sign-off report on hold at BC,
+worst -1.03 ps and total -2.39 ps, at three outputs (``prdata_o[19]``,
+``prdata_o[18]`` and ``prdata_o[21]``). An output is captured at the late
+latency at BC too. On the worst path the flop's clock arrives at 90.84 ps
+and the output is required at 205 ps (245 ps late latency, 10 ps
+uncertainty, 50 ps minimum output delay), so hold repair placed five
+buffers behind the flop, and the routed parasitics took the rest of the
+20 ps margin. The routed tree of this unit was 13.9 to 25.1 ps shorter than
+in the pass, so the late figure ended 50.4 ps above the routed WC maximum
+(194.65 ps) and the early figure 4.4 ps below the routed BC minimum
+(84.38 ps). A rerun with a late figure nearer the routed tree was not made,
+because the full run took 72 minutes.
+
+``yd_cand_merge`` failed in clock tree synthesis of its full run, with port
+latencies of 95 and 275 ps. Hold repair found 1,366 endpoints short of the
+20 ps margin, worst -93.45 ps, and reached the flow's buffer limit
+(RSZ-0060) after 869 buffers with -20.86 ps worst and -645.59 ps total
+left. The worst endpoints in its log were first the D pins of the 1,260
+candidate FIFO flops (``fifo_slot``), which capture their ports directly,
+and later the outputs ``filter_o`` and ``evt_page_drop_o``. The likely cause
+is that one SDC serves both corners. The early latency must stay below the
+shortest BC sink (113.53 ps in the pass), yet it also launches the inputs at
+WC, where the tree reaches 240.29 ps. The late latency must cover that WC
+tree, yet it also captures the outputs at BC, where the tree is about half
+as long. Either way a port path needs about 100 ps of hold delay at the
+other corner. This reading was not confirmed with a path report. Figures
+inside the bracket could reduce that shortfall by about 30 ps at most,
+so the unit was not rerun.
+
+Three of the 14 units passed the sign-off report. A unit whose full run had
+not finished when these figures were recorded is listed with the stage that
+it had reached. The units ran smallest first, and the runs were stopped
+after about two hours, so the last seven units in that order were not
+started. Neither kind counts as passed. The block is signed off unit by unit
+only when every unit passes, so these results do not sign it off.
+
 Gate-level simulation
 ---------------------
 
