@@ -511,7 +511,7 @@ ports.
      - 5,427, 0
      - 0
      - 406, 4,315
-     - FAIL (final report)
+     - FAIL (sign-off report)
    * - ``yd_epoch_eval``
      - 1,266
      - 2,014
