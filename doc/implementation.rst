@@ -522,12 +522,12 @@ ports.
      - PASS
    * - ``yd_intake``
      - 2,353
-     -
-     -
-     -
-     -
-     - 336
-     - not finished (detailed routing)
+     - 3,891
+     - 38.9 x 38.9
+     - 3,954, 0
+     - 0
+     - 336, 4,477
+     - FAIL (sign-off report)
    * - ``yd_cand_merge``
      - 3,294
      -
@@ -543,7 +543,7 @@ ports.
      -
      -
      - 388
-     - not finished (detailed routing)
+     - stopped (detailed routing)
    * - ``yd_stream_engine``
      -
      -
@@ -635,6 +635,12 @@ ports.
      - +778.47, 0
      - +16.44, 0
      - 4
+   * - ``yd_intake``
+     - +500.65, 0
+     - +31.72, 0
+     - +717.85, 0
+     - -5.06, -6.05
+     - 16
 
 .. list-table:: Clock tree of the units in ps, min to max insertion delay
    :header-rows: 1
@@ -674,8 +680,8 @@ ports.
      - 173.89 to 221.18
      - 92.07 to 122.17
      - 75, 255
-     -
-     -
+     - 164.80 to 209.95
+     - 81.99 to 109.85
    * - ``yd_cand_merge``
      - 206.50 to 240.29
      - 113.53 to 132.17
@@ -714,6 +720,15 @@ in the pass, so the late figure ended 50.4 ps above the routed WC maximum
 (84.38 ps). A rerun with a late figure nearer the routed tree was not made,
 because the full run took 72 minutes.
 
+``yd_intake`` failed the same way, worst -5.06 ps and total -6.05 ps of
+hold at BC, at three outputs (``demand_o[25]``, ``evt_flush_drop_o`` and
+``flush_req_o``). On the worst path the flop's clock arrives at 89.49 ps
+and the output is required at 215 ps, and the path holds a placement buffer
+and an output buffer but no hold buffer. Its routed tree was 9.1 to 12.3 ps
+shorter than in the pass, so the late figure (255 ps) ended 45.1 ps
+above the routed WC maximum (209.95 ps) and the early figure (75 ps) 7.0 ps
+below the routed BC minimum (81.99 ps). It was not rerun either.
+
 ``yd_cand_merge`` failed in clock tree synthesis of its full run, with port
 latencies of 95 and 275 ps. Hold repair found 1,366 endpoints short of the
 20 ps margin, worst -93.45 ps, and reached the flow's buffer limit
@@ -730,12 +745,15 @@ other corner. This reading was not confirmed with a path report. Figures
 inside the bracket could reduce that shortfall by about 30 ps at most,
 so the unit was not rerun.
 
+``yd_stride_engine`` was stopped in detailed routing, after the first
+iteration had left 1,173 violations.
+
 Three of the 14 units passed the sign-off report. A unit whose full run had
-not finished when these figures were recorded is listed with the stage that
-it had reached. The units ran smallest first, and the runs were stopped
-after about two hours, so the last seven units in that order were not
-started. Neither kind counts as passed. The block is signed off unit by unit
-only when every unit passes, so these results do not sign it off.
+not finished when the runs were stopped is listed with the stage that it had
+reached. The units ran smallest first, and the runs were stopped after about
+two hours, so the last seven units in that order were not started. Neither
+kind counts as passed. The block is signed off unit by unit only when every
+unit passes, so these results do not sign it off.
 
 Gate-level simulation
 ---------------------
