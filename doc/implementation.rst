@@ -894,13 +894,15 @@ work.
 Run time of continuous integration
 ----------------------------------
 
-``.ci/run`` must finish within half an hour on two cores (``taskset -c
-0,1``, ``JOBS=2``). It starts ``make formal`` in the background before the
-other targets, because ``ib_release:cover`` is the longest single task, and
-runs ``make lint elab test coverage mutants`` in the foreground. Both share
-the cores, ``make formal`` runs ``FORMAL_JOBS`` tasks at a time (``JOBS``
-unless you set it), longest first, and the run fails when either part fails.
-Its output is kept in ``build/ci_formal.log`` and printed at the end.
+``.ci/run`` should finish within half an hour on two cores (``taskset -c
+0,1``, ``JOBS=2``). It runs the README test command in order with ``JOBS``
+set to the number of cores, and ``make formal`` runs ``FORMAL_JOBS`` tasks at
+a time (``JOBS`` unless you set it), longest first. An earlier version started
+``make formal`` in the background beside the other targets. On a clean clone
+of this tree, on eight cores shared with a layout and other simulations, that
+run took 2,613 s, and ``queue_token:prove`` and ``ib_release:cover`` ran past
+their own time-outs beside the test builds, so the formal runs now wait for
+the tests. The ordered run has not been timed end to end.
 
 The top-level testbench build was the longest chain of ``make test``.
 Verilator joins its C++ into as many files as there are build jobs unless
@@ -939,5 +941,4 @@ second build got about half of its core from the other jobs on the machine,
 so they do not measure the change. Before the change, the group that holds
 the coverage set-up alone took more than 13.4 min of processor time, which
 bounds the build from below on any number of cores. The model of the new
-build passed ``top_latency``. The whole ``.ci/run`` has not been timed
-after the change.
+build passed ``top_latency``.

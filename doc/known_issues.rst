@@ -52,8 +52,13 @@ Missed targets
        14,198 hold buffers (attempt 2). Not routed.
      - See Whole-block layout below.
    * - ``.ci/run`` within half an hour on two cores
-     - Not measured on two cores for this tree
-     - See the README's results table for the run that was made.
+     - Not measured on two cores. 2,613 s on eight shared cores.
+     - The clean-clone run with an empty HOME shared the eight cores with a
+       whole-block layout, unit layouts and other simulations. ``make test``
+       used 2,713 s of processor time to build and 794 s to run, and the 71
+       mutant rows took 62 minutes at two jobs on the loaded machine. On two
+       cores the run will take well over half an hour, and possibly over an
+       hour. The mutant builds are the next place to save time.
 
 Whole-block layout
 ~~~~~~~~~~~~~~~~~~

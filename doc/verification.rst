@@ -1834,10 +1834,10 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make test`` and ``make coverage`` of one
-``.ci/run`` on a clean clone of the release (two cores, ``JOBS=2``). Every run
-passed except the known failure ``top_sample_lane_stress``, which stops
-before Verilator writes its counts, so its coverage is left out and the
-script says so.
+``.ci/run`` on a clean clone of this tree (eight shared cores, ``JOBS=8``).
+Every run passed except the known failures ``top_sample_lane_stress`` and
+``top_md_rsp_every_cycle``, which stop before Verilator writes their counts,
+so their coverage is left out and the script says so.
 
 .. list-table:: Coverage of the shipped RTL (``make coverage``)
    :header-rows: 1
@@ -1847,11 +1847,11 @@ script says so.
      - Without exclusions
      - With exclusions
    * - Lines
-     - 2,524 of 2,548 (99.1%)
-     - 2,524 of 2,528 (99.8%)
+     - 2,662 of 2,687 (99.1%)
+     - 2,662 of 2,667 (99.8%)
    * - Branches
-     - 723 of 756 (95.6%)
-     - 723 of 739 (97.8%)
+     - 777 of 810 (95.9%)
+     - 777 of 793 (98.0%)
 
 The 20 lines and 17 branch arms excluded fall in three groups:
 
@@ -1865,7 +1865,11 @@ The 20 lines and 17 branch arms excluded fall in three groups:
   function called with both outcomes shows, so these arms read as never
   taken whether or not they run.
 
-The run counted 203 cover points and hit all of them. The RTL point that
+The run counted 211 cover points and hit all of them. Two bound checkers
+had named signals that the units no longer have, so Verilator had made
+implicit nets of them and their points read random values. They now name the
+sandbox's fresh bits and the engines' page cuts, and a test build fails on
+an implicit net. The RTL point that
 needed ``init_now`` in two cycles in a row could never be hit, because
 ``init_now`` follows a take only in a cycle without one, so it was replaced
 by ``yd_temporal_engine.cover_take_back_to_back`` (takes in consecutive

@@ -128,7 +128,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | standard cells after synthesis | at most 60,000 | 58,461 flat, with 46 register file macros, 10,727 flops, 306 clock gates and 4,580 buffers (4,556 BUFx2) | `make synth` |
 | worst setup slack at 320 MHz, WC corner, after synthesis | not negative | +304.6 ps input to register, +2,012.1 ps register to output, +1,288.6 ps register to register, before placement; no path from an input port to an output port | `make synth`, `make elab` |
 | place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not closed after two attempts: attempt 1 stopped in clock tree synthesis with hold 578.5 ps short at worst and the hold buffer limit reached; attempt 2, with port latencies that bracket that tree, stopped there too with hold 245.8 ps short after 14,198 buffers; setup met in both (see the known issues) | `make pnr` |
-| place and route of single units | as above, every unit | UNIT_RESULTS | `YD_TOP=<unit> make pnr` |
+| place and route of single units | as above, every unit | 3 of 14 units pass (`yd_flush_ctrl`, `yd_throttle`, `yd_epoch_eval`); `yd_regs` and `yd_intake` route cleanly but miss hold at BC by 1.03 and 5.06 ps on outputs; `yd_cand_merge` stopped in clock tree synthesis at the hold buffer limit; `yd_stride_engine` was stopped in detailed routing; seven units were not run (see `doc/implementation.rst`) | `YD_TOP=<unit> make pnr` |
 | layout memory of the whole block | within the machine's 24 GB | 1.4 GB peak through clock tree synthesis (attempt 1) | `make pnr` |
 | gate-level simulation | control outputs known after reset, one top-level test passes | control outputs X before reset and known from the first cycle after it, `gls_stride_aggressive` passes on the netlist of `make synth` (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked) | `make gls` |
 | table activity, allocated against bypass, mixed trace set | at least 35% lower | 55.2% lower (5,575.4 against 12,438.2 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
@@ -140,7 +140,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | line and branch coverage of the shipped RTL | at least 90% | lines 99.1% (2,662 of 2,687), branches 95.9% (777 of 810) without exclusions; 99.8% and 98.0% with the 20 lines and 17 arms of `dv/coverage/exclusions.txt`; 211 of 211 cover points hit | `make coverage` |
 | formal properties | proved at small sizes | FORMAL_RESULT | `make formal` |
 | mutants | 30 drawn, at most two waived | 71 rows: 67 killed, m70 and m74 proved equivalent, m50 and m58 waived (reset values that no logic reads) | `make mutants` |
-| `.ci/run` time on a clean clone with an empty HOME | half an hour on two cores, two hours at most | CI_RESULT | `.ci/run` |
+| `.ci/run` time on a clean clone with an empty HOME | half an hour on two cores, two hours at most | not measured on two cores for this tree; the clean-clone run with an empty HOME took 2,613 s on eight cores shared with a layout, unit layouts and other simulations (builds 2,713 s and runs 794 s of processor time in `make test`); in that run `make formal` ran beside the other targets and failed (three proofs before their induction helpers, two covers and proofs on their time-outs), so `.ci/run` now runs the README command in order | `.ci/run` |
 
 Per-unit standard cells from the hierarchical run of `make synth` (the shares
 are a guide; the flat total binds):
@@ -173,13 +173,13 @@ The figures of `make test` come from seed 1 of each test.
   SDC for both corners, the port latencies that bracket the clock tree (503
   to 740 ps at WC, 338 to 511 ps at BC) ask for about 400 ps of hold delay
   on every port bit, and hold repair reached the flow's buffer limit. The
-  unit-by-unit sign-off UNIT_SIGNOFF_SHORT.
+  unit-by-unit sign-off is not complete either: 3 of 14 units pass, three fail on hold and seven were not run.
 - `top_sample_lane_stress` fails its own traffic threshold, because two
   stride PCs at one demand a cycle fill the candidate path. The scoreboard
   finds no count error.
 - `top_md_rsp_every_cycle` reaches four metadata accesses outstanding, not
   eight, and the cause is not yet known.
-- CI_SHORT
+- `.ci/run` was not timed on two cores. Its clean-clone run took 43.6 min on eight shared cores, and the mutants alone took 62 min at two jobs on the loaded machine, so the half-hour aim on two cores is not met.
 - Six units are over their guide shares while the block is within its
   budget.
 - Further weaknesses of the design and of the tests (two stride PCs at full
