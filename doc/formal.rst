@@ -20,8 +20,12 @@ undecided (``UNKNOWN``), a cover that is not reached, a missing tool or
 ``.sby`` file, or a run that prints no verdict makes it exit 1.
 
 Each ``.sby`` file sets a time-out of 600 s for its tasks, except
-``ib_release.sby`` at 900 s, and the script stops a run that hangs past
-1,800 s. The longest run, ``ib_release:cover``, starts first, so that the
+``ib_release.sby`` at 900 s for the proof and 3,600 s for the cover, and the
+script stops a run that hangs past 4,200 s. The cover's time-out was raised
+from 900 s after the allocation table took its gate enables from a registered
+copy of the record. On a loaded machine it then reached step 27 of its 30 in
+900 s and stopped there, and alone it reached its cover at step 28 after
+18 minutes and took 11 more to write the trace. The longest run, ``ib_release:cover``, starts first, so that the
 other twelve share the second job.
 
 You can name runs on the command line as ``<folder>:<task>``, for example
@@ -319,12 +323,13 @@ property still holds. Update the helper in that case.
 Results
 -------
 
-Every proof and cover task passed in the ``make formal`` of one ``.ci/run``
-on a clean clone of release 1.0, restricted to two cores. The times below are
-those the script printed. The proofs ran at the depths given above, the queue
-at 8 entries.
+The table gives one ``make formal`` on this tree with six tasks at a time,
+on a machine shared with layouts and simulations, so the wall times are
+longer than on an idle machine. The proofs ran at the depths given above, the
+queue at 8 entries. ``ib_release:cover`` ran past its former time-out of
+900 s in that run and was run again alone, where it passed in 1,747 s.
 
-.. list-table:: One run of ``make formal`` in ``.ci/run``
+.. list-table:: One run of ``make formal`` on this tree
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -334,56 +339,56 @@ at 8 entries.
      - Processor time (s)
    * - ``queue_token:prove``
      - PASS
-     - 82
-     - 82
+     - 378
+     - 314
    * - ``issue_once:prove``
      - PASS
-     - 26
-     - 25
+     - 164
+     - 106
    * - ``issue_once:cover``
      - PASS
-     - 30
-     - 30
+     - 191
+     - 131
    * - ``dead_reset:prove``
      - PASS
-     - 22
-     - 21
+     - 121
+     - 99
    * - ``ib_release:prove``
      - PASS
-     - 22
-     - 22
+     - 151
+     - 88
    * - ``alloc_route:prove``
      - PASS
-     - 68
-     - 67
+     - 71
+     - 35
    * - ``eval_verdict:verdict``
      - PASS
-     - 1
-     - 0
+     - 3
+     - 2
    * - ``eval_verdict:ready``
-     - PASS
-     - 1
-     - 0
-   * - ``alloc_route:cover``
      - PASS
      - 2
      - 1
+   * - ``alloc_route:cover``
+     - PASS
+     - 10
+     - 9
    * - ``eval_verdict:cover``
      - PASS
-     - 1
-     - 0
+     - 2
+     - 2
    * - ``dead_reset:cover``
      - PASS
-     - 17
-     - 16
+     - 50
+     - 49
    * - ``queue_token:cover``
      - PASS
-     - 1
-     - 0
+     - 4
+     - 3
    * - ``ib_release:cover``
      - PASS
-     - 492
-     - 489
+     - 1,747
+     - 1,752
 
 To check that its short time does not come from a vacuous proof,
 ``queue_token:prove`` was run once against a copy of ``yd_pf_queue`` whose drop invalidates the

@@ -67,7 +67,7 @@ run_one() {
     echo "FAIL ${dir}:${task}: cannot clear $work"
     return
   fi
-  timeout --kill-after=60 1800 sby -f -d "$work" "dv/formal/$dir/$dir.sby" "$task" > "$work.log" 2>&1
+  timeout --kill-after=60 4200 sby -f -d "$work" "dv/formal/$dir/$dir.sby" "$task" > "$work.log" 2>&1
   local rc=$?
   local took=$((SECONDS - start))
   local status=none

@@ -5,7 +5,8 @@ prove
 cover
 
 [options]
-timeout 900
+prove: timeout 900
+cover: timeout 3600
 vcd_sim on
 prove: mode prove
 prove: depth 3

@@ -138,7 +138,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | records accepted, one a cycle for 100,000 cycles, every engine present | none dropped by intake | 100,000 records in 100,000 cycles, none dropped by intake (6,448 repeats suppressed; training drops: stream 490, stride 51 generation jobs, spatial 10, temporal 50,697) | `make test` (`top_throughput`) |
 | first stride prefetch of an aggressive PC | by cycle n+6 | n+6 for isolated, steady-state and back-to-back triggers, with lower-level entries waiting in the queue, and after the stride engine idled for 200 to 2,000 cycles | `make test` (`top_latency`, `top_queue_latency_waiting`, `top_latency_idle`) |
 | line and branch coverage of the shipped RTL | at least 90% | lines 99.1% (2,662 of 2,687), branches 95.9% (777 of 810) without exclusions; 99.8% and 98.0% with the 20 lines and 17 arms of `dv/coverage/exclusions.txt`; 211 of 211 cover points hit | `make coverage` |
-| formal properties | proved at small sizes | FORMAL_RESULT | `make formal` |
+| formal properties | proved at small sizes | all seven proved and all six covers reached on this tree, the queue at 8 entries; `ib_release:cover` took 1,747 s alone and now has a time-out of 3,600 s (see `doc/formal.rst`) | `make formal` |
 | mutants | 30 drawn, at most two waived | 71 rows: 67 killed, m70 and m74 proved equivalent, m50 and m58 waived (reset values that no logic reads) | `make mutants` |
 | `.ci/run` time on a clean clone with an empty HOME | half an hour on two cores, two hours at most | not measured on two cores for this tree; the clean-clone run with an empty HOME took 2,613 s on eight cores shared with a layout, unit layouts and other simulations (builds 2,713 s and runs 794 s of processor time in `make test`); in that run `make formal` ran beside the other targets and failed (three proofs before their induction helpers, two covers and proofs on their time-outs), so `.ci/run` now runs the README command in order | `.ci/run` |
 
