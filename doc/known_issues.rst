@@ -58,7 +58,10 @@ Missed targets
        used 2,713 s of processor time to build and 794 s to run, and the 71
        mutant rows took 62 minutes at two jobs on the loaded machine. On two
        cores the run will take well over half an hour, and possibly over an
-       hour. The mutant builds are the next place to save time.
+       hour. ``ib_release:cover`` alone now takes about 29 minutes (its
+       trace writing included), so it bounds the run from below on any
+       number of cores. That cover and the mutant builds are the next places
+       to save time.
 
 Whole-block layout
 ~~~~~~~~~~~~~~~~~~
