@@ -5,12 +5,17 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # Jitter shortens a setup check only. A hold check compares one edge, so it
 # keeps a small margin for the skew that the routed tree adds to the estimate.
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 10 [get_clocks clk]
+set clk_setup_uncertainty 50
+set clk_hold_uncertainty 10
+set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $clk_hold_uncertainty [get_clocks clk]
 
-# Only yd_pf holds the reset synchronizer. A unit built alone takes its reset
-# from that synchronizer's flop, so there the reset is timed as a data input.
+# Only yd_pf and the synchronizer built alone take the block's reset pin.
+# Any other unit built alone takes its reset from the synchronizer's flop, so
+# there the reset is timed as a data input.
 set whole_block [expr {[llength [get_cells -quiet u_reset_sync*]] > 0}]
+set block_reset [expr {$whole_block
+  || ([info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "yd_reset_sync")}]
 
 # Pick the reference sink of the port delays. The flops beyond the ports sit
 # on a die-level tree balanced to this block's own insertion delay, so every
@@ -38,18 +43,46 @@ proc yd_reference_pin {whole_block} {
     return ""
   }
 
-  # Take a flop on clk_i itself, else a clock gate's CLK pin
-  set sinks [get_pins -quiet -of_objects [get_nets clk_i] \
-    -filter "direction == input"]
-  foreach kind {DFF* ICG*} {
-    foreach pin $sinks {
-      set cell [get_cells -of_objects $pin]
-      if {[string match $kind [get_property $cell ref_name]] && [get_name $pin] eq "CLK"} {
-        return $pin
-      }
+  # Take the first flop by name on clk_i itself
+  set flops [yd_flops_on [get_nets clk_i]]
+  if {[llength $flops] > 0} {
+    return [lindex $flops 0]
+  }
+
+  # Take the first flop by name behind the engine gate. The stride, stream
+  # and spatial engines clock every flop from a gate, and the engine gate is
+  # the one that the gates of their groups follow in the tree.
+  set gates [lmap cell [get_cells -quiet -hierarchical *u_engine_gate*] {
+    list [get_full_name $cell] $cell}]
+  foreach gate [lsort -index 0 $gates] {
+    set cell [lindex $gate 1]
+    if {![string match ICG* [get_property $cell ref_name]]} {
+      continue
+    }
+    set clock_pin [get_pins -quiet -of_objects $cell -filter "name == CLK"]
+    set gated_pin [get_pins -quiet -of_objects $cell -filter "name == GCLK"]
+    if {[llength $clock_pin] != 1 || [llength $gated_pin] != 1
+        || [get_name [get_nets -of_objects $clock_pin]] ne "clk_i"} {
+      continue
+    }
+    set flops [yd_flops_on [get_nets -of_objects $gated_pin]]
+    if {[llength $flops] > 0} {
+      return [lindex $flops 0]
     }
   }
   return ""
+}
+
+# List the CLK pins of the flops on a clock net, sorted by name
+proc yd_flops_on {net} {
+  set flops [list]
+  foreach pin [get_pins -quiet -of_objects $net -filter "direction == input"] {
+    set cell [get_cells -of_objects $pin]
+    if {[string match DFF* [get_property $cell ref_name]] && [get_name $pin] eq "CLK"} {
+      lappend flops [list [get_full_name $pin] $pin]
+    }
+  }
+  return [lmap flop [lsort -index 0 $flops] {lindex $flop 1}]
 }
 
 set reference_pin [yd_reference_pin $whole_block]
@@ -59,7 +92,7 @@ if {$reference_pin eq ""} {
 puts "constraint.sdc: port delays referenced to [get_full_name $reference_pin]"
 
 set static_ports [list clk_i test_en_i]
-if {$whole_block} {
+if {$block_reset} {
   lappend static_ports rst_ni
 }
 set data_inputs [list]
@@ -79,9 +112,9 @@ set_output_delay -clock clk -reference_pin $reference_pin -max 1000 [all_outputs
 set_output_delay -clock clk -reference_pin $reference_pin -min -40 [all_outputs]
 
 # Port budget of a unit
-# The internal ports of a unit take their delays from the block's own timing
-# (syn/port_budget.tcl). The budget file comes after the delays above and
-# replaces them port by port, so the ports of yd_pf keep 1,000 ps.
+# The ports between units take their delays from the block's own timing
+# (make budget). The budget file comes after the delays above and replaces
+# them port by port, so the ports of yd_pf keep 1,000 ps.
 if {!$whole_block && [info exists ::env(YD_PORT_BUDGET)] && $::env(YD_PORT_BUDGET) ne ""} {
   puts "constraint.sdc: port budget from $::env(YD_PORT_BUDGET)"
   source $::env(YD_PORT_BUDGET)
@@ -90,7 +123,7 @@ if {!$whole_block && [info exists ::env(YD_PORT_BUDGET)] && $::env(YD_PORT_BUDGE
 # The block's reset pin reaches only the synchronizer's asynchronous clears
 # and the scan bypass of its output. Its release is retimed by the
 # synchronizer, whose output is timed to every flop (recovery and removal).
-if {$whole_block} {
+if {$block_reset} {
   set_false_path -from [get_ports rst_ni]
 }
 

@@ -3,8 +3,12 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-# YD_UNITS picks units (every unit by default), YD_BUDGET_DIR moves the output
-skew=${YD_TREE_SKEW:?YD_TREE_SKEW must give the measured skew of the block tree in ps}
+# YD_UNITS picks units (every unit build by default), YD_BUDGET_DIR moves the
+# output and YD_SYN_WORK the synthesis folder
+default_units="yd_intake yd_alloc_table yd_sample_table yd_epoch_eval yd_stream_engine
+  yd_stride_engine yd_spatial_engine yd_temporal_engine yd_cand_merge yd_sandbox yd_pf_queue
+  yd_throttle yd_regs yd_flush_ctrl yd_reset_sync"
+units=$(echo ${YD_UNITS:-$default_units})
 syn_work=${YD_SYN_WORK:-$root/build/syn}
 out_dir=${YD_BUDGET_DIR:-$root/build/budget}
 flow=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}
@@ -13,19 +17,44 @@ export TMPDIR=/tmp
 
 # The hierarchical netlist of make synth keeps the port pins of every unit
 [[ -s $netlist ]] || { echo "budget: missing $netlist, run make synth first" >&2; exit 1; }
-
 echo "budget: reading $netlist"
-libs=$(make -s -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$syn_work" YD_TOP=yd_pf \
-  print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
-[[ -n $libs ]] || { echo "budget: the flow gave no WC libraries" >&2; exit 1; }
 mkdir -p "$out_dir"
-for unit in ${YD_UNITS:-}; do
-  rm -f "$out_dir/$unit.sdc"
+for unit in $units; do
+  rm -f "$out_dir/$unit.sdc" "$out_dir/$unit.nets"
 done
-YD_LIBS="$libs" YD_NETLIST="$netlist" YD_SDC="$root/syn/constraint.sdc" YD_TREE_SKEW="$skew" \
-  YD_BUDGET_DIR="$out_dir" YD_UNITS="${YD_UNITS:-}" sta -no_init -exit "$root/syn/port_budget.tcl"
 
-# Check that every unit asked for got its file
-for unit in ${YD_UNITS:-}; do
-  [[ -s $out_dir/$unit.sdc ]] || { echo "budget: no budget written for $unit" >&2; exit 1; }
+# Time the block at both corners, the latest figures at WC and the earliest
+# at BC
+pids=()
+for corner in WC BC; do
+  libs=$(make -s -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$syn_work" \
+    YD_TOP=yd_pf print-${corner}_LIB_FILES | sed "s/^${corner}_LIB_FILES: //")
+  [[ -n $libs ]] || { echo "budget: the flow gave no $corner libraries" >&2; exit 1; }
+  rm -f "$out_dir/ports_$corner.txt"
+  YD_CORNER=$corner YD_LIBS="$libs" YD_NETLIST="$netlist" YD_SDC="$root/syn/constraint.sdc" \
+    YD_BUDGET_RAW="$out_dir/ports_$corner.txt" \
+    sta -no_init -exit "$root/syn/port_budget.tcl" >"$out_dir/sta_$corner.log" 2>&1 &
+  pids+=($!)
+done
+status=0
+for index in 0 1; do
+  wait "${pids[$index]}" || status=1
+done
+for corner in WC BC; do
+  grep '^budget:' "$out_dir/sta_$corner.log" || true
+  if [[ ! -s $out_dir/ports_$corner.txt ]] || grep -q '^Error' "$out_dir/sta_$corner.log"; then
+    status=1
+  fi
+done
+[[ $status == 0 ]] || { echo "budget: OpenSTA failed, see $out_dir/sta_*.log" >&2; exit 1; }
+
+# Split the cycle and write the constraints
+python3 "$root/syn/port_budget.py" "$out_dir/ports_WC.txt" "$out_dir/ports_BC.txt" \
+  "$out_dir" $units
+
+# Check that every unit asked for got its files
+for unit in $units; do
+  for file in "$out_dir/$unit.sdc" "$out_dir/$unit.nets"; do
+    [[ -s $file ]] || { echo "budget: no budget written for $unit" >&2; exit 1; }
+  done
 done
