@@ -55,7 +55,7 @@ synth:
 
 .PHONY: pnr gls budget
 
-# Port budgets of the units from the make synth netlist (YD_TREE_SKEW in ps)
+# Port budgets of the units from the make synth netlist
 budget:
 	bash syn/run_budget.sh
 

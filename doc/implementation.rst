@@ -113,9 +113,15 @@ later step.
        ``u_intake.demand_o[0]``), so the SDC finds one by its ``D`` pin on
        ``obs_i``.
    * - Reference sink of a unit built alone
-     - ``CLK`` of a flop on ``clk_i``, else of a clock gate on ``clk_i``
+     - ``CLK`` of the first flop, by full instance name, whose ``CLK`` is
+       on ``clk_i``. In a unit without one, ``CLK`` of the first flop by
+       name behind the engine gate (an ``ICG`` cell named after
+       ``u_engine_gate`` with its ``CLK`` on ``clk_i``).
      - The record register is not part of a unit build, and the stride,
-       stream and spatial engines gate every flop.
+       stream and spatial engines clock every flop from a gate. The sink is
+       always a flop, never a gate pin, so its insertion delay is that of a
+       leaf of the tree. The SDC prints the pin it takes and stops with an
+       error when it finds none.
    * - Maximum input and output delay
      - 1,000 ps
      - A third of the cycle outside the block on every data port.
@@ -126,12 +132,12 @@ later step.
    * - Minimum output delay
      - -40 ps
      - 3 ps of wire, less a 13 ps hold and the same 30 ps of skew.
-   * - False path from ``rst_ni`` (``yd_pf`` only)
+   * - False path from ``rst_ni`` (``yd_pf`` and ``yd_reset_sync``)
      -
      - It asserts asynchronously, and its release is retimed by the reset
        synchronizer. The synchronizer's output is timed to every flop by the
-       recovery and removal checks. In a unit built alone, ``rst_ni`` is the
-       synchronizer's output and is timed as a data input.
+       recovery and removal checks. In any other unit built alone,
+       ``rst_ni`` is the synchronizer's output and is timed as a data input.
    * - False path from ``test_en_i``
      -
      - The scan enable is held low in functional operation.

@@ -12,7 +12,8 @@ WIRE_PS = 100.0
 ROUND_PS = 0.2
 
 FIELDS = ["instance", "module", "port", "direction", "kind", "driver", "far",
-          "arrival_max", "arrival_min", "required_max", "hold_slack"]
+          "arrival_max", "arrival_min", "required_max", "hold_slack", "drive_parties",
+          "receive_parties"]
 KEEP_KINDS = {"block_port", "constant", "unloaded", "reset"}
 
 
@@ -80,16 +81,45 @@ def main():
             own, far = own_far, arrival
         else:
             own, far = arrival, own_far
-        spare = period - SKEW_PS - WIRE_PS - own - far
-        allowance = own + spare / 2
+        # Charge the skew and the wire once for every boundary that the
+        # worst path through the pin crosses, and give every party on it an
+        # equal share of the spare
+        drive_parties = int(bit["drive_parties"])
+        receive_parties = int(bit["receive_parties"])
+        if bit["direction"] == "input":
+            own_parties, far_parties = receive_parties, drive_parties
+        else:
+            own_parties, far_parties = drive_parties, receive_parties
+        crossing = SKEW_PS + WIRE_PS
+        own += (own_parties - 1) * crossing
+        far += (far_parties - 1) * crossing
+        spare = period - crossing - own - far
+        allowance = own + spare * own_parties / (own_parties + far_parties)
         earliest = float(corner_bit["arrival_min"])
         budgets[key] = {
-            "kind": kind, "own": own, "far": far, "spare": spare, "allowance": allowance,
+            "kind": kind, "own": own, "far": far, "parties": f"{own_parties}/{far_parties}", "spare": spare, "allowance": allowance,
             "earliest": earliest, "hold_spare": float(corner_bit["hold_slack"]) - SKEW_PS,
         }
         if spare < -ROUND_PS:
             failures.append(f"{name}: own {own:.1f} ps and far side {far:.1f} ps leave "
                             f"{spare:.1f} ps of the cycle after skew and wire")
+
+    # Give a receiving pin at most the rest of the cycle after its driver's
+    # allowance. The worst paths through the two pins can differ in their
+    # parties, so the shares alone need not add up.
+    for key, bit in sorted(wc.items()):
+        budget = budgets.get(key, {})
+        if bit["direction"] != "input" or budget.get("kind") != "timed":
+            continue
+        for far in bit["far"].split(","):
+            driver = budgets.get(tuple(far.split("/", 1)), {})
+            if driver.get("kind") != "timed":
+                continue
+            rest = period - SKEW_PS - WIRE_PS - driver["allowance"]
+            if rest < budget["own"] - ROUND_PS:
+                failures.append(f"{far} to {bit['instance']}/{bit['port']}: the driving"
+                                f" allowance leaves {rest:.1f} ps for {budget['own']:.1f} ps")
+            budget["allowance"] = min(budget["allowance"], rest)
 
     # Check that every pair of a driving and a receiving port on one net adds up
     pairs = []
@@ -128,7 +158,7 @@ def main():
                  f" setup uncertainty {setup_margin:.0f} ps, hold uncertainty"
                  f" {hold_margin:.0f} ps"]
         table = ["# Nets of {} (ps; own and far from WC timing, earliest from BC)".format(module),
-                 "\t".join(["port", "direction", "kind", "far_pins", "own_wc", "far_wc",
+                 "\t".join(["port", "direction", "kind", "far_pins", "parties", "own_wc", "far_wc",
                             "spare", "allowance", "far_allowance", "earliest_bc",
                             "hold_spare_bc"])]
         for key in keys:
@@ -140,7 +170,7 @@ def main():
             if kind != "timed":
                 lines.append(f"# {bit['direction']} {port}: {kind}, keeps the delays of the"
                              f" block's ports")
-                table.append("\t".join([port, bit["direction"], kind, bit["far"]] + ["-"] * 7))
+                table.append("\t".join([port, bit["direction"], kind, bit["far"]] + ["-"] * 8))
                 continue
             far_allowance = period - SKEW_PS - WIRE_PS - budget["allowance"]
             if bit["direction"] == "input":
@@ -154,7 +184,7 @@ def main():
             for bound, value in (("max", maximum), ("min", minimum)):
                 lines.append(f"{command} -clock clk -reference_pin $reference_pin -{bound} "
                              f"{value:.1f} [get_ports {{{port}}}]")
-            table.append("\t".join([port, bit["direction"], kind, bit["far"]] + [
+            table.append("\t".join([port, bit["direction"], kind, bit["far"], budget["parties"]] + [
                 f"{budget[name]:.1f}" for name in ("own", "far", "spare", "allowance")] + [
                 f"{far_allowance:.1f}", f"{budget['earliest']:.1f}",
                 f"{budget['hold_spare']:.1f}"]))

@@ -107,6 +107,45 @@ proc port_net {port_pin} {
   return $net
 }
 
+# Count the parties on the worst setup path through a port on each side of
+# its net's driver. A party is a unit, or the top when the path starts or
+# ends there (a flop or a port of yd_pf). Logic of the top between two units
+# belongs to neither.
+proc path_parties {port_pin driver} {
+  set paths [find_timing_paths -through $port_pin -path_delay max -group_path_count 1]
+  if {[llength $paths] != 1} {
+    return "- -"
+  }
+  set owners [list]
+  set boundary -1
+  foreach point [get_property [lindex $paths 0] points] {
+    set name [get_full_name [get_property $point pin]]
+    lappend owners [owner $name]
+    if {$name eq $driver} {
+      set boundary [expr {[llength $owners] - 1}]
+    }
+  }
+  if {$boundary < 0} {
+    return "- -"
+  }
+  set last [expr {[llength $owners] - 1}]
+  set counts [list]
+  foreach {first end} [list 0 $boundary [expr {$boundary + 1}] $last] {
+    set parties [list]
+    for {set index $first} {$index <= $end} {incr index} {
+      set party [lindex $owners $index]
+      if {$party eq "top" && $index != 0 && $index != $last} {
+        continue
+      }
+      if {[lindex $parties end] ne $party} {
+        lappend parties $party
+      }
+    }
+    lappend counts [llength $parties]
+  }
+  return $counts
+}
+
 # Find the unit instances, every hierarchical cell of the top
 set units [dict create]
 foreach cell [get_cells *] {
@@ -192,9 +231,16 @@ dict for {instance module} $units {
     if {$kind eq "timed" && "-" in [list $arrival_max $arrival_min $required_max $hold_slack]} {
       set kind [expr {$base in {rst_ni rst_no} ? "reset" : "untimed"}]
     }
+    set parties "- -"
+    if {$kind eq "timed" && $corner eq "WC"} {
+      set parties [path_parties $port_pin $driver]
+      if {"-" in $parties} {
+        set kind untimed
+      }
+    }
     puts $out [join [list $instance $module $port $direction $kind $driver \
       [expr {[llength $far] > 0 ? [join [lsort -unique $far] ,] : "-"}] \
-      $arrival_max $arrival_min $required_max $hold_slack] "\t"]
+      $arrival_max $arrival_min $required_max $hold_slack {*}$parties] "\t"]
     incr lines
   }
 }

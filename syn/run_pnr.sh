@@ -31,15 +31,14 @@ if ! flock -n 9; then
   exit 1
 fi
 
-# Budget the internal ports of a unit from the block's own timing, which
+# Budget the ports of a unit from the block's own timing, which
 # syn/constraint.sdc reads through YD_PORT_BUDGET
 budget=
-if [[ $top != yd_pf && -n ${YD_TREE_SKEW:-} ]]; then
-  echo "pnr: writing the port budget of $top with a tree skew of $YD_TREE_SKEW ps"
+if [[ $top != yd_pf ]]; then
+  echo "pnr: writing the port budget of $top"
   YD_UNITS=$top YD_BUDGET_DIR=$work/budget bash "$root/syn/run_budget.sh"
   budget=$work/budget/$top.sdc
-elif [[ $top != yd_pf ]]; then
-  echo "pnr: YD_TREE_SKEW is not set, so every port of $top keeps 1,000 ps outside it"
+  [[ -s $budget ]] || { echo "pnr: no port budget for $top" >&2; exit 1; }
 fi
 export YD_PORT_BUDGET=$budget
 
@@ -50,7 +49,6 @@ export YD_PORT_BUDGET=$budget
   echo "num_cores $NUM_CORES"
   echo "commit $(git -C "$root" rev-parse --short HEAD 2>/dev/null || echo unknown)"
   if [[ -n $budget ]]; then
-    echo "tree_skew $YD_TREE_SKEW"
     echo "port_budget $budget"
   else
     echo "port_budget none"

@@ -101,8 +101,8 @@ open and `rst_ni` bypasses the reset synchronizer.
 | `make formal` | the seven SymbiYosys proofs and six covers of `dv/formal` in one run |
 | `make mutants` | every mutant of `dv/mutants/table.tsv` against its unit test |
 | `make synth` | the OpenROAD flow's synthesis step for ASAP7, flat and hierarchical, the standard cells of every unit, the flop, clock-gate and buffer counts, and a timing report at the slow corner |
-| `make pnr` | the OpenROAD flow for ASAP7 to the final report, then the sign-off report (`syn/report_pnr.py`); `YD_TOP=<unit>` builds one unit alone, with the port budget of `make budget` when `YD_TREE_SKEW` gives the tree skew in ps |
-| `make budget` | the port budgets of the units from the block's own timing of the hierarchical `make synth` netlist (`YD_TREE_SKEW` in ps, `YD_UNITS` to pick units) |
+| `make pnr` | the OpenROAD flow for ASAP7 to the final report, then the sign-off report (`syn/report_pnr.py`); `YD_TOP=<unit>` builds one unit alone with its port budget from `make budget` |
+| `make budget` | the port budgets of the units from the block's own timing of the hierarchical `make synth` netlist at WC and BC (`YD_UNITS` to pick units) |
 | `make gls` | the register file model check, then the gate-level stride test on the RTL (Verilator) and on the `make synth` netlist (Icarus Verilog 13) |
 | `make traces` | rebuilds the RISC-V kernel traces (needs `gcc-riscv64-unknown-elf` and `qemu-user`) |
 
