@@ -499,20 +499,15 @@ finding O4 asks for.
        stage *n*\+1, each built alone with 1,000 ps outside it on each
        side, may use 5,225 ps of a 3,125 ps cycle between them.
      - High
-     - A unit's internal ports take their maximum delays from the block's
-       own timing of each net in ``make synth``, so the two sides of a net
-       add up to the cycle less the block's slack on it, and the minimum
-       delays are lowered by the skew measured on the block's tree.
-       ``syn/port_budget.tcl`` writes these delays, and
-       ``syn/constraint.sdc`` sources them in a unit build of ``make pnr``
-       given ``YD_TREE_SKEW``. ``yd_flush_ctrl`` and ``yd_sample_table`` are
-       flattened in the hierarchical netlist and get no budget.
-     - ``make budget``, and the ``make pnr`` report of a unit built with
-       ``YD_TREE_SKEW`` (``yd_epoch_eval`` so far). The budgets written so
-       far take an assumed skew of 200 ps, not one measured on the block's
-       tree. The unit-by-unit sign-off, which is used only if the whole
-       block misses twice, has not been run with budgets, so the fix is not
-       covered by a sign-off.
+     - A unit's internal ports take their delays from the block's own
+       timing of each net in ``make synth``, at WC for the maximum and BC
+       for the minimum. The driving and receiving allowances of a net, the
+       skew between two units and the wire between them add up to at most
+       the cycle (Port budgets of a unit build in the implementation
+       guide). ``make pnr`` of a unit always takes its budget.
+     - ``make budget``, which fails on any net that does not fit. The
+       unit-by-unit sign-off has not been run with budgets, so the fix is
+       not covered by a sign-off.
    * - D3
      - One minimum delay for inputs and outputs is optimistic. A far output
        flop clocked 30 ps late, with a 13 ps hold, needs the data held

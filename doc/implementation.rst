@@ -166,48 +166,104 @@ pins only. It sets a false path from the reset synchronizer's flops in
 Port budgets of a unit build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Most ports of a unit are nets inside ``yd_pf``. A unit built alone with
-1,000 ps outside it on each side can pass while the block misses, because
-a path through three units of one stage may then use 5,225 ps of the
-3,125 ps cycle (finding D2 in ``doc/design_review.rst``). The port budget
-gives every internal port the block's own timing of its net instead, so
-the two sides of a net add up to the cycle less the block's slack on that
-net.
+Most ports of a unit are nets inside ``yd_pf``. When every unit is laid out
+alone, the two units on such a net must between them leave room for the
+route that joins them and for the offset of their clock trees. The port
+budget gives every side of the net an allowance, and the allowances on one
+net add up to the cycle.
 
-``syn/port_budget.tcl`` reads the hierarchical netlist of ``make synth``
-(``build/syn/hier``), in which every unit instance keeps its port pins,
-with the WC libraries and ``syn/constraint.sdc`` in OpenSTA. The clock is
-ideal and the reset synchronizer is a false path, as in ``make synth``. For
-every data port bit of a unit it writes one maximum and one minimum delay
-into ``<unit>.sdc``, with ``-clock clk -reference_pin $reference_pin`` as
-in ``syn/constraint.sdc``.
-
-.. list-table:: Delays of an internal port bit
+.. list-table:: Terms of a budget
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 22 78
+
+   * - Term
+     - Meaning
+   * - Cycle T
+     - 3,125 ps.
+   * - Skew S
+     - 50 ps. The offset left between the reference flops of two units once
+       the tree above the units balances their leaf insertion delays.
+   * - Wire W
+     - 100 ps. Setup allowance for the route between two units.
+   * - Driving allowance
+     - The time from the clock at the driving unit's reference flop to the
+       data at its output pin.
+   * - Receiving allowance
+     - The time from the data at the receiving unit's input pin to its
+       capture, with the setup time of the capturing flop or macro and the
+       50 ps setup uncertainty of ``syn/constraint.sdc``.
+
+For every net from a unit's output to another unit's input, the driving
+allowance, the receiving allowance, S and W add up to at most T. The 50 ps
+setup uncertainty is jitter, which S does not hold, and it is counted once,
+in the receiving allowance. The unit build of the driving unit applies the
+same uncertainty to its outputs, so its maximum output delay gives the
+50 ps back, and the driving unit can use its whole allowance.
+
+``make budget`` times the hierarchical netlist of ``make synth``
+(``build/syn/hier``), in which every unit keeps its port pins, in OpenSTA
+with ``syn/constraint.sdc``, an ideal clock and the reset synchronizer as a
+false path, as in ``make synth``. It runs twice, with the WC libraries for
+the maximum figures and with the BC libraries for the minimum figures. The
+own delay of a pin is the block's WC time on its own side, the latest
+arrival for an output, and for an input the cycle less its earliest setup
+required time, which holds the setup time and the uncertainty. The block's
+WC slack through the pin is then the cycle less both sides.
+
+The spare of a pin is the cycle less the worst path through it, less S and
+W. The spare is split equally between the two units, so each side's
+allowance is its own delay plus half the spare. An equal split leaves every
+unit the same room for its own wires and buffers, which a short side (a
+flop straight at the pin) needs as much as a long one.
+
+A net with loads in several units gives its driving pin the spare of its
+worst load, and every receiving pin the rest of the cycle. Every pair of a
+driving and a receiving pin then adds up to at most T, and the step checks
+every such pair on one net. Logic of ``yd_pf`` itself between two units
+(the engine clock enables and the event sums, for example) is outside both
+units, and the worst path through each pin holds it.
+
+Some paths run through a unit without a flop, for example from the
+intake's record through the spatial engine's activity count to the counter
+block. Such a path crosses two boundaries and has three parties, so the
+budget charges S and W once for each boundary on the worst path through a
+pin and gives each party an equal share of the spare. The pin's own delay
+in the table then holds the S and W of the boundaries on its own side. A
+flop or port of ``yd_pf`` at the start or end of the path counts as a
+party, and logic of ``yd_pf`` between two units does not.
+
+The minimum delays come from the BC run. The driving unit promises no
+earlier arrival at its pin than the block's BC timing gives there, so its
+minimum output delay is that earliest arrival, negated, plus the 10 ps hold
+uncertainty, which its own build applies again. The receiving unit takes
+the same earliest arrival less S as its minimum input delay, so it holds
+the data for its own hold time, the hold uncertainty and the skew. The
+skew is therefore counted once, on the receiving side.
+
+.. list-table:: Delays of a budgeted port bit
+   :header-rows: 1
+   :widths: 16 42 42
 
    * - Delay
      - Input bit
      - Output bit
    * - Maximum
-     - Latest arrival at the pin
-     - Cycle less the earliest setup required time at the pin
+     - T less the receiving allowance
+     - T less the driving allowance less the 50 ps setup uncertainty
    * - Minimum
-     - Earliest arrival at the pin, less the tree skew
-     - Latest hold required time at the pin, negated, less the tree skew
+     - BC earliest arrival less S
+     - BC earliest arrival, negated, plus the 10 ps hold uncertainty
 
-OpenSTA keeps no timing node on a hierarchical pin, and its arrival there
-reads -INF. The script therefore reads the leaf pins of the same net, the
-loads inside the unit for an input and the loads outside it for an output,
-which carry the port's own times because wires have no delay before
-placement. OpenSTA gives a pin its arrival and slack per edge but no
-required time, so the script takes the arrival plus the setup slack, or
-the arrival less the hold slack, which is the figure that
-``report_required`` prints. Each delay is the worst over both edges and
-over all loads.
+OpenSTA keeps no timing node on a hierarchical pin, so the script reads the
+leaf pins of the same net, the driver for the arrival and the loads on the
+receiving side for the required time. Wires have no delay before placement,
+so those carry the port's own times. Each figure is the worst over the
+rising and falling edges, which can cost a few ps where the latest arrival
+and the earliest required time are on different edges. The parties of a pin
+are read from the worst setup path through it (``find_timing_paths``).
 
-A bit in one of the classes below is written to the file as a comment,
-counted, and keeps the delays of ``syn/constraint.sdc``.
+A bit in one of the classes below keeps the delays of
+``syn/constraint.sdc`` and is listed as a comment in the unit's file.
 
 .. list-table:: Port bits without a budget
    :header-rows: 1
@@ -216,164 +272,95 @@ counted, and keeps the delays of ``syn/constraint.sdc``.
    * - Class
      - Bit
    * - ``block_port``
-     - Its net is also a port of ``yd_pf``, so it keeps 1,000 ps and the
-       minimum delays of +5 ps and -40 ps.
+     - Its net is also a port of ``yd_pf``, so it keeps the 1,000 ps model.
    * - ``constant``
      - Its net has no driver, or OpenSTA's constant propagation finds a
-       constant on the driver (a tie cell behind a buffer, for example).
+       constant on the driver.
    * - ``unloaded``
      - An input without a load inside the unit, or an output without a load
        outside it.
-   * - ``untimed``
-     - No arrival or required time. In the netlist below that is
-       ``rst_ni`` of every unit and nothing else, because the reset tree is
-       a false path before placement.
+   * - ``reset``
+     - ``rst_ni`` of a unit or ``rst_no`` of the synchronizer, untimed
+       because the reset tree is a false path before placement.
 
-You write budgets with ``make budget`` after ``make synth``, giving the
-measured skew of the block's tree in ps. ``YD_UNITS`` picks units (every
-unit instance by default), ``YD_BUDGET_DIR`` moves the output from
-``build/budget``, and ``YD_SYN_WORK`` names another synthesis folder::
+The step fails, names the bits and writes no file when a pin's own delays
+with S and W exceed the cycle, when a pair on one net adds up to more than
+the cycle, when a unit port bit fits none of the classes above (untimed, or
+a net with several drivers), when the two corners classify a bit
+differently, and when a unit asked for has no instance, or several, in the
+netlist.
 
-    YD_TREE_SKEW=200 YD_UNITS="yd_intake yd_alloc_table" make budget
+You write every unit's budget with ``make budget`` after ``make synth``.
+``YD_UNITS`` picks units (every unit build by default), ``YD_BUDGET_DIR``
+moves the output from ``build/budget``, and ``YD_SYN_WORK`` names another
+synthesis folder. Each unit gets two files.
 
-``make pnr`` of a unit with ``YD_TREE_SKEW`` set writes the unit's budget
-into ``budget/<unit>.sdc`` of its work folder, and stops when the netlist
-of ``make synth`` is missing. It passes the file in ``YD_PORT_BUDGET``,
-which ``syn/constraint.sdc`` sources after its own port delays in a unit
-build only, and records the skew and the file in ``yd_run.txt``. Without
-``YD_TREE_SKEW`` every port of the unit keeps 1,000 ps, and the log says
-so.
-
-The figures below come from ``make budget`` and ``make pnr`` with
-``YD_TREE_SKEW=200`` on the hierarchical netlist of ``make synth`` of this
-tree, for which the script reports a worst setup slack of +661.0 ps and a
-worst hold slack of -55.0 ps (at register file read enables of the
-allocation table) at WC with the clock ideal. The skew of
-200 ps is an assumed value, because no tree of the current block has been
-measured.
-
-.. list-table:: Port bits of three units (``make budget``, and the budget step of ``make pnr`` for ``yd_epoch_eval``)
+.. list-table:: Files of ``make budget``
    :header-rows: 1
-   :widths: 24 19 19 19 19
+   :widths: 26 74
 
-   * - Unit
-     - Budgeted
-     - ``block_port``
-     - ``unloaded``
-     - ``untimed``
-   * - ``yd_intake``
-     - 120 (3 in, 117 out)
-     - 119
-     - 94
-     - 1
-   * - ``yd_alloc_table``
-     - 804 (194 in, 610 out)
-     - 1
-     - 120
-     - 1
-   * - ``yd_epoch_eval``
-     - 137 (106 in, 31 out)
-     - 0
-     - 73
-     - 1
+   * - File
+     - Contents
+   * - ``<unit>.sdc``
+     - One maximum and one minimum delay for every budgeted port bit, with
+       ``-clock clk -reference_pin $reference_pin``.
+   * - ``<unit>.nets``
+     - One line per port bit: the pins at the other end of its net (unit
+       port pins, or ``top:`` cells of ``yd_pf``), the parties on the own
+       and far side, the WC own and far delays, the spare, the unit's
+       allowance and the far side's, the BC earliest arrival, and the BC
+       hold spare (the block's hold slack less S, which the receiving unit
+       must make up with delay when it is negative).
+   * - ``pairs.nets``
+     - Every pair of a driving and a receiving unit pin on one net, with
+       both own delays and allowances, their sum with S and W, and the BC
+       earliest arrival.
 
-None of the three has a constant bit. The intake's record outputs
-(``demand_o``) reach the allocation table's ``demand_i`` on 113 bits. The
-table below gives four of them, with the block's worst setup slack through
-the net from ``report_checks -through`` at the intake's pin, which was run
-by hand in OpenSTA on the same netlist.
+``make pnr`` of a unit always writes the unit's budget into
+``budget/<unit>.sdc`` of its work folder first and stops when it cannot. It
+passes the file in ``YD_PORT_BUDGET``, which ``syn/constraint.sdc`` sources
+after its own port delays in a unit build only. The budget step times the
+whole block, which takes about 10 minutes.
 
-.. list-table:: Both sides of intake to allocation table nets in ps
+The figures below come from ``make budget`` on the hierarchical netlist of
+``make synth`` of this tree, for which OpenSTA gives a worst setup slack of
++661.4 ps and a worst hold slack of -55.0 ps (at register file read enables
+of the allocation table) at WC with the clock ideal. That netlist flattens
+``yd_flush_ctrl``, ``yd_sample_table`` and ``yd_reset_sync`` into the top,
+so the run named the other 12 units in ``YD_UNITS``. The cells of the three
+flattened units counted as logic of the top.
+
+.. list-table:: Budget of the hierarchical netlist of this tree
    :header-rows: 1
-   :widths: 16 18 18 16 16 16
-
-   * - Bit
-     - ``yd_intake`` output maximum
-     - ``yd_alloc_table`` input maximum
-     - Sum
-     - Block slack
-     - Sum and slack
-   * - 0
-     - 69.3
-     - 99.3
-     - 168.6
-     - 2,956.4
-     - 3,125.0
-   * - 38
-     - 1,271.2
-     - 122.0
-     - 1,393.2
-     - 1,731.8
-     - 3,125.0
-   * - 56
-     - 1,421.1
-     - 278.1
-     - 1,699.2
-     - 1,425.7
-     - 3,124.9
-   * - 112
-     - 819.9
-     - 663.5
-     - 1,483.4
-     - 1,649.4
-     - 3,132.8
-
-Over the 113 bits the sums run from 168.6 to 1,699.2 ps. Each side takes
-its worst edge, so on bit 112, whose latest arrival is on the rising edge
-and earliest required time on the falling edge, the sum is 7.8 ps more than
-the cycle less the slack. The minimum delays of these bits were -260.0 to
--219.3 ps on the intake's side and -111.3 to +57.9 ps on the allocation
-table's.
-
-``YD_TOP=yd_epoch_eval YD_TREE_SKEW=200 make pnr`` took the budget, and
-every constraint file that the flow wrote, from ``1_synth.sdc`` to
-``3_place.sdc``, carried the budgeted delays. Inputs had
-97.5 to 1,208.9 ps as maximum and -115.2 to -15.4 ps as minimum delay,
-outputs 100.0 to 1,072.2 ps and -260.0 to +41.4 ps. The run failed in clock
-tree synthesis after 3.6 minutes of flow time, so the sign-off report was
-not written, and ``syn/report_pnr.py`` fails on the missing report.
-
-.. list-table:: ``YD_TOP=yd_epoch_eval YD_TREE_SKEW=200 make pnr``
-   :header-rows: 1
-   :widths: 40 60
+   :widths: 50 50
 
    * - Figure
      - Value
-   * - Worst setup slack after detailed placement
-     - +1,608.82 ps
-   * - Hold before repair in clock tree synthesis
-     - 131 endpoints, worst -246.48 ps (``result_next_valid_o``), total
-       -12,437.83 ps
-   * - Hold after repair
-     - worst -188.85 ps (``result_o[21]``), total -5,607.07 ps, after 320
-       buffers
-   * - Outcome
-     - Stopped at the flow's buffer limit (RSZ-0060)
+   * - Budgeted port bits (all unit instances, sample table submodules
+       included)
+     - 4,706
+   * - Pairs of a driving and a receiving unit pin on one net
+     - 2,974, of which 1,645 add up to exactly 3,125 ps and none to more
+   * - Bits whose worst path crosses two or more boundaries
+     - 2,784
+   * - Smallest spare
+     - +82.3 ps, on the loop from ``pf_ready_i`` through the queue's
+       ``drop_armed_o`` and ``invalidate_valid_o``, the sandbox and its
+       ``survivor_valid_o`` back into the queue (four parties)
+   * - Next smallest spare
+     - +235.8 ps, from the queue's ``evt_queue_drop_o[2]`` to the counter
+       block's ``events_i[19]``
+   * - Input bits whose BC hold slack in the block is less than S
+     - 808. Each receiving unit must add that delay in its own build.
+   * - Time of the two OpenSTA runs
+     - About 10 minutes, nearly all in the worst path search at WC
 
-The worst endpoints were outputs whose loads in the block include address
-or enable pins of the allocation table's register file macros, with a hold
-time of 50 ps and 10 ps of uncertainty. Their minimum delay of -260.0 ps asks the unit to hold them
-until 270 ps after the reference edge. Without a budget the same unit
-passed the sign-off report (see Unit runs with the current constraints).
-
-The budget errs on the safe side in three ways and on the unsafe side in
-one.
-
-- The required time at an output already holds the clock uncertainty,
-  which the unit build takes off again, so an output loses 50 ps for setup
-  and 10 ps for hold.
-- Both sides of a net are lowered by the full skew, so each of the two
-  units is asked for the hold margin of the skew.
-- Each side takes the worst of the two edges.
-- The minimum delays come from the WC corner, but the unit's hold checks
-  at BC see faster paths. Only the skew lowers the minimum delays for that
-  corner.
-
-``yd_flush_ctrl`` and the wrapper of ``yd_sample_table`` are flattened
-into the top in the hierarchical run, so neither has a budget, and
-``make budget`` or ``make pnr`` with ``YD_TREE_SKEW`` stops for them. The
-sample table's submodules get files of their own, which no unit build
-uses.
+On bit 0 of the intake's record into the allocation table the intake's own
+delay is 99.3 ps and the table's 69.3 ps (19.3 ps to its capture and 50 ps
+of uncertainty). The 2,806.4 ps spare gives the intake 1,502.5 ps and the
+table 1,472.5 ps, which with S and W make exactly 3,125.0 ps. The intake's
+minimum output delay is -33.7 ps, promising its BC earliest arrival of
+43.7 ps, and the table's minimum input delay is -6.3 ps.
 
 Structural checks
 -----------------

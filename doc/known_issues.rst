@@ -204,23 +204,30 @@ Implementation
   net is in force only where ``syn/constraint.sdc`` is read itself (the
   flow's first step and ``make synth``). Every clock gate of the design is an
   ``ICGx1`` cell, whose own arcs time its enable in every step.
-- The port budgets of finding D2 in ``doc/design_review.rst`` are written
-  by ``make budget`` and taken by ``make pnr`` of a unit given
-  ``YD_TREE_SKEW``, but the unit-by-unit sign-off has not been run with
-  them. Only ``yd_epoch_eval`` was laid out with a budget, at an assumed
-  skew of 200 ps, and it failed in clock tree synthesis, where hold repair
-  on outputs with a minimum delay of -260 ps reached the flow's buffer
-  limit. Without ``YD_TREE_SKEW`` a unit still gets 1,000 ps on every port,
-  and a unit that passes that way is not signed off.
-- The budget lowers the minimum delays on both sides of a net by the full
-  skew, so both units are asked for the hold margin of the skew, and an
-  output budget holds the clock uncertainty that the unit build applies
-  again. Its minimum delays are WC figures, which are optimistic for the
-  unit's hold checks at BC by the difference of the two corners on the
-  neighbouring unit's path.
-- ``yd_flush_ctrl`` and ``yd_sample_table`` are flattened into the top of
-  the hierarchical run of ``make synth``, so they have no port budget, and
-  ``make pnr`` of either with ``YD_TREE_SKEW`` stops.
+- The port budgets are written by ``make budget`` and taken by every
+  ``make pnr`` of a unit, but the unit-by-unit sign-off has not been run
+  with them. Only ``yd_epoch_eval`` (to clock tree synthesis) and
+  ``yd_stride_engine`` (to the floorplan) were started with a budget of the
+  current rule.
+- The hierarchical run of ``make synth`` on this tree flattens
+  ``yd_flush_ctrl``, ``yd_sample_table`` and ``yd_reset_sync`` into the
+  top, so ``make budget`` of every unit, and ``make pnr`` of those three,
+  stop with no instance found until synthesis keeps them.
+- The budget charges S and W for the boundaries of the worst setup path
+  through each pin only. A path through the same pin that crosses more
+  boundaries with more slack can be charged too little. A path through a
+  unit without a flop (input to output) is checked only by that unit's own
+  build, because the step checks the pairs of pins on one net and not the
+  time left inside the middle unit.
+- A receiving pin whose worst path differs from its driver's is cut back to
+  the rest of the cycle after the driver's allowance, so 1,329 of the 2,974
+  pairs leave part of the cycle unused, up to 412 ps.
+- 808 input bits have a BC hold slack in the block below S, and their units
+  must add delay in their own builds. Hold repair at the flow's buffer limit
+  has stopped unit builds before.
+- ``yd_reset_sync`` built alone sets a false path from ``rst_ni`` as
+  ``yd_pf`` does, but the sign-off report counts ``rst_ni`` as a data port
+  bit in every build but ``yd_pf`` and will fail it as untimed.
 
 Verification
 ~~~~~~~~~~~~
