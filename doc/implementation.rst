@@ -362,6 +362,28 @@ table 1,472.5 ps, which with S and W make exactly 3,125.0 ps. The intake's
 minimum output delay is -33.7 ps, promising its BC earliest arrival of
 43.7 ps, and the table's minimum input delay is -6.3 ps.
 
+Two units were then run with their budgets, with two threads each.
+
+.. list-table:: Unit runs with the budget of this tree
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Run
+     - Result
+   * - ``YD_TOP=yd_epoch_eval YD_PNR_TARGET=cts make pnr``
+     - Reference pin ``busy_q$_DFF_PN0_/CLK`` on ``clk_i``. 137 budgeted
+       bits, input delays 1,118.9 to 2,567.0 ps (minimum -8.8 to +40.8 ps),
+       output delays 414.8 to 2,073.9 ps (minimum -70.4 to -33.6 ps). Every
+       constraint file to ``4_cts.sdc`` carries the budget. Clock tree
+       synthesis finished with 120 hold buffers, and hold met at WC
+       (+10.5 ps against the 20 ps margin). Setup missed by 50.5 ps on the
+       path from ``kill_i[16]`` through the unit to ``result_next_valid_o``
+       (see Known issues). Flow time 121 s after the budget step.
+   * - ``YD_TOP=yd_stride_engine YD_PNR_TARGET=floorplan make pnr``
+     - Reference pin ``bypass_valid_q$_DFF_PN0_/CLK``, a flop on
+       ``engine_clk``, the output of ``u_engine_gate.u_icg``. The unit has
+       no flop on ``clk_i``. 196 budgeted bits. Flow time 68 s.
+
 Structural checks
 -----------------
 

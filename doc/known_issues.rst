@@ -207,18 +207,24 @@ Implementation
 - The port budgets are written by ``make budget`` and taken by every
   ``make pnr`` of a unit, but the unit-by-unit sign-off has not been run
   with them. Only ``yd_epoch_eval`` (to clock tree synthesis) and
-  ``yd_stride_engine`` (to the floorplan) were started with a budget of the
+  ``yd_stride_engine`` (to the floorplan) were run with a budget of the
   current rule.
+- The budget of a path through a unit without a flop is not consistent.
+  In ``yd_epoch_eval`` the path from ``kill_i[16]`` to
+  ``result_next_valid_o`` is given 93.2 ps inside the unit (an input delay
+  of 2,567.0 ps against an output allowance of 2,660.2 ps) and takes
+  143.7 ps after clock tree synthesis, so the run missed setup by 50.5 ps.
+  Each pin's share comes from the worst path through that pin, and the two
+  pins of such a path have different worst paths. A budget that assigns
+  the arrival and required times along every path through a unit, and a
+  check of the time left inside the middle unit, are still needed.
 - The hierarchical run of ``make synth`` on this tree flattens
   ``yd_flush_ctrl``, ``yd_sample_table`` and ``yd_reset_sync`` into the
   top, so ``make budget`` of every unit, and ``make pnr`` of those three,
   stop with no instance found until synthesis keeps them.
 - The budget charges S and W for the boundaries of the worst setup path
   through each pin only. A path through the same pin that crosses more
-  boundaries with more slack can be charged too little. A path through a
-  unit without a flop (input to output) is checked only by that unit's own
-  build, because the step checks the pairs of pins on one net and not the
-  time left inside the middle unit.
+  boundaries with more slack can be charged too little.
 - A receiving pin whose worst path differs from its driver's is cut back to
   the rest of the cycle after the driver's allowance, so 1,329 of the 2,974
   pairs leave part of the cycle unused, up to 412 ps.
