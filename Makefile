@@ -53,7 +53,7 @@ mutants:
 synth:
 	bash syn/run_synth.sh
 
-.PHONY: pnr gls budget
+.PHONY: pnr gls budget assemble
 
 # Port budgets of the units from the make synth netlist (YD_TREE_SKEW in ps)
 budget:
@@ -62,6 +62,10 @@ budget:
 # Place and route for ASAP7 (YD_TOP=<unit> builds one unit alone)
 pnr:
 	bash syn/run_pnr.sh
+
+# Time the paths between the routed unit builds (YD_ASSEMBLE_UNITS for a partial run)
+assemble:
+	bash syn/run_assemble.sh
 
 # Simulate the synthesized netlist in Icarus Verilog
 gls:

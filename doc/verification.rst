@@ -64,8 +64,9 @@ Running the checks
        OpenROAD flow scripts (``FLOW_HOME`` must point at them), prints the
        standard-cell count beside the 60,000-cell budget, and times the
        netlist at the WC corner with OpenSTA. A hierarchical run beside the
-       flat one gives the standard cells of every unit
-       (``syn/unit_cells.py``).
+       flat one gives the standard cells and macros of every unit build
+       (``syn/unit_builds.py``) and fails on a cell that lies in no build
+       or in two.
    * - ``make gls``
      - ``dv/gls/run_gls.sh``, the gate-level test of the ``make synth``
        netlist, described in ``doc/implementation.rst``.

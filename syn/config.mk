@@ -17,6 +17,16 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# Keep exactly the unit builds as modules in a hierarchical run of yd_pf.
+# Slang names each instance's module <module>$yd_pf.<instance>, and the
+# threshold is above the whole block so that no other module is kept. The
+# flat run gets neither setting, because its netlist must not change.
+YD_UNIT_BUILDS := $(shell sed -e 's/\#.*//' -e 's/  */:/g' $(YD_ROOT)/syn/unit_builds.txt)
+ifeq ($(SYNTH_HIERARCHICAL)$(YD_TOP),1yd_pf)
+export SYNTH_KEEP_MODULES = $(foreach build,$(YD_UNIT_BUILDS),$(word 1,$(subst :, ,$(build)))$$yd_pf.$(word 2,$(subst :, ,$(build))))
+export SYNTH_MINIMUM_KEEP_SIZE = 100000000
+endif
+
 # Register file macros behind yd_ram_1r1w
 YD_MACROS = fakeregfile_32x46 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach m,$(YD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)

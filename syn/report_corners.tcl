@@ -2,6 +2,7 @@
 
 set report_file $::env(REPORTS_DIR)/6_yd_signoff.rpt
 set out [open $report_file w]
+puts $out "design $::env(DESIGN_NAME)"
 
 # Count cells and macros
 set block [ord::get_db_block]
@@ -170,6 +171,10 @@ if {[llength $reference_names] == 0} {
 }
 foreach name $reference_names {
   puts $out "reference_pin $name"
+  set pin [get_pins -quiet $name]
+  if {[llength $pin] == 1} {
+    puts $out "reference_cell [get_full_name [$pin instance]] [get_property [$pin instance] ref_name]"
+  }
 }
 
 # Measure the insertion delay of every sink of clk per corner, and the arrival

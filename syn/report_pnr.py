@@ -12,6 +12,7 @@ CHECKS = ("setup", "hold")
 PATH_KINDS = {"clock_gate": "clock_gates", "port_input": "port_inputs", "port_output": "port_outputs"}
 
 SIGNOFF_LINES = {
+    "design": r"design (\S+)",
     "count": r"(std_cells|macros|physical_cells|nets_routed|nets_unrouted|clock_gates|"
              r"port_inputs|port_inputs_unloaded|port_outputs) (\d+)",
     "die": r"die_um (\S+) (\S+)",
@@ -22,6 +23,7 @@ SIGNOFF_LINES = {
     "unrouted": r"unrouted_net (\S+)",
     "unloaded": r"unloaded_input (\S+)",
     "reference": r"reference_pin (\S+)",
+    "reference_cell": r"reference_cell (\S+) (\S+)",
     "tree": r"clock_tree (WC|BC) min (\S+) max (\S+) skew (\S+) min_sink (\S+) max_sink (\S+) "
             r"reference (\S+) (\S+)",
     "end": r"end",
@@ -66,6 +68,7 @@ def parse_signoff(path):
     paths = {(kind, check, corner): (int(timed), worst)
              for kind, check, corner, timed, worst in lines["paths"]}
     figures = {
+        "design": lines["design"][0][0] if len(lines["design"]) == 1 else None,
         "counts": counts,
         "die": lines["die"][0] if lines["die"] else None,
         "area": number(lines["area"][0][0], "die area") if lines["area"] else None,
@@ -76,12 +79,13 @@ def parse_signoff(path):
         "untimed": lines["untimed"],
         "unloaded": [name for (name,) in lines["unloaded"]],
         "references": [name for (name,) in lines["reference"]],
+        "reference_cells": lines["reference_cell"],
         "trees": {tree[0]: tree[1:] for tree in lines["tree"]},
     }
     missing = [key for key in ("std_cells", "macros", "nets_routed", "nets_unrouted",
                                "clock_gates", "port_inputs", "port_inputs_unloaded", "port_outputs")
                 if key not in counts]
-    missing += [name for name in ("die", "area") if figures[name] is None]
+    missing += [name for name in ("design", "die", "area") if figures[name] is None]
     for corner in CORNERS:
         missing += [f"{check} slack at {corner}" for check in CHECKS
                     if (corner, check) not in figures["slack"]]
@@ -136,6 +140,8 @@ def check(figures, violations):
         problems.append("no reference pin in the port delays")
     elif len(figures["references"]) > 1:
         problems.append(f"port delays on {len(figures['references'])} reference pins")
+    if len(figures["references"]) == 1 and len(figures["reference_cells"]) != 1:
+        problems.append("no cell found for the reference pin")
     for corner, tree in figures["trees"].items():
         low, high, skew = (number(value, f"{corner} clock tree") for value in tree[:3])
         if low > high or abs(high - low - skew) > 0.02:
@@ -146,6 +152,23 @@ def check(figures, violations):
             for value in tree[5:]:
                 number(value, f"reference arrival at {corner}")
     return problems
+
+
+def write_reference(figures, path):
+    """Write the reference pin and its clock arrival per corner for the assembled check."""
+    references = figures["references"]
+    if len(references) != 1 or references == ["none"] or len(figures["reference_cells"]) != 1:
+        return None
+    lines = [f"design {figures['design']}",
+             f"reference_pin {references[0]}",
+             "reference_cell {} {}".format(*figures["reference_cells"][0])]
+    for corner in CORNERS:
+        early, late = figures["trees"][corner][5:]
+        if "none" in (early, late):
+            return None
+        lines.append(f"insertion {corner} {early} {late}")
+    path.write_text("\n".join(lines + ["end"]) + "\n", encoding="utf-8")
+    return path
 
 
 def main():
@@ -184,6 +207,8 @@ def main():
                                                + figures["unloaded"][:8]
                                                + ["..."] * (len(figures["unloaded"]) > 8))),
         ("reference pin", " ".join(figures["references"])),
+        ("reference cell", " ".join(" ".join(cell) for cell in figures["reference_cells"])
+                           or "none"),
     ]
     for corner in CORNERS:
         for kind_check in CHECKS:
@@ -198,13 +223,20 @@ def main():
         low, high, skew, low_sink, high_sink, early, late = figures["trees"][corner]
         rows.append((f"clock tree {corner}", f"min {low} ps ({low_sink}), max {high} ps "
                                              f"({high_sink}), skew {skew} ps"))
-        rows.append((f"reference arrival {corner}", f"{early} ps early, {late} ps late"))
+        rows.append((f"reference insertion {corner}", f"{early} ps early, {late} ps late"))
     for label, value in rows:
         print(f"report_pnr: {label:<26} {value}")
 
+    # Hand the reference insertion delays to the assembled check. A stale file
+    # from an earlier run is removed first, so that a failed report leaves none.
+    reference_path = reports / "yd_reference.txt"
+    reference_path.unlink(missing_ok=True)
     problems = check(figures, violations)
     if problems:
         fail("; ".join(problems))
+    if write_reference(figures, reference_path) is None:
+        fail("the reference pin or its clock arrival is missing")
+    print(f"report_pnr: reference figures written to {reference_path}")
     print("report_pnr: PASS")
 
 

@@ -11,7 +11,8 @@ config=$root/syn/config.mk
 mkdir -p "$work"
 export TMPDIR=/tmp
 
-# Start a hierarchical run beside the flat one for the per-unit table
+# Start a hierarchical run beside the flat one. syn/config.mk keeps the unit
+# builds as modules in it and nothing else.
 hier_pid=
 if [[ $top == yd_pf ]]; then
   echo "synth: starting the hierarchical run in $work/hier"
@@ -58,9 +59,10 @@ grep -q '^wns' "$work/timing.rpt" || { echo "synth: no wns line in the timing re
 echo "synth: standard cells $((cells - macros)), budget 60000"
 echo "synth: flops $flops, clock gates $gates, buffers $buffers ($bufx2 BUFx2)"
 
-# Report every unit from the hierarchical run
+# Count the cells of every unit build in the hierarchical netlist, and fail
+# on a cell that lies in no build or in two
 if [[ -n $hier_pid ]]; then
   echo "synth: waiting for the hierarchical run"
   wait "$hier_pid" || { echo "synth: hierarchical run failed, see $work/hier/synth.log" >&2; exit 1; }
-  python3 "$root/syn/unit_cells.py" "$work/hier/reports/asap7/$top/base/synth_stat.txt" "$top"
+  python3 "$root/syn/unit_builds.py" "$work/hier/results/asap7/$top/base/1_2_yosys.v"
 fi
