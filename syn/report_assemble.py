@@ -7,8 +7,12 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
-# A reference pin may end this far from its move or from the others, in ps
-TOLERANCE = 0.05
+# A reference pin must move by its latency to within SHIFT_TOLERANCE. Its
+# arrival here may differ from its unit's report by CONTEXT_TOLERANCE, because
+# clk_i is driven from an ideal top-level port here and not from the unit's
+# own pin.
+SHIFT_TOLERANCE = 0.05
+CONTEXT_TOLERANCE = 1.0
 
 LINES = {
     "units": r"units (\d+)",
@@ -96,17 +100,19 @@ def main():
         print(f"report_assemble: reference {instance:<18} {corner} unit {unit_e:.2f}/{unit_l:.2f}, "
               f"here {before_e:.2f}/{before_l:.2f}, latency +{add_e:.2f}/+{add_l:.2f}, "
               f"after {after_e:.2f}/{after_l:.2f} ps")
-        if abs(after_e - before_e - add_e) > TOLERANCE or abs(after_l - before_l - add_l) > TOLERANCE:
+        if abs(after_e - before_e - add_e) > SHIFT_TOLERANCE or \
+                abs(after_l - before_l - add_l) > SHIFT_TOLERANCE:
             problems.append(f"the latency of {instance} did not move its reference pin at {corner}")
         if corner in targets:
-            # The unit's own tree is the one of its report, so the assembled
+            # The latency comes from the unit's report, so the assembled
             # arrival must match it for the pins to line up
-            if abs(before_e - unit_e) > TOLERANCE or abs(before_l - unit_l) > TOLERANCE:
+            if abs(before_e - unit_e) > CONTEXT_TOLERANCE or \
+                    abs(before_l - unit_l) > CONTEXT_TOLERANCE:
                 problems.append(f"reference of {instance} at {corner} arrives at "
                                 f"{before_e}/{before_l} ps here and {unit_e}/{unit_l} ps in "
                                 f"its report")
-            elif abs(after_e - targets[corner][0]) > TOLERANCE or \
-                    abs(after_l - targets[corner][1]) > TOLERANCE:
+            elif abs(after_e - targets[corner][0]) > CONTEXT_TOLERANCE or \
+                    abs(after_l - targets[corner][1]) > CONTEXT_TOLERANCE:
                 problems.append(f"reference of {instance} at {corner} does not line up")
     for instance in instances:
         for corner in CORNERS:
@@ -147,7 +153,12 @@ def main():
     untimed = int(lines["untimed_pins"][0][0])
     print(f"report_assemble: {'untimed load pins':<28} {untimed}"
           + "".join(f"\nreport_assemble:   {pin} ({kind})" for pin, kind in lines["untimed_pin"]))
-    if untimed:
+    # A partial run leaves the nets to and from the missing units without a
+    # driver or a load, so it lists its untimed pins without failing on them
+    if untimed and partial:
+        print("report_assemble: untimed load pins are expected in a partial run and are not "
+              "counted as a failure")
+    elif untimed:
         problems.append(f"{untimed} load pins between units without a timed path")
 
     if problems:
