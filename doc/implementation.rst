@@ -16,11 +16,15 @@ synthesized netlist is also simulated at gate level with Icarus Verilog.
      - What it runs
    * - ``make synth``
      - ``syn/run_synth.sh``. The flow's synthesis step, flat and
-       hierarchical, a timing report of the netlist at the WC corner, and the
-       counts of standard cells, macros, flops, clock gates and buffers.
+       hierarchical, a timing report of the netlist at the WC corner, the
+       counts of standard cells, macros, flops, clock gates and buffers, and
+       the cells of every unit build (see Unit builds).
    * - ``make pnr``
      - ``syn/run_pnr.sh``. The flow from synthesis to the final report in
        ``build/pnr/<top>``, then ``syn/report_pnr.py`` on its reports.
+   * - ``make assemble``
+     - ``syn/run_assemble.sh``. One OpenSTA run over the routed unit builds
+       that times every path between units (see Assembled timing check).
    * - ``make budget``
      - ``syn/run_budget.sh``. The port budgets of the units from the
        hierarchical netlist of ``make synth`` (see Port budgets of a unit
@@ -443,18 +447,113 @@ the queue drop.
        removed and 6,084 tie cells added (``make pnr``, ``2_1_floorplan``
        metrics). Not taken again for this netlist.
 
-The per-unit standard cells in the README come from the hierarchical run of
-``make synth`` through ``syn/unit_cells.py``, which adds to each unit the
-cells of its submodules and counts the register file macros apart. The
-flow's own ``stat`` report of that run gives each module's local count only,
-in its design hierarchy section as well, and counts macros with the standard
-cells. It gives the same figure as the script for the four units without
-submodules (``yd_cand_merge``, ``yd_epoch_eval``, ``yd_intake`` and
-``yd_throttle``), but not for the others, for example 2,674 cells for
-``yd_temporal_engine`` against 9,707 standard cells (tree before the
-sandbox order change) and 12 macros with its
-cache, tracker and walk. It has no section for the sample table at all,
-whose wrapper is flattened into the top.
+Unit builds
+~~~~~~~~~~~
+
+Past 40,000 cells the requirements allow the block to be signed off unit by
+unit, and ``yd_pf`` is signed off that way. Each unit build is laid out alone
+with ``YD_TOP=<unit> make pnr`` from the same ``syn/config.mk`` and
+``syn/constraint.sdc``, and ``make assemble`` then times the paths between
+them. The builds are listed once, with their instance in ``yd_pf``, in
+``syn/unit_builds.txt``, which the flow configuration and the scripts read.
+
+.. list-table:: Unit builds
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Build
+     - Instance
+   * - ``yd_intake``, ``yd_alloc_table``, ``yd_sample_table``,
+       ``yd_epoch_eval``, ``yd_stream_engine``, ``yd_stride_engine``,
+       ``yd_spatial_engine``, ``yd_temporal_engine``, ``yd_cand_merge``,
+       ``yd_sandbox``, ``yd_pf_queue``, ``yd_throttle``, ``yd_regs``,
+       ``yd_flush_ctrl``, ``yd_reset_sync``
+     - ``u_`` and the name without ``yd_`` (``u_intake`` and so on)
+
+``yd_pf`` must hold these 15 instances and nothing else, so that every cell
+of the block is laid out in exactly one build.
+
+In the hierarchical run of ``make synth``, ``syn/config.mk`` sets
+``SYNTH_KEEP_MODULES`` to the modules of the builds and
+``SYNTH_MINIMUM_KEEP_SIZE`` to 100,000,000, far above the block, so that the
+flow keeps exactly these modules and flattens everything below and beside
+them. The slang front end names the module of each instance
+``<module>$yd_pf.<instance>`` (``yd_intake$yd_pf.u_intake``), and the keep
+list uses those names. Neither setting reaches the flat run, whose netlist
+does not change.
+
+``syn/unit_builds.py`` reads the hierarchical netlist, walks every leaf cell
+from ``yd_pf`` and counts the standard cells and macros of each build. It
+fails when a build is missing or empty, when a leaf cell lies in no build
+(a cell directly in ``yd_pf`` counts as in no build) or in two, and on a
+line of the netlist that it does not parse. ``make synth`` runs it last, and
+``make assemble`` runs it first.
+
+.. list-table:: Cells per unit build, hierarchical run of ``make synth`` on this tree
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Build
+     - Standard cells
+     - Macros
+   * - ``yd_temporal_engine``
+     - 8,953
+     - 12
+   * - ``yd_spatial_engine``
+     - 7,597
+     - 5
+   * - ``yd_sample_table``
+     - 7,280
+     - 8
+   * - ``yd_alloc_table``
+     - 6,705
+     - 4
+   * - ``yd_sandbox``
+     - 6,174
+     - 9
+   * - ``yd_pf_queue``
+     - 4,719
+     - 3
+   * - ``yd_stream_engine``
+     - 4,537
+     - 1
+   * - ``yd_cand_merge``
+     - 3,480
+     - 0
+   * - ``yd_stride_engine``
+     - 3,381
+     - 3
+   * - ``yd_regs``
+     - 3,303
+     - 1
+   * - ``yd_intake``
+     - 2,380
+     - 0
+   * - ``yd_throttle``
+     - 1,449
+     - 0
+   * - ``yd_epoch_eval``
+     - 1,293
+     - 0
+   * - ``yd_flush_ctrl``
+     - 28
+     - 0
+   * - ``yd_reset_sync``
+     - 7
+     - 0
+   * - In the builds
+     - 61,286
+     - 46
+   * - Directly in ``yd_pf``, in no build
+     - 197
+     - 0
+
+Each figure equals the module's count in the flow's ``synth_stat.txt`` of
+the same run, less its macros. The check fails on this tree, as it must,
+because 197 cells of glue logic (the feedback and congestion registers and
+their decode, among others) still sit in ``yd_pf``. Each build is optimized
+alone, so the 61,483 cells of the hierarchical run are 3,737 more than the
+flat netlist, whose count binds.
 
 The ``BUFx2`` cells are the fanout trees that ABC builds in the ``buffer``
 steps of the flow's mapping script (``abc_speed.script``). In the 85,052-cell
@@ -741,16 +840,41 @@ bounds.
      - Read back from the constraints in force (``write_sdc`` to
        ``6_yd_constraints.sdc``)
      - none, or more than one
+   * - Reference cell, the instance and library cell of that pin
+     - The routed netlist
+     - not found
    * - Shortest and longest sink insertion delay of ``clk``, with the sink
        of each, and their difference (skew), WC and BC
      - ``report_clock_latency`` on the rising edge at every flop and macro
        clock pin
      - the three figures disagree
-   * - Clock arrival at the reference pin, early and late, WC and BC
+   * - Clock insertion delay of the reference pin, early and late, WC and
+       BC
      - ``report_arrival`` on the rising edge
      - no arrival
 
 Standard cells exclude the tap and filler cells, which are counted apart.
+
+When every check passes, the script writes ``yd_reference.txt`` beside the
+flow's reports (``reports/asap7/<top>/base``) for the assembled check. It
+removes the file first, so a unit whose report fails has none.
+
+.. list-table:: Lines of ``yd_reference.txt``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Content
+   * - ``design <top>``
+     - The build
+   * - ``reference_pin <pin>``
+     - The reference pin, named inside the build
+   * - ``reference_cell <instance> <cell>``
+     - Its instance and library cell
+   * - ``insertion <corner> <early> <late>``
+     - Its rising clock arrival in ps, one line for WC and one for BC
+   * - ``end``
+     - Closes the file
 
 Unit runs with the current constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1164,6 +1288,86 @@ not started. Neither kind counts as passed. The block is signed off unit by
 unit only when every unit passes with its port budget (finding D2 in
 ``doc/design_review.rst``), and these runs had none, so they do not sign
 it off.
+
+Assembled timing check
+----------------------
+
+``make assemble`` times every path between the routed unit builds in one
+OpenSTA run (``syn/run_assemble.sh`` and ``syn/assemble.tcl``). It first runs
+``syn/unit_builds.py`` on the hierarchical netlist of ``make synth`` and
+stops when a cell lies in no build or in two. It then requires, for every
+build, the routed netlist ``6_final.v``, the parasitics ``6_final.spef`` and
+the ``yd_reference.txt`` of a passed sign-off report in
+``build/pnr/<unit>/results`` and ``reports``, and stops with the list of
+units that lack any of them.
+
+The run reads the WC and BC libraries of ``syn/config.mk`` as two corners,
+the routed netlist of every unit and the top module ``yd_pf`` of the
+hierarchical netlist, whose unit instances are renamed to the unit modules.
+It reads each unit's SPEF with ``read_spef -path <instance>``. The flow
+extracts one SPEF per layout, which serves both corners. The clock ``clk``
+on ``clk_i`` is propagated, and ``rst_ni`` and ``test_en_i`` are false
+paths.
+
+.. list-table:: What the assembled check adds to the routed units
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Item
+     - Value
+     - How it is applied
+   * - Clock latency of each unit
+     - the latest reference insertion delay of all units, less the unit's
+       own, per corner, early and late apart
+     - The net arcs from ``clk_i`` to the unit's first clock pins get their
+       delay from the routed parasitics plus the latency, with
+       ``set_assigned_delay -net`` (OpenSTA's form of
+       ``set_annotated_delay``), which replaces an arc's delay. The run
+       reads the clock arrival at every reference pin before and after, and
+       fails when a pin did not move by its latency to within 0.05 ps or
+       does not line up with the others to within 1 ps.
+   * - Clock uncertainty S
+     - 50 ps
+     - ``set_clock_uncertainty`` for setup and for hold
+   * - Setup allowance W for a net between units
+     - 100 ps
+     - Every net arc whose driver and load lie in different units gets its
+       routed delay plus 100 ps as its maximum delay at both corners, also
+       with ``set_assigned_delay -net``. Its minimum delay is left alone, so
+       W does not help hold. A path through a unit from one net to another
+       collects W twice.
+
+A path between units is a path through the load pin of such a net arc. For
+each corner and check the run takes the worst path to every endpoint
+through any of these pins (``find_timing_paths -through``), and it lists
+every such pin that no constrained path reaches. Paths wholly inside one
+unit do not pass these pins and are left to the unit's own sign-off report.
+Arcs from tie cells are counted apart and not timed.
+
+``syn/report_assemble.py`` reads the figures that the run writes to
+``build/assemble/assemble.rpt``, prints them, and fails on negative slack at
+either corner, on a corner or check with no path, on a load pin between
+units without a timed path, on a reference pin that did not move or line
+up, on an unparsed line and on a report cut short. It also fails when
+OpenSTA stops.
+
+The check does not model the top-level route or the clock tree that joins
+the units. Both are stood in for by S and W alone, and the clock reaches
+every unit from an ideal port with the latencies above. The block's own
+ports are not timed here, because each unit build times them against its
+own reference pin.
+
+For development, ``YD_ASSEMBLE_UNITS`` lists the units to include::
+
+    YD_ASSEMBLE_UNITS="yd_throttle yd_flush_ctrl" make assemble
+
+The other instances are then left out of the top, and the cells still in
+``yd_pf`` stay in it, unrouted. The run prints the coverage result without
+stopping, lists the untimed load pins without failing on them (the nets to
+the missing units have no driver or no load), and ends with a pass that is
+marked as not a sign-off. The release run sets no ``YD_ASSEMBLE_UNITS``.
+``YD_SYN_WORK``, ``YD_PNR_ROOT`` and ``YD_ASSEMBLE_WORK`` move the synthesis,
+layout and output folders.
 
 Gate-level simulation
 ---------------------

@@ -95,8 +95,8 @@ Units over their guide shares
 The block meets its budget of 60,000 standard cells (57,746 flat in
 ``make synth``), and the shares of the architecture are a guide. These units
 are over their shares in the hierarchical run of ``make synth``, whose total
-(63,277) is higher than the flat figure because it optimizes each unit
-alone.
+(61,483) is higher than the flat figure because it optimizes each unit
+build alone.
 
 .. list-table::
    :header-rows: 1
@@ -107,23 +107,23 @@ alone.
      - Share
      - What is left
    * - Temporal engine
-     - 9,668
+     - 8,953
      - 5,500
      - The two 512-bit metadata data paths, now with a 516-bit response
        register and a 512-bit write data register in front of the port.
    * - Sample table
-     - 8,052
+     - 7,280
      - 6,000
      - The counter banks: three readers each pick between two banks, a
        forward register and a pending clear for a 64-bit word.
    * - Spatial engine
-     - 8,006
+     - 7,597
      - 4,500
      - 32 region tags compared in gated flops, 128 shared row valid flops
        with their zero-fill writes, the two-job generation buffer and the
        hold multiplexers of the conflict buffer.
-   * - Registers, counters, throttle, flush
-     - 4,678
+   * - Registers, counters, throttle, flush, reset synchronizer
+     - 4,787
      - 4,000
      - The 32 pre-counters, the throttle's 8 x 8 product and the registered
        APB inputs and response.
@@ -133,7 +133,7 @@ alone.
      - The 20 FIFO slots (a fifth slot per engine lets the free slot load
        on every arrival) and the one-hot pick.
    * - Stream engine
-     - 4,538
+     - 4,537
      - 4,500
      - The one-hot next victim kept in flops for the tag gate enables.
 
@@ -218,9 +218,23 @@ Implementation
   again. Its minimum delays are WC figures, which are optimistic for the
   unit's hold checks at BC by the difference of the two corners on the
   neighbouring unit's path.
-- ``yd_flush_ctrl`` and ``yd_sample_table`` are flattened into the top of
-  the hierarchical run of ``make synth``, so they have no port budget, and
-  ``make pnr`` of either with ``YD_TREE_SKEW`` stops.
+- The hierarchical run of ``make synth`` now keeps every unit build,
+  ``yd_flush_ctrl`` and ``yd_sample_table`` included, but ``make budget``
+  has not been rerun on that netlist.
+- 197 cells of glue logic (the feedback and congestion input registers
+  among them) still sit directly in ``yd_pf`` and belong to no unit build,
+  so the coverage check of ``make synth`` and ``make assemble`` fails on
+  this tree.
+- ``make assemble`` has been run only on ``yd_throttle`` and
+  ``yd_flush_ctrl``, the two unit builds laid out on this tree, in its
+  development mode. In that run the glue flops of ``yd_pf``, which have no
+  clock tree, failed hold at BC by up to 21.19 ps into ``yd_throttle``.
+- No SPEF covers the top level, so OpenSTA annotates a net between units,
+  ``clk_i`` included, only partly, and in the development run it gave the
+  wire arcs of such nets no delay. The wire inside each unit from its pin
+  to the first cell is lost with the top-level route, and the reference
+  pins arrived up to 1.06 ps earlier than in the unit reports. W stands in
+  for the lost delay on setup. On hold nothing does.
 
 Verification
 ~~~~~~~~~~~~

@@ -43,6 +43,20 @@ foreach unit $units {
   read_spef -path $instance $spef
 }
 
+# Count the drivers whose nets have no parasitics or only a unit's part of
+# them. No SPEF covers the top level, so a net between units is annotated
+# inside the units only.
+sta::redirect_string_begin
+report_parasitic_annotation
+set text [sta::redirect_string_end]
+foreach {kind pattern} {unannotated {Found (\d+) unannotated drivers} \
+                          partial {Found (\d+) partially unannotated drivers}} {
+  if {![regexp $pattern $text -> count]} {
+    error "report_parasitic_annotation gave no $kind count:\n$text"
+  }
+  puts $report "parasitics $kind $count"
+}
+
 # Constrain the clock
 create_clock -name clk -period 3125 [get_ports clk_i]
 set_propagated_clock [all_clocks]
@@ -158,7 +172,7 @@ foreach edge $edges {
     set scene [sta::find_scene $corner]
     foreach min_max {min max} {
       foreach arc [$edge timing_arcs] {
-        set delay [expr {[$edge arc_delay $arc $scene $min_max] \
+        set delay [expr {[sta::time_sta_ui [$edge arc_delay $arc $scene $min_max]] \
           + [dict get $latency $instance $corner $min_max]}]
         lappend assignments [list $corner $min_max [$arc to_edge_name] $clock_pin $load $delay]
       }
@@ -233,7 +247,7 @@ foreach driver $drivers {
     foreach corner $corners {
       set scene [sta::find_scene $corner]
       foreach arc [$edge timing_arcs] {
-        set delay [expr {[$edge arc_delay $arc $scene max] + $wire_setup}]
+        set delay [expr {[sta::time_sta_ui [$edge arc_delay $arc $scene max]] + $wire_setup}]
         lappend assignments [list $corner [$arc to_edge_name] $driver $load $delay]
       }
     }
@@ -257,13 +271,15 @@ puts $report "constant_pins $constant_pins"
 if {$crossing_arcs > 0} {
   foreach corner $corners {
     foreach {min_max check} {max setup min hold} {
+      report_checks -through $crossing_pins -path_delay $min_max -scenes $corner \
+        -fields {slew capacitance} -digits 2
       set ends [find_timing_paths -through $crossing_pins -path_delay $min_max \
         -scenes $corner -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
       set failing 0
       set worst none
       set worst_end ""
       foreach end $ends {
-        set slack [$end slack]
+        set slack [get_property $end slack]
         if {$slack < 0} {
           incr failing
         }
@@ -276,9 +292,8 @@ if {$crossing_arcs > 0} {
         puts $report "paths $corner $check endpoints 0 failing 0 worst none"
         continue
       }
-      set path [$worst_end path]
-      set start [get_full_name [lindex [$path pins] 0]]
-      set stop [get_full_name [$worst_end pin]]
+      set start [get_full_name [get_property $worst_end startpoint]]
+      set stop [get_full_name [get_property $worst_end endpoint]]
       puts $report [format "paths %s %s endpoints %d failing %d worst %.3f from %s to %s" \
         $corner $check [llength $ends] $failing $worst $start $stop]
     }

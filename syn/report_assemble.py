@@ -8,11 +8,12 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 # A reference pin must move by its latency to within SHIFT_TOLERANCE. Its
-# arrival here may differ from its unit's report by CONTEXT_TOLERANCE, because
-# clk_i is driven from an ideal top-level port here and not from the unit's
-# own pin.
+# arrival here may be up to CONTEXT_TOLERANCE earlier or later than in its
+# unit's report, because without a top-level SPEF OpenSTA leaves the unit's
+# part of the clk_i net unannotated, so the wire from the unit's clock pin to
+# its first buffer has no delay here.
 SHIFT_TOLERANCE = 0.05
-CONTEXT_TOLERANCE = 1.0
+CONTEXT_TOLERANCE = 2.0
 
 LINES = {
     "units": r"units (\d+)",
@@ -20,6 +21,7 @@ LINES = {
     "wire_setup": r"wire_setup (\S+)",
     "target": r"target (WC|BC) (\S+) (\S+)",
     "clock_arcs": r"clock_arcs (\d+)",
+    "parasitics": r"parasitics (unannotated|partial) (\d+)",
     "reference": r"reference (\S+) (WC|BC) unit (\S+) (\S+) latency (\S+) (\S+) "
                  r"before (\S+) (\S+) after (\S+) (\S+)",
     "crossing": r"crossing (\S+) (\S+) (\d+)",
@@ -79,6 +81,13 @@ def main():
           f"setup and hold")
     print(f"report_assemble: {'setup wire allowance W':<28} {lines['wire_setup'][0][0]} ps "
           f"on each net arc between units")
+
+    parasitics = dict(lines["parasitics"])
+    if set(parasitics) != {"unannotated", "partial"}:
+        problems.append("no parasitic annotation counts")
+    else:
+        print(f"report_assemble: {'drivers without SPEF':<28} {parasitics['unannotated']} "
+              f"unannotated, {parasitics['partial']} annotated inside the units only")
 
     # Reference pins and the latency that lines them up
     targets = {corner: (number(early, "target"), number(late, "target"))

@@ -22,12 +22,14 @@ if [[ -n ${YD_ASSEMBLE_UNITS:-} ]]; then
   echo "assemble: development run on $YD_ASSEMBLE_UNITS only, not a sign-off"
 fi
 
-# Check that every cell of the hierarchical netlist is in exactly one build
+# Check that every cell of the hierarchical netlist is in exactly one build.
+# A failure stops the run after the routed results have been checked too.
 echo "assemble: counting the cells of the unit builds in $netlist"
+problems=()
 if [[ $partial == 1 ]]; then
   python3 "$root/syn/unit_builds.py" "$netlist" --no-fail
-else
-  python3 "$root/syn/unit_builds.py" "$netlist"
+elif ! python3 "$root/syn/unit_builds.py" "$netlist"; then
+  problems+=("cells outside the unit builds")
 fi
 
 # Collect the routed results of every unit
@@ -59,7 +61,11 @@ for unit in ${YD_ASSEMBLE_UNITS:-}; do
     { echo "assemble: $unit is not a unit build" >&2; exit 1; }
 done
 if [[ ${#missing[@]} -gt 0 ]]; then
-  echo "assemble: FAIL ${#missing[@]} units without routed results or a passed sign-off report: ${missing[*]}" >&2
+  problems+=("${#missing[@]} units without routed results or a passed sign-off report: ${missing[*]}")
+fi
+if [[ ${#problems[@]} -gt 0 ]]; then
+  joined=$(printf '; %s' "${problems[@]}")
+  echo "assemble: FAIL ${joined#; }" >&2
   exit 1
 fi
 
