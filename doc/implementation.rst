@@ -1324,8 +1324,9 @@ paths.
        ``set_assigned_delay -net`` (OpenSTA's form of
        ``set_annotated_delay``), which replaces an arc's delay. The run
        reads the clock arrival at every reference pin before and after, and
-       fails when a pin did not move by its latency to within 0.05 ps or
-       does not line up with the others to within 1 ps.
+       fails when a pin did not move by its latency to within 0.05 ps, or
+       when its arrival before differs from the unit's report, or its
+       arrival after from the target, by more than 2 ps.
    * - Clock uncertainty S
      - 50 ps
      - ``set_clock_uncertainty`` for setup and for hold
@@ -1353,9 +1354,13 @@ OpenSTA stops.
 
 The check does not model the top-level route or the clock tree that joins
 the units. Both are stood in for by S and W alone, and the clock reaches
-every unit from an ideal port with the latencies above. The block's own
-ports are not timed here, because each unit build times them against its
-own reference pin.
+every unit from an ideal port with the latencies above. No SPEF covers the
+top level, so OpenSTA annotates every net between units, ``clk_i``
+included, only partly (the run prints the count) and gives its wire arcs no
+delay. The wire inside a unit from its pin to the first cell is therefore
+lost as well, and a reference pin arrives up to about 1 ps earlier than in
+its unit's report. The block's own ports are not timed here, because each
+unit build times them against its own reference pin.
 
 For development, ``YD_ASSEMBLE_UNITS`` lists the units to include::
 
@@ -1368,6 +1373,75 @@ the missing units have no driver or no load), and ends with a pass that is
 marked as not a sign-off. The release run sets no ``YD_ASSEMBLE_UNITS``.
 ``YD_SYN_WORK``, ``YD_PNR_ROOT`` and ``YD_ASSEMBLE_WORK`` move the synthesis,
 layout and output folders.
+
+Runs on this tree
+~~~~~~~~~~~~~~~~~
+
+Two unit builds were laid out with the current constraints and no port
+budget, ``YD_TOP=yd_throttle NUM_CORES=2 make pnr`` and
+``YD_TOP=yd_flush_ctrl NUM_CORES=2 make pnr``, side by side on a shared
+machine. Both passed the sign-off report and wrote their reference figures.
+
+.. list-table:: Reference figures of the two unit builds (``yd_reference.txt``)
+   :header-rows: 1
+   :widths: 22 38 20 20
+
+   * - Build
+     - Reference pin
+     - WC early, late (ps)
+     - BC early, late (ps)
+   * - ``yd_throttle``
+     - ``status_o[9]$_DFFE_PN0P_/CLK`` (``DFFASRHQNx1``)
+     - 94.18, 102.23
+     - 46.74, 50.28
+   * - ``yd_flush_ctrl``
+     - ``state_q[1]$_DFFE_PN0P_/CLK`` (``DFFASRHQNx1``)
+     - 47.33, 50.57
+     - 23.56, 24.89
+
+``yd_throttle`` took 505 s of flow time, with 1,585 standard cells after
+routing, worst setup slack +775.63 ps (WC) and worst hold slack +15.33 ps
+(BC). The figures of ``yd_flush_ctrl`` are those of the table in Unit runs
+with the current constraints.
+
+``make assemble`` with every build required stopped before OpenSTA. It
+listed the 197 cells in ``yd_pf`` and the 13 builds without a layout
+(every build except these two), and failed on both.
+
+``YD_ASSEMBLE_UNITS="yd_throttle yd_flush_ctrl" make assemble`` ran in 10 s
+and failed, as it should in a run whose glue flops have no clock tree. The
+11 net arcs it timed join the two units to the glue in ``yd_pf``, because
+the two units share no net.
+
+.. list-table:: Development run of ``make assemble`` on two units
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Value
+   * - Latency of ``yd_flush_ctrl`` (``yd_throttle`` gets none)
+     - +46.85 ps early and +51.66 ps late at WC, +23.18 and +25.39 ps at BC
+   * - Reference arrival after the latency, ``yd_throttle`` and
+       ``yd_flush_ctrl``
+     - 93.22 and 94.08 ps early, 101.17 and 102.10 ps late at WC, 45.83 and
+       46.65 ps early, 49.27 and 50.17 ps late at BC
+   * - Net arcs between units
+     - 6 from the glue to ``yd_throttle``, 1 to ``yd_flush_ctrl``, 4 from
+       ``yd_flush_ctrl`` to the glue
+   * - Setup, WC and BC
+     - 80 endpoints, worst +1,978.06 and +2,520.50 ps
+   * - Hold, WC
+     - worst +15.97 ps
+   * - Hold, BC
+     - 17 of 80 endpoints failing, worst -21.19 ps, from the glue flop
+       ``fb_late[50]`` (clocked straight from ``clk_i``) to a
+       ``yd_throttle`` flop at 45.83 ps
+   * - Untimed load pins
+     - 5, on nets whose other end is in a unit left out of the run
+
+The path report of the worst setup path shows W in the delay of the
+throttle's input buffer (141.42 ps, of which 100 ps is W on the net arc in
+front of it).
 
 Gate-level simulation
 ---------------------

@@ -39,9 +39,12 @@ whole-block runs passed clock tree synthesis and global routing with no
 setup violation and hold repaired, but neither finished detailed routing,
 and the unit-by-unit layout that the requirements allow past 40,000 cells
 has not been run with the port budgets, so the block is not released. The
-sign-off that a release will use is the whole-block `make pnr` report. The
-misses are listed under Known issues below and in full in
-`doc/known_issues.rst`.
+release is signed off unit by unit: each of the 15 unit builds of
+`syn/unit_builds.txt` must pass `YD_TOP=<unit> make pnr`, and `make assemble`
+then times every path between them. That check models the top-level route
+and clock tree only by a clock uncertainty of 50 ps and 100 ps of setup on
+each net between units. The misses are listed under Known issues below and
+in full in `doc/known_issues.rst`.
 
 ## Features
 
@@ -100,14 +103,15 @@ open and `rst_ni` bypasses the reset synchronizer.
 | `make coverage` | merges the coverage that `make test` wrote for the files of `rtl/yd_pf.f`, prints line and branch totals with and without `dv/coverage/exclusions.txt` and every cover point, and fails below 90% or on a cover point never hit |
 | `make formal` | the seven SymbiYosys proofs and six covers of `dv/formal` in one run |
 | `make mutants` | every mutant of `dv/mutants/table.tsv` against its unit test |
-| `make synth` | the OpenROAD flow's synthesis step for ASAP7, flat and hierarchical, the standard cells of every unit, the flop, clock-gate and buffer counts, and a timing report at the slow corner |
+| `make synth` | the OpenROAD flow's synthesis step for ASAP7, flat and hierarchical, the flop, clock-gate and buffer counts, a timing report at the slow corner, and the standard cells and macros of every unit build; fails on a cell in no build or in two |
 | `make pnr` | the OpenROAD flow for ASAP7 to the final report, then the sign-off report (`syn/report_pnr.py`); `YD_TOP=<unit>` builds one unit alone, with the port budget of `make budget` when `YD_TREE_SKEW` gives the tree skew in ps |
+| `make assemble` | one OpenSTA run over the routed unit builds at WC and BC that lines up their reference flops and times every path between units; fails on negative slack or a missing unit (`YD_ASSEMBLE_UNITS` picks units for development, which is not a sign-off) |
 | `make budget` | the port budgets of the units from the block's own timing of the hierarchical `make synth` netlist (`YD_TREE_SKEW` in ps, `YD_UNITS` to pick units) |
 | `make gls` | the register file model check, then the gate-level stride test on the RTL (Verilator) and on the `make synth` netlist (Icarus Verilog 13) |
 | `make traces` | rebuilds the RISC-V kernel traces (needs `gcc-riscv64-unknown-elf` and `qemu-user`) |
 
 The test command is `make lint elab test coverage formal mutants`, which is
-what `.ci/run` calls. `make synth`, `make budget`, `make pnr` and `make gls` run outside it.
+what `.ci/run` calls. `make synth`, `make budget`, `make pnr`, `make assemble` and `make gls` run outside it.
 `.ci/run` starts `ib_release:cover` first and on its own, runs `make formal`
 without it, and fails when the cover fails.
 
@@ -162,28 +166,29 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | mutants | 30 drawn, at most two waived | 71 rows: in the last full run 67 killed, m70 and m74 proved equivalent (now with eqy, `run.py m70 m74`), m50 and m58 waived (reset values that no logic reads) | `make mutants` |
 | `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | eight cores: 1,196 s (19.9 min), passed; two cores (`taskset -c 0,1`, `JOBS=2`): 3,115 s (51.9 min), passed, with a layout on the other six cores | `.ci/run` |
 
-Per-unit standard cells from the hierarchical run of `make synth` (the shares
-are a guide; the flat total binds):
+Cells per unit build from the hierarchical run of `make synth`, which keeps
+exactly the unit builds (the shares are a guide; the flat total binds):
 
-| unit | standard cells | share |
-|---|---|---|
-| temporal engine | 9,668 | 5,500 |
-| sample table | 8,052 | 6,000 |
-| spatial engine | 8,006 | 4,500 |
-| allocation table | 6,708 | 12,000 |
-| sandbox | 6,191 | 7,000 |
-| prefetch queue | 4,671 | 5,000 |
-| stream engine | 4,538 | 4,500 |
-| registers, counters, throttle, flush | 4,678 | 4,000 |
-| candidate merge | 3,480 | 3,000 |
-| stride engine | 3,384 | 3,500 |
-| intake | 2,380 | 3,500 |
-| epoch evaluator | 1,293 | 1,500 |
-| top-level glue | 228 | |
-| hierarchical total | 63,277 | 60,000 |
+| unit build | standard cells | macros | share |
+|---|---|---|---|
+| `yd_temporal_engine` | 8,953 | 12 | 5,500 |
+| `yd_spatial_engine` | 7,597 | 5 | 4,500 |
+| `yd_sample_table` | 7,280 | 8 | 6,000 |
+| `yd_alloc_table` | 6,705 | 4 | 12,000 |
+| `yd_sandbox` | 6,174 | 9 | 7,000 |
+| `yd_pf_queue` | 4,719 | 3 | 5,000 |
+| `yd_stream_engine` | 4,537 | 1 | 4,500 |
+| `yd_cand_merge` | 3,480 | 0 | 3,000 |
+| `yd_stride_engine` | 3,381 | 3 | 3,500 |
+| `yd_regs`, `yd_throttle`, `yd_flush_ctrl`, `yd_reset_sync` | 3,303, 1,449, 28, 7 | 1 | 4,000 together |
+| `yd_intake` | 2,380 | 0 | 3,500 |
+| `yd_epoch_eval` | 1,293 | 0 | 1,500 |
+| in no build (directly in `yd_pf`) | 197 | 0 | |
+| hierarchical total | 61,483 | 46 | 60,000 |
 
-The hierarchical run optimizes each unit alone and ends 3,277 cells above
-the budget, while the flat netlist that is laid out is 57,746.
+The hierarchical run optimizes each unit build alone and ends 1,483 cells
+above the budget, while the flat netlist that is laid out is 57,746. The 197
+cells still in `yd_pf` make the coverage check of `make synth` fail.
 
 The figures of `make test` come from seed 1 of each test.
 
@@ -202,6 +207,10 @@ The figures of `make test` come from seed 1 of each test.
   finds no count error.
 - Six units are over their guide shares while the block is within its
   budget.
+- 197 cells remain directly in `yd_pf`, outside every unit build, so
+  `make synth` and `make assemble` fail their coverage check. `make
+  assemble` has run only on the two unit builds laid out on this tree, in
+  its development mode.
 - Further weaknesses of the design and of the tests (two stride PCs at full
   rate leave IA through their verdicts, sandbox tag aliasing above line
   bit 39, engine gates that open on every record while the engine is
