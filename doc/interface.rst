@@ -350,8 +350,14 @@ mapping of the index onto L2 sets and ways belongs to the L2.
 * The block registers ``md_rsp_valid_i`` and ``md_rsp_i`` on entry and uses a
   response in the cycle after its transfer. ``md_req_valid_o`` and every
   field of ``md_req_o`` come straight from flops.
-* A response whose tag is not outstanding is accepted and dropped, and sets
-  ``STATUS.MD_TAG_ERROR`` at the end of the cycle after its transfer.
+* A response is judged against the accesses outstanding at the start of its
+  transfer cycle. A request transferred in that same cycle is not yet
+  outstanding, so a response that carries the tag of that request does not
+  answer it.
+* A response whose tag is not outstanding is accepted and dropped. It sets
+  ``STATUS.MD_TAG_ERROR`` at the end of the cycle after its transfer and
+  counts one MD_TAG_ERROR event. Its data is never used, and no access stops
+  being outstanding because of it.
 * The L2 and its metadata responder share the block's reset. You must
   guarantee that no response to a request made before a reset arrives after
   that reset.
@@ -1123,6 +1129,10 @@ states, the sandbox and the queue are described in the design specification.
        engine trains on them in order.
    * - Configuration write and a decision that reads the field, same cycle
      - The decision uses the old value.
+   * - A metadata response and a metadata request of the same tag, same
+       cycle
+     - The response is unexpected (see Metadata port). The request stays
+       outstanding, and its own later response is used as its answer.
    * - Set and clear of ``STATUS.MD_TAG_ERROR``, same cycle
      - The bit ends set.
    * - A record with a new ASID

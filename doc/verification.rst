@@ -262,10 +262,18 @@ cases, and then random traffic.
        send a response in the first cycle after the reset for exactly one tag
        error, send one unexpected tag for exactly one tag error, send two
        triggers of one training entry in consecutive cycles, and probe a line
-       in the cycle the record stage allocates it. Further directed phases
-       record a pair
-       into the slot of the trigger's own key ahead of its first read, where
-       the model expects no candidate, start a flush in a walk's read, where
+       in the cycle the record stage allocates it. Another phase sends a
+       response in the transfer cycle of the request with its tag, carrying
+       random data, with reads held until eight are outstanding, in random
+       traffic with write-backs, and in a chase checked against the model.
+       The L2 model judges each such response against the accesses
+       outstanding at the start of the cycle, so it expects one tag error and
+       no use of the response, and then the use of the request's own
+       response. Every response of every phase must be used in the next
+       cycle exactly when the L2 model finds its tag outstanding. Further
+       directed phases record a pair into the slot of the trigger's own key
+       ahead of its first read, where the model expects no candidate, start
+       a flush in a walk's read, where
        the candidates must be a prefix of the model's and the metadata must
        survive the flush, and flush and reset while the record stage maps a
        line, each followed by a chase checked against the model. A sweep
@@ -1700,6 +1708,11 @@ expected from random traffic and nothing counts it.
      - ``temporal_engine``, ``top_tp_unexpected``,
        ``top_tp_reset_outstanding``, ``top_sys_reset_first_cycle``
      - directed
+   * - Temporal engine
+     - A response in the transfer cycle of the request with its tag, for
+       reads and writes, with other accesses outstanding.
+     - ``temporal_engine``
+     - counted
    * - Temporal engine
      - Reserved ways holding random data that was never written by the
        block.

@@ -270,10 +270,20 @@ read that is already in the request register is issued.
 A response is taken in every cycle with ``md_rsp_valid_i`` outside reset.
 The engine registers ``md_rsp_valid_i`` and ``md_rsp_i`` at its input, so a
 response transferred in cycle *t* is used in *t*\+1, and every rule of this
-page that names a response cycle means *t*\+1. The valid flop is reset, and
-the tag and data flops load in every cycle on the free clock. Its tag is
-outstanding in *t*\+1 when slot *tag* is in WB_WAIT or RD_WAIT and its
-request has left the request register.
+page that names a response cycle means *t*\+1. Beside them it registers
+whether a request was transferred in *t*, and that request's tag. The two
+valid flops are reset, and the tag and data flops load in every cycle on the
+free clock.
+
+The response is judged against the accesses outstanding at the start of *t*,
+as the interface specification requires. Its tag is outstanding when slot
+*tag* is in WB_WAIT or RD_WAIT in *t*\+1, its request is no longer in the
+request register, and that request was not the one transferred in *t*. A
+response that carries the tag of the request transferred in its own cycle is
+therefore not outstanding, and the slot waits on for its own response.
+Assertions check each response's outcome against the tags outstanding at the
+port at the start of its transfer cycle, and check that a response with the
+tag of a request transferred in the same cycle gives a tag error and no fill.
 
 * RD_WAIT: the read response is written in *t*\+1. Every slot of *L*
   outside the mask is written with the response's slot, *L* becomes valid
@@ -501,7 +511,8 @@ per module, enabled by ``clk_en_i`` alone. A group gate is enabled by
 ``clk_en_i`` and the group's own enable, which is formed from flops with a
 few gates. The twelve register files take ``clk_i`` directly and have their
 enables asserted only in cycles in which ``clk_en_i`` is high. The response
-register loads on ``clk_i`` without a gate.
+register, and the request tag registered beside it, load on ``clk_i``
+without a gate.
 
 ``yd_pf`` opens the engine for a routed temporal demand in *n*\+2, for
 ``busy_o``, during a flush and its clear, for CTRL.CLOCK_FORCE and in reset.
@@ -568,7 +579,8 @@ Cost
 ~~~~
 
 The figures below were taken before the response register, the write data
-register and the flat gates were added, which add 1,062 flops.
+register and the flat gates were added, which add 1,062 flops, and before the
+5 flops of the request tag beside the response register.
 
 Synthesized alone for the ASAP7 slow corner
 (``YD_TOP=yd_temporal_engine make synth``), the engine had 7,268 standard

@@ -55,6 +55,8 @@ module yd_temporal_engine
   logic                                  prev_clk;
   logic                                  rsp_valid_q;
   yd_md_rsp_t                            rsp_q;
+  logic                                  rsp_req_sent_q;
+  logic             [ YD_MD_TAG_W-1:0]   rsp_req_tag_q;
 
   // Intake of the routed demand
   yd_eng_route_t                         route;
@@ -209,16 +211,22 @@ module yd_temporal_engine
 
   // Register the metadata response on the free clock. The payload loads in
   // every cycle and is read only while the registered valid is set.
+  // Register beside it the tag of a request transferred in the same cycle.
+  // That request is not yet outstanding for the response, which is judged a
+  // cycle later, when the request already is.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
+      rsp_valid_q    <= 1'b0;
+      rsp_req_sent_q <= 1'b0;
     end else begin
-      rsp_valid_q <= md_rsp_valid_i;
+      rsp_valid_q    <= md_rsp_valid_i;
+      rsp_req_sent_q <= md_req_valid_o && md_req_ready_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    rsp_q <= md_rsp_i;
+    rsp_q         <= md_rsp_i;
+    rsp_req_tag_q <= md_req_o.tag;
   end
 
   // Qualify and take the routed demand in n+2
@@ -626,6 +634,8 @@ module yd_temporal_engine
       .req_empty_o         (req_empty),
       .rsp_valid_i         (rsp_valid_q),
       .rsp_tag_i           (rsp_q.tag),
+      .rsp_req_sent_i      (rsp_req_sent_q),
+      .rsp_req_tag_i       (rsp_req_tag_q),
       .md_tag_error_o      (md_tag_error_o),
       .busy_o              (tracker_busy),
       .slot_busy_o         (slot_busy),
@@ -754,6 +764,37 @@ module yd_temporal_engine
 
   // A pair marked in a tracker slot belongs to the slot's line
   `YD_ASSERT(mask_slot_index, rec_mask |-> slot_index[rec_line_now.slot] == yd_tp_key_index(rec_target))
+
+`ifndef SYNTHESIS
+  // Tags outstanding at the port, kept for the assertions only. A response
+  // is judged against the tags outstanding at the start of its transfer
+  // cycle, so a request of its tag taken in that cycle does not answer it.
+  logic [2**YD_MD_TAG_W-1:0] port_outstanding_q;
+  logic                      rsp_was_outstanding_q;
+  logic                      rsp_with_request;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_outstanding_q    <= '0;
+      rsp_was_outstanding_q <= 1'b0;
+    end else begin
+      rsp_was_outstanding_q <= port_outstanding_q[md_rsp_i.tag];
+      if (md_rsp_valid_i) begin
+        port_outstanding_q[md_rsp_i.tag] <= 1'b0;
+      end
+      if (md_req_valid_o && md_req_ready_i) begin
+        port_outstanding_q[md_req_o.tag] <= 1'b1;
+      end
+    end
+  end
+
+  assign rsp_with_request = md_rsp_valid_i && md_req_valid_o && md_req_ready_i &&
+      md_rsp_i.tag == md_req_o.tag;
+
+  `YD_ASSERT(rsp_judged_at_transfer, rsp_valid_q |-> md_tag_error_o == !rsp_was_outstanding_q)
+  `YD_ASSERT(rsp_with_own_request, rsp_with_request |=> md_tag_error_o && !rsp_fill)
+  `YD_COVER(cover_rsp_with_own_request, rsp_with_request)
+`endif
 
   // Requests
   `YD_ASSERT(req_tag_in_range, md_req_valid_o |-> md_req_o.tag < YD_MD_TAG_W'(YD_TP_TRACKERS))

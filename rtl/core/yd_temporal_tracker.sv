@@ -51,6 +51,8 @@ module yd_temporal_tracker
     output logic                     req_empty_o,
     input  logic                     rsp_valid_i,
     input  logic [  YD_MD_TAG_W-1:0] rsp_tag_i,
+    input  logic                     rsp_req_sent_i,
+    input  logic [  YD_MD_TAG_W-1:0] rsp_req_tag_i,
     output logic                     md_tag_error_o,
     output logic                     busy_o,
     output logic [     Trackers-1:0] slot_busy_o,
@@ -156,12 +158,15 @@ module yd_temporal_tracker
   assign free_slot_o = free_slot;
   assign rec_mask_ok_o = phase_q[rec_slot_i] != SlotWbRead;
 
-  // Check the registered response tag against the outstanding accesses
+  // Check the registered response tag against the accesses outstanding at
+  // the start of its transfer cycle. A request still in the register, or
+  // transferred in that cycle, leaves its slot waiting without an answer.
   assign rsp_slot = rsp_tag_i[TrackerW-1:0];
   assign rsp_in_range = rsp_tag_i < YD_MD_TAG_W'(Trackers);
   assign rsp_expected = rsp_in_range &&
       (phase_q[rsp_slot] == SlotWbWait || phase_q[rsp_slot] == SlotRdWait) &&
-      !((req_valid_q || wb_stage_q) && req_slot_q == rsp_slot);
+      !((req_valid_q || wb_stage_q) && req_slot_q == rsp_slot) &&
+      !(rsp_req_sent_i && rsp_req_tag_i == rsp_tag_i);
   assign rsp_fill_o = rsp_valid_i && rsp_expected && phase_q[rsp_slot] == SlotRdWait;
   assign rsp_ack = rsp_valid_i && rsp_expected && phase_q[rsp_slot] == SlotWbWait;
   assign md_tag_error_o = rsp_valid_i && !rsp_expected;

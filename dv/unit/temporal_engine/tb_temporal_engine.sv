@@ -89,6 +89,21 @@ module tb_temporal_engine;
   bit rsp_bad_q;
   longint rsp_cycles[$];
 
+  // Responses sent in the transfer cycle of the request with their tag
+  bit inject_with_request;
+  bit inject_need_others;
+  int unsigned inject_percent;
+  bit awaiting_real[MaxOutstanding];
+  bit rsp_inject;
+  bit rsp_inject_q;
+  bit rsp_real;
+  bit rsp_real_q;
+  longint injected_total;
+  longint injected_writes;
+  longint injected_with_others;
+  longint real_taken;
+  bit [MaxOutstanding-1:0] injected_tags;
+
   // Engine clock enable
   bit clock_force;
   longint gated_cycles;
@@ -245,17 +260,28 @@ module tb_temporal_engine;
     end
   end
 
+  // Tell whether an access with the tag is outstanding at the start of the
+  // cycle. A request transferred at the end of the cycle is not yet.
+  function automatic bit tag_outstanding(int unsigned tag);
+    foreach (outstanding[i]) begin
+      if (outstanding[i].tag == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Answer due accesses in random order and push back requests at random
   always @(negedge clk_i) begin
     md_rsp_valid_i <= 1'b0;
     md_rsp_i <= '0;
     rsp_bad <= 1'b0;
+    rsp_inject <= 1'b0;
+    rsp_real <= 1'b0;
     md_req_ready_i <= ($urandom_range(99) < ready_percent);
     if (forced_tag >= 0) begin
       md_rsp_valid_i <= 1'b1;
       md_rsp_i.tag   <= 4'(forced_tag);
       md_rsp_i.rdata <= {16{$urandom()}};
-      rsp_bad        <= 1'b1;
+      rsp_bad        <= !tag_outstanding(forced_tag);
       forced_tag     <= -1;
     end else if (rst_ni) begin
       int due[$];
@@ -276,17 +302,40 @@ module tb_temporal_engine;
         md_rsp_valid_i <= 1'b1;
         md_rsp_i.tag   <= 4'(bad);
         md_rsp_i.rdata <= {16{$urandom()}};
-        rsp_bad        <= 1'b1;
+        rsp_bad        <= !tag_outstanding(bad);
         bad_tag_sent   <= 1'b1;
+      end else if (inject_with_request && md_req_valid_o && md_req_o.tag < MaxOutstanding &&
+                   !awaiting_real[md_req_o.tag] && $urandom_range(99) < inject_percent &&
+                   (outstanding.size() != 0 || !inject_need_others)) begin
+        // Take the presented request and send a response with its tag in
+        // the same cycle, carrying data that must never reach the cache
+        md_req_ready_i <= 1'b1;
+        md_rsp_valid_i <= 1'b1;
+        md_rsp_i.tag   <= md_req_o.tag;
+        md_rsp_i.rdata <= {16{$urandom()}};
+        rsp_bad        <= !tag_outstanding(md_req_o.tag);
+        rsp_inject     <= 1'b1;
+        awaiting_real[md_req_o.tag] = 1'b1;
+        injected_total++;
+        injected_tags[md_req_o.tag] = 1'b1;
+        if (md_req_o.write) injected_writes++;
+        if (outstanding.size() != 0) injected_with_others++;
+        if (injected_total <= 12) begin
+          $display("[%0d] response with tag %0d sent with its %s request, %0d others outstanding",
+                   cycle, md_req_o.tag, md_req_o.write ? "write" : "read", outstanding.size());
+        end
       end else if (due.size() != 0) begin
         int pick;
         access_t acc;
         pick = due[$urandom_range(due.size()-1)];
         acc  = outstanding[pick];
-        outstanding.delete(pick);
         md_rsp_valid_i <= 1'b1;
         md_rsp_i.tag   <= 4'(acc.tag);
         md_rsp_i.rdata <= acc.write ? {16{$urandom()}} : l2_data[acc.index];
+        rsp_bad        <= !tag_outstanding(acc.tag);
+        rsp_real       <= awaiting_real[acc.tag];
+        awaiting_real[acc.tag] = 1'b0;
+        outstanding.delete(pick);
       end
     end
   end
@@ -295,6 +344,7 @@ module tb_temporal_engine;
   always @(posedge clk_i) begin
     if (rst_ni) begin
       bit qualify;
+      bit used;
       qualify = routed_i.demand.valid && routed_i.route.eng[YD_ENG_TEMPORAL].train &&
           (!routed_i.demand.l2_hit || routed_i.demand.first_use);
       if (train_drop_o && !qualify) begin
@@ -312,6 +362,25 @@ module tb_temporal_engine;
       if (md_tag_error_o != rsp_bad_q) begin
         error($sformatf("md_tag_error_o %0b one cycle after a response %s", md_tag_error_o,
                         rsp_bad_q ? "with an unexpected tag" : "that was expected or none"));
+      end
+
+      // Use exactly the responses whose tag was outstanding when they came
+      used = u_dut.rsp_fill || u_dut.u_tracker.rsp_ack;
+      if (used != (rsp_sent_q && !rsp_bad_q)) begin
+        string outcome;
+        string sent;
+        outcome = "used";
+        if (!used) outcome = "not used";
+        sent = "an expected";
+        if (!rsp_sent_q) sent = "no";
+        else if (rsp_bad_q) sent = "an unexpected";
+        error($sformatf("response %s one cycle after %s response", outcome, sent));
+      end
+      if (rsp_inject_q && (used || !md_tag_error_o)) begin
+        error("a response sent with its own request was used as the request's answer");
+      end
+      if (rsp_real_q && used) begin
+        real_taken++;
       end
       if (cand_valid_o) begin
         cands_total++;
@@ -377,9 +446,13 @@ module tb_temporal_engine;
     if (!rst_ni) begin
       rsp_bad_q <= 1'b0;
       rsp_sent_q <= 1'b0;
+      rsp_inject_q <= 1'b0;
+      rsp_real_q <= 1'b0;
     end else begin
       rsp_bad_q <= md_rsp_valid_i && rsp_bad;
       rsp_sent_q <= md_rsp_valid_i;
+      rsp_inject_q <= md_rsp_valid_i && rsp_inject;
+      rsp_real_q <= md_rsp_valid_i && rsp_real;
     end
   end
 
@@ -429,6 +502,9 @@ module tb_temporal_engine;
     last_take = 1'b0;
     last_idle = 1'b0;
     outstanding.delete();
+    foreach (awaiting_real[t]) begin
+      awaiting_real[t] = 1'b0;
+    end
     for (int i = 0; i < Indexes; i++) begin
       l2_written[i] = 1'b0;
     end
@@ -1362,6 +1438,107 @@ module tb_temporal_engine;
     test_chain(12, 2, 4, 64'h7a00_0240);
   endtask
 
+  // Drive random demands of a few PCs for a number of cycles
+  task automatic drive_random_demands(int cycles_total);
+    yd_line_t pool[$];
+    yd_pc_t pcs[8];
+    int cursor[8];
+    for (int i = 0; i < 200; i++) begin
+      pool.push_back({$urandom(), $urandom()} & {YD_LINE_W{1'b1}});
+    end
+    foreach (pcs[i]) begin
+      pcs[i] = yd_pc_t'({$urandom(), $urandom()});
+      cursor[i] = $urandom_range(199);
+    end
+    for (int n = 0; n < cycles_total; n++) begin
+      if ($urandom_range(99) < 60) begin
+        int p;
+        p = $urandom_range(7);
+        cursor[p] = (cursor[p] + 1) % 200;
+        drive(pcs[p], pool[cursor[p]], $urandom_range(9, 1));
+      end else begin
+        @(negedge clk_i);
+      end
+    end
+  endtask
+
+  // Send responses in the transfer cycle of the request with their tag. No
+  // access with that tag is outstanding at the start of the cycle, so each
+  // one is dropped with one tag error, and the request's own response is
+  // used when it comes.
+  task automatic test_same_cycle_response();
+    longint errors_before;
+    errors_before = tag_errors_seen;
+    injected_total = 0;
+    injected_writes = 0;
+    injected_with_others = 0;
+    real_taken = 0;
+    injected_tags = '0;
+
+    // Hold the read responses, so that reads pile up to eight while every
+    // request meets a response of its own tag
+    inject_with_request = 1'b1;
+    inject_need_others = 1'b1;
+    inject_percent = 100;
+    test_eight_reads_held();
+    inject_with_request = 1'b0;
+    hold_reads = 1'b0;
+    wait_idle();
+    $display("[%0d] same cycle, reads held: %0d responses, %0d with others outstanding, %0d writes",
+             cycle, injected_total, injected_with_others, injected_writes);
+
+    // Random traffic at random latency with backpressure and write-backs
+    min_latency = 1;
+    max_latency = 30;
+    ready_percent = 80;
+    inject_percent = 30;
+    inject_with_request = 1'b1;
+    drive_random_demands(8000);
+    inject_with_request = 1'b0;
+    wait_idle();
+    $display("[%0d] same cycle, random traffic: %0d responses with their request, %0d writes",
+             cycle, injected_total, injected_writes);
+
+    // Walk chains exactly as the model does while every request meets a
+    // response of its tag, whose random data must never reach the cache
+    do_reset();
+    repeat (80) @(negedge clk_i);
+    min_latency = 1;
+    max_latency = 20;
+    ready_percent = 100;
+    inject_need_others = 1'b0;
+    inject_percent = 100;
+    inject_with_request = 1'b1;
+    test_chain(40, 2, 4, 64'h7b00_0140);
+    inject_with_request = 1'b0;
+    wait_idle();
+
+    $display("[%0d] same cycle: %0d responses (tags %b), %0d with others outstanding, %0d writes",
+             cycle, injected_total, injected_tags, injected_with_others, injected_writes);
+    $display("[%0d] same cycle: %0d tag errors, %0d own responses used later", cycle,
+             tag_errors_seen - errors_before, real_taken);
+    if (tag_errors_seen - errors_before != injected_total) begin
+      error($sformatf("same cycle: %0d tag errors for %0d responses with their request",
+                      tag_errors_seen - errors_before, injected_total));
+    end
+    if (real_taken != injected_total) begin
+      error($sformatf("same cycle: %0d of %0d requests had their own response used",
+                      real_taken, injected_total));
+    end
+    if ($countones(injected_tags) < 4) begin
+      error($sformatf("same cycle: only %0d tags met a response with their request",
+                      $countones(injected_tags)));
+    end
+    if (injected_with_others < 8) begin
+      error($sformatf("same cycle: only %0d responses met other accesses outstanding",
+                      injected_with_others));
+    end
+    if (injected_writes == 0 || injected_writes == injected_total) begin
+      error($sformatf("same cycle: %0d of %0d requests were writes, both kinds needed",
+                      injected_writes, injected_total));
+    end
+  endtask
+
   // Random traffic with back-to-back demands, flushes and a mid-traffic reset
   task automatic test_random(int cycles_total);
     yd_line_t pool[$];
@@ -1421,6 +1598,10 @@ module tb_temporal_engine;
     captures = 0;
     inject_bad_tag = 1'b0;
     bad_tag_sent = 1'b0;
+    inject_with_request = 1'b0;
+    inject_need_others = 1'b1;
+    inject_percent = 0;
+    injected_tags = '0;
     hold_reads = 1'b0;
     forced_tag = -1;
     watch_forward = 1'b0;
@@ -1501,6 +1682,10 @@ module tb_temporal_engine;
       end
     end
     if (errors == 0) $display("PASS temporal_tag_error");
+
+    $display("[%0d] responses in the transfer cycle of the request with their tag", cycle);
+    test_same_cycle_response();
+    if (errors == 0) $display("PASS temporal_rsp_same_cycle");
 
     $display("[%0d] back-to-back triggers of one training entry", cycle);
     test_prev_forward();
