@@ -185,16 +185,11 @@ Design
   block and the spatial engine testbenches drive a unit's ``test_en_i``
   high, besides the wrapper test of the reset synchronizer and the clock
   gate, and no top-level test does.
-
-- The gates of the stream, stride and spatial engines open on every record
-  of the intake, because their tables are read in the routing cycle. An
-  engine disabled in ``CTRL.ENGINE_EN`` or blocked on every PC therefore
-  keeps its engine gate open at one record a cycle, and only its group gates
-  close. ANDing the record term with the engine's ``CTRL.ENGINE_EN`` flop in
-  ``yd_pf`` would let the gate of a disabled engine close once its work
-  drains, but every flop behind the engine gate that loads from the record
-  must first be shown to hold a value that is not read. The change was not
-  made, because it came up after the layout of this tree had started.
+- An enabled stream, stride or spatial engine keeps its engine gate open
+  for every record, also when every PC blocks it, because its table is read
+  in the routing cycle and the gate cannot wait for the lookup's train bit.
+  Only its group gates close. A disabled engine's gate closes once its work
+  drains.
 
 Implementation
 ~~~~~~~~~~~~~~

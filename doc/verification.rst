@@ -202,8 +202,11 @@ cases, and then random traffic.
        generated count, interleaved PCs of one index with gaps of 0 to 2
        cycles, a full buffer, two and three PCs alternating every cycle at
        degree 9, and a flush. Random and stress phases with flushes and
-       resets, with the engine enable forced and gated in turn. The run
-       fails if no demand was dropped or the enable never went low.
+       resets, with the engine enable forced and gated in turn. In the gated
+       phases a record without a lookup train bit opens the enable in one
+       3,000-cycle stretch and leaves it closed in the next, as for a
+       disabled engine. The run fails if no demand was dropped, the enable
+       never went low or no record met a closed enable.
    * - ``stream_engine``
      - ``yd_stream_engine``, ``yd_ram_1r1w``, ``yd_clock_gate``
      - Model of the 32 trackers (region tag, LRU victim, run, direction and

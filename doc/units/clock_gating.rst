@@ -20,7 +20,8 @@ these holds:
 
 * for the stream, stride and spatial engines, which read their tables in the
   cycle routing is decided, the intake's registered record is valid
-  (``u_intake.record_valid_o``, before suppression and flush drops);
+  (``u_intake.record_valid_o``, before suppression and flush drops) and the
+  engine's bit of CTRL.ENGINE_EN is set;
 * the routed demand in *n*\+2 has the routed train bit for *e*;
 * ``busy_o`` of the engine, which covers buffered training, candidates not
   yet pushed, pattern updates, and metadata accesses outstanding or being
@@ -33,20 +34,143 @@ these holds:
 Every term is a flop or a shallow decode of flops. The lookup's train bit in
 *n*\+1 is the result of the tag compare, so it drives only the read enable of
 an engine's register file, which is counted as table activity and is never
-high while the enable is low. The temporal engine registers the metadata
-response on entry, and the registered valid raises its ``busy_o``, so the
-engine is enabled in the cycle that uses the response.
+high while the enable is low. The train bit and the record term read the same
+CTRL.ENGINE_EN flop in the same cycle, so a lookup that trains always finds
+its engine enabled, also in the first cycle after the bit is set. The
+temporal engine registers the metadata response on entry, and the registered
+valid raises its ``busy_o``, so the engine is enabled in the cycle that uses
+the response.
 
 Clearing an engine's bit in CTRL.ENGINE_EN clears its train bit, so the
 engine gets no new training. Work already inside it keeps its busy flag
 high, and the gate stays open until that work drains. A disabled engine
-therefore never loses a metadata response or blocks a flush. Note that the
-gate of a disabled stream, stride or spatial engine still opens for every
-registered record, because the record term does not depend on
-CTRL.ENGINE_EN. Assertions in ``yd_pf`` check that an engine whose enable is
-low pushes no candidate, reports no table access, drops no training and
-reports no page cut, and that the stream, stride and spatial engines get no
-lookup train bit for a demand in such a cycle.
+therefore never loses a metadata response or blocks a flush. Once its work
+has drained, the gate of a disabled engine stays closed under traffic and
+opens only for a flush, for CTRL.CLOCK_FORCE and in reset.
+
+Assertions in ``yd_pf`` check that an engine whose enable is low pushes no
+candidate, reports no table access, drops no training and reports no page
+cut, and that the stream, stride and spatial engines get no lookup train bit
+for a demand in such a cycle. ``disabled_idle_gate_open`` checks that the
+enable of a disabled engine is low in every cycle without a routed training,
+pending work, a flush or CTRL.CLOCK_FORCE, and ``routed_after_open_gate``
+that a routed training of the stream, stride or spatial engine follows a
+cycle in which its enable was high.
+
+Disabled engines
+~~~~~~~~~~~~~~~~
+
+Without the CTRL.ENGINE_EN bit in the record term, the gate of a disabled
+stream, stride or spatial engine opened for every record. It is now closed
+in those cycles once the engine is idle. In such a cycle the engine has no
+lookup, no training, no pending work and no flush, so its valid flags,
+pointers, recency order and table valid bits would have loaded the values
+they hold. The flops that would have loaded something new are data registers
+that load in every open cycle, from the record's lookup in *n*\+1 or from the
+routed demand and the table word in *n*\+2. The tables below give each such
+group and why holding it while the gate is closed is safe. Two facts cover
+most rows:
+
+* A training in *n*\+2 needs the lookup's train bit in *n*\+1, which opens
+  the gate in *n*\+1, so a register loaded from the lookup is always
+  reloaded in the cycle before its first use after the engine is enabled
+  again (``routed_after_open_gate``).
+* A register that is read only behind a valid flag is not read while that
+  flag is low. The valid flags named below are part of ``busy_o``, so they
+  are low while the engine is idle, and the gate stays open until they fall.
+
+The group gates of the engines open only for a training, a job or an update
+that is present, so they are closed in these cycles either way, except the
+current job fields of the spatial engine, listed below.
+
+.. list-table:: Stream engine flops that load from the record
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Flop group
+     - Loads from
+     - Why safe
+   * - ``read_q``, ``lookup_hit_q``
+     - The lookup's train bit and tag compare in *n*\+1
+     - Low without a lookup train bit. A set ``read_q`` is part of
+       ``busy_o``, which keeps the gate open until both reload low.
+   * - ``lookup_index_q``, ``same_region_q``
+     - The tag compare of the record, and its region against the routed
+       demand's
+     - Read only by a training in *n*\+2, so reloaded in its *n*\+1
+   * - ``alloc_index_q``, ``write_index_q``, ``write_word_q``,
+       ``retire_index_q``, ``retire_word_q``
+     - The selected tracker and the trained word in *n*\+2
+     - Read only behind ``alloc_valid_q``, ``write_valid_q`` or
+       ``retire_valid_q``
+   * - ``next_q``
+     - The next distance of the current or new job
+     - Read only while ``cur_valid_q`` is set
+
+.. list-table:: Stride engine flops that load from the record
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Flop group
+     - Loads from
+     - Why safe
+   * - ``read_q``
+     - The lookup's train bit in *n*\+1
+     - Low without a lookup train bit, and part of ``busy_o``
+   * - ``read_index_q``
+     - The PC hash of the record
+     - Read only by the assertion ``train_after_read`` for a training in
+       *n*\+2, so reloaded in its *n*\+1
+   * - ``write_index_q``, ``write_entry_q``
+     - The routed demand and the table entry in *n*\+2
+     - Read only behind ``write_valid_q``
+   * - ``retire_valid_q``, ``retire_index_q``, ``retire_entry_q``
+     - The write register
+     - ``retire_valid_q`` is not part of ``busy_o`` and can stay set while
+       the gate is closed. The three are read only by the forward of a
+       training in *n*\+2, and the gate is open in its *n*\+1, which reloads
+       them from the write register.
+
+.. list-table:: Spatial engine flops that load from the record
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Flop group
+     - Loads from
+     - Why safe
+   * - ``lookup_q``
+     - The lookup's train bit in *n*\+1
+     - Low without a lookup train bit, and part of ``busy_o``
+   * - ``hit_q``, ``entry_q``, ``lookup_tag_q``, ``lookup_offset_q``
+     - The tag compare, hit or victim entry, region tag and line offset of
+       the record
+     - Read only by a training in *n*\+2 (every entry, recency, word and
+       job write needs it), so reloaded in its *n*\+1
+   * - ``word_entry_q``, ``word_q``
+     - The accumulation word written in *n*\+2
+     - Read only behind ``word_write_q``
+   * - ``cur_left_q``, ``cur_order_q`` and the current job fields behind
+       the gate of ``u_cur_gate``, which opens with ``clk_en_i`` while no
+       job runs
+     - The job of the routed demand
+     - Read only while ``cur_valid_q`` is set
+   * - ``predict_bank_q``, ``predict_valid_q`` (``u_pattern``)
+     - The pattern row of the record
+     - Read only by a training in *n*\+2 that may make a job, so reloaded
+       in its *n*\+1
+   * - ``update_valid_q``, ``update_fill_q``, ``write_update_q``
+       (``u_pattern``)
+     - The update at the head of the conflict buffer, or the arrival
+     - Read only behind ``write_pending_q``
+
+The temporal engine has no record term, so its gate is unchanged. The
+stream engine's unit testbench enables the engine only for a lookup train
+bit, a routed training, ``busy_o``, a flush, a forced enable and reset, so a
+record without a train bit leaves its gate closed. The spatial and stride
+testbenches do the same in some phases of their random runs, and open the
+gate for every record in the others. Each testbench checks every training
+against its reference model, so a lookup register used stale would show as
+a wrong candidate, write or drop.
 
 Gated flop groups
 ~~~~~~~~~~~~~~~~~

@@ -319,16 +319,20 @@ module yd_pf
   // Enable each engine for a routed demand, for pending work, during a flush,
   // when forced and in reset. Every term is a flop or a shallow decode of
   // flops. The stream, stride and spatial engines read their tables in the
-  // routing cycle, so they are enabled for every registered record, and the
-  // lookup's train bit drives only their read enable.
+  // routing cycle, so they are also enabled for every registered record while
+  // their CTRL.ENGINE_EN bit is set. The lookup's train bit, which needs the
+  // same bit, drives only their read enable.
   always_comb begin
     for (int e = 0; e < YD_NUM_ENGINES; e++) begin
       engine_clk_en[e] = (routed.demand.valid && routed.route.eng[e].train) || engine_busy[e] ||
           flush_active || flush_clear || cfg.clock_force || !rst_n;
     end
-    engine_clk_en[YD_ENG_STREAM]  = engine_clk_en[YD_ENG_STREAM] || record_valid;
-    engine_clk_en[YD_ENG_STRIDE]  = engine_clk_en[YD_ENG_STRIDE] || record_valid;
-    engine_clk_en[YD_ENG_SPATIAL] = engine_clk_en[YD_ENG_SPATIAL] || record_valid;
+    engine_clk_en[YD_ENG_STREAM] = engine_clk_en[YD_ENG_STREAM] ||
+        (record_valid && cfg.engine_en[YD_ENG_STREAM]);
+    engine_clk_en[YD_ENG_STRIDE] = engine_clk_en[YD_ENG_STRIDE] ||
+        (record_valid && cfg.engine_en[YD_ENG_STRIDE]);
+    engine_clk_en[YD_ENG_SPATIAL] = engine_clk_en[YD_ENG_SPATIAL] ||
+        (record_valid && cfg.engine_en[YD_ENG_SPATIAL]);
   end
 
   // Stream engine
@@ -533,6 +537,24 @@ module yd_pf
     if (e != int'(YD_ENG_TEMPORAL)) begin : g_read_in_routing
       `YD_ASSERT_NEVER(gated_engine_lookup,
                        !engine_clk_en[e] && demand.valid && lookup_route.eng[e].train, clk_i, rst_n)
+    end
+  end
+  // A disabled engine's gate closes once its work drains
+  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_disable_checks
+    `YD_ASSERT_NEVER(disabled_idle_gate_open,
+                     engine_clk_en[e] && !cfg.engine_en[e] && !engine_busy[e] &&
+                     !(routed.demand.valid && routed.route.eng[e].train) && !flush_active &&
+                     !flush_clear && !cfg.clock_force, clk_i, rst_n)
+    `YD_COVER(cover_disabled_gate_closed, record_valid && !cfg.engine_en[e] && !engine_clk_en[e],
+              clk_i, rst_n)
+  end
+  // A routed training of an engine that reads in the routing cycle follows a
+  // cycle with its gate open, which loaded the engine's lookup registers
+  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_routed_checks
+    if (e != int'(YD_ENG_TEMPORAL)) begin : g_read_in_routing
+      `YD_ASSERT(routed_after_open_gate,
+                 routed.demand.valid && routed.route.eng[e].train |-> $past(engine_clk_en[e]),
+                 clk_i, rst_n)
     end
   end
   `YD_ASSERT_NEVER(gated_stream_page_cut,

@@ -107,9 +107,13 @@ module tb_stride_engine;
 
   // Engine enable: forced high, or opened as yd_pf opens it, for a valid
   // record in n+1, a routed stride demand in n+2, busy_o, a flush or reset,
-  // and now and then for nothing (another engine's record or CLOCK_FORCE)
+  // and now and then for nothing (another engine's record or CLOCK_FORCE).
+  // With record_opens clear, a record opens the gate only with its lookup
+  // train bit, as for a disabled engine.
   bit clock_gated;
+  bit record_opens;
   int spurious_rate;
+  longint record_closed_cycles;
 
   // Free-running clock
   initial begin
@@ -317,10 +321,12 @@ module tb_stride_engine;
     lookup_train_i = s.valid && s.train;
     routed_i = to_routed(routed_stim);
     flush_i = s.flush;
-    clk_en_i = !clock_gated || s.valid || (routed_stim.valid && routed_stim.train) ||
-        busy_o === 1'b1 || s.flush || !rst_ni || ($urandom_range(0, 99) < spurious_rate);
+    clk_en_i = !clock_gated || (s.valid && (record_opens || s.train)) ||
+        (routed_stim.valid && routed_stim.train) || busy_o === 1'b1 || s.flush || !rst_ni ||
+        ($urandom_range(0, 99) < spurious_rate);
     if (clk_en_i) enabled_cycles++;
     else gated_cycles++;
+    if (!clk_en_i && s.valid) record_closed_cycles++;
     #1;
 
     // Check the registered outputs against last cycle's prediction
@@ -997,6 +1003,7 @@ module tb_stride_engine;
       end
       step(s);
       if (c % 20000 == 19999 && !stress) busy_rate = $urandom_range(30, 100);
+      if (c % 3000 == 2999) record_opens = !record_opens;
       if (with_reset && (c % 5000 == 2500)) begin
         $display("[%0d]   reset in mid traffic", cycle);
         reset_mid($urandom_range(1, 4));
@@ -1030,6 +1037,8 @@ module tb_stride_engine;
     watch_count = 0;
     interleaved_runs = 0;
     clock_gated = 1'b1;
+    record_opens = 1'b1;
+    record_closed_cycles = 0;
     spurious_rate = 5;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("tb_stride_engine: seed %0d", seed);
@@ -1067,12 +1076,15 @@ module tb_stride_engine;
     clock_gated = 1'b1;
     test_random(seed * 1000 + 4, 20000, 1'b1, 1'b1);
     clock_gated = 1'b0;
+    record_opens = 1'b1;
     test_interleaved(2, 500);
 
     if (drops_seen == 0) error("no demand was dropped in the whole run");
     if (gated_cycles == 0) error("the engine enable was never low");
+    if (record_closed_cycles == 0) error("no record met a closed engine enable");
     $display("tb_stride_engine: engine enable low in %0d cycles, high in %0d", gated_cycles,
              enabled_cycles);
+    $display("tb_stride_engine: %0d records met a closed engine enable", record_closed_cycles);
     $display("tb_stride_engine: page cut %0d lines over %0d triggers", cut_seen, cut_triggers);
     if (errors != 0) begin
       $display("FAIL stride_engine: %0d errors", errors);
