@@ -49,8 +49,8 @@ Block diagram
       +-------------------+    +------------------------------------+
                             issue report (unpin, invalidate and drop_armed go to u_sandbox)
 
-      congestion_i -> register -> level to u_pf_queue, clamp to u_alloc_table
-      fb_unused_i, fb_late_i -> register -> u_throttle, event counters
+      congestion_i -> u_throttle (register) -> level to u_pf_queue, clamp to u_alloc_table
+      fb_unused_i, fb_late_i -> u_throttle (register) -> caps, event counters
       APB -> u_regs (registers the bus) -> cfg to every unit
       u_temporal_engine <-> md_req_o, md_rsp_i (metadata port)
       u_reset_sync -> md_rsp_ready_o
@@ -69,6 +69,8 @@ Every output of ``yd_pf`` comes straight from a flop. ``pf_valid_o`` and
 ``md_rsp_valid_i`` and ``md_rsp_i`` are registered on entry, so a feedback
 event or a metadata response transferred in cycle *t* is used in *t*\+1.
 These entry registers load in every cycle without a gate. The congestion
+and feedback registers sit in ``u_throttle``, the response register in
+``u_temporal_engine`` and the APB registers in ``u_regs``. The congestion
 register and the valid bits of the feedback and response registers are
 reset, and the APB registers take no reset (see Event counters).
 
@@ -145,7 +147,8 @@ Units
        Its unit is ``yd_event_counters`` (counters).
    * - ``u_throttle``
      - ``yd_throttle``
-     - Per-engine degree caps from late and unused feedback.
+     - Entry registers of congestion and feedback, the congestion clamp,
+       per-engine degree caps from late and unused feedback.
    * - ``u_flush_ctrl``
      - ``yd_flush_ctrl``
      - ASID flush sequence, drain and clear.

@@ -327,14 +327,17 @@ cases, and then random traffic.
    * - ``throttle``
      - ``yd_throttle``
      - Model of the per-engine window, with the unused share compared as a
-       real number with ``THROTTLE.UNUSED``/256. Every cycle it compares each
-       engine's cap and the issued, unused and late counts of the status
-       output. Directed phases for the cap falling to 1 and rising to 9,
-       shares exactly at the threshold and at half of it (both hold the cap),
-       feedback on both ports and of another engine in the window-end cycle,
-       feedback in the cycle after it, a window of 0, and feedback in the
-       first cycle after reset. Random traffic for 100,000 cycles with window
-       and threshold changes and resets.
+       real number with ``THROTTLE.UNUSED``/256, and of the entry registers,
+       which delay the feedback and congestion ports by one cycle. Every
+       cycle it compares each engine's cap, the issued, unused and late
+       counts of the status output, the feedback events, the registered
+       congestion level and its clamp. Directed phases for the cap falling
+       to 1 and rising to 9, shares exactly at the threshold and at half of
+       it (both hold the cap), feedback on both ports and of another engine
+       counted in the window-end cycle, feedback counted in the cycle after
+       it, a window of 0, and feedback on the ports in the first cycle after
+       reset. Random traffic for 100,000 cycles with window, threshold and
+       clamp changes, random congestion and resets.
    * - ``regs``
      - ``yd_regs``, ``yd_ram_1r1w``
      - Own model of the register map and of the 32 event counters. Walking

@@ -191,7 +191,7 @@ every write and loads a value that leaves it unchanged otherwise (the
 allocation table's tags and ages), loads a slot that is not yet read (the
 sample queue), or loads in every cycle without a gate (the sample lanes, the
 intake's record register, the temporal engine's response register and the
-entry registers of ``yd_pf``). These flops keep their hold multiplexers
+entry registers of ``yd_throttle``). These flops keep their hold multiplexers
 instead:
 
 * the order positions of the prefetch queue, which depend on the sandbox's

@@ -55,16 +55,10 @@ module yd_pf
   /* verilator lint_on SYNCASYNCNET */
   logic                                                            rst_ready;
   yd_cfg_t                                                         cfg;
-  logic                 [ YD_CONGESTION_W-1:0]                     congestion_q;
+  logic                 [ YD_CONGESTION_W-1:0]                     congestion_level;
   yd_degree_t                                                      congestion_clamp;
   yd_degree_t           [  YD_NUM_ENGINES-1:0]                     degree_cap;
   yd_throttle_status_t                                             throttle_status;
-  logic                                                            fb_unused_valid_q;
-  logic                                                            fb_late_valid_q;
-  yd_feedback_t                                                    fb_unused_q;
-  yd_feedback_t                                                    fb_late_q;
-  yd_feedback_t                                                    fb_unused;
-  yd_feedback_t                                                    fb_late;
 
   // Record path
   logic                                                            record_valid;
@@ -134,6 +128,8 @@ module yd_pf
   logic                                                            evt_filter_pinned;
   logic                 [  YD_NUM_ENGINES-1:0]                     evt_queue_drop;
   logic                 [  YD_NUM_ENGINES-1:0]                     evt_issued;
+  logic                 [  YD_NUM_ENGINES-1:0]                     evt_fb_unused;
+  logic                 [  YD_NUM_ENGINES-1:0]                     evt_fb_late;
   yd_events_t                                                      events;
 
   // Synchronize reset deassertion
@@ -167,52 +163,21 @@ module yd_pf
       .cfg_o         (cfg)
   );
 
-  // Register congestion on entry
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      congestion_q <= '0;
-    end else begin
-      congestion_q <= congestion_i;
-    end
-  end
-
-  // Select the congestion clamp
-  assign congestion_clamp = cfg.congestion_clamp[congestion_q];
-
-  // Register the feedback on entry. Only the valid bits are reset, and the
-  // payload loads every cycle.
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      fb_unused_valid_q <= 1'b0;
-      fb_late_valid_q   <= 1'b0;
-    end else begin
-      fb_unused_valid_q <= fb_unused_i.valid;
-      fb_late_valid_q   <= fb_late_i.valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fb_unused_q <= fb_unused_i;
-    fb_late_q   <= fb_late_i;
-  end
-
-  always_comb begin
-    fb_unused = fb_unused_q;
-    fb_unused.valid = fb_unused_valid_q;
-    fb_late = fb_late_q;
-    fb_late.valid = fb_late_valid_q;
-  end
-
-  // Feedback throttle
+  // Congestion and feedback entry registers and the feedback throttle
   yd_throttle u_throttle (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .fb_unused_i (fb_unused),
-      .fb_late_i   (fb_late),
-      .issued_i    (evt_issued),
-      .degree_cap_o(degree_cap),
-      .status_o    (throttle_status)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .congestion_i      (congestion_i),
+      .fb_unused_i       (fb_unused_i),
+      .fb_late_i         (fb_late_i),
+      .issued_i          (evt_issued),
+      .congestion_o      (congestion_level),
+      .congestion_clamp_o(congestion_clamp),
+      .degree_cap_o      (degree_cap),
+      .status_o          (throttle_status),
+      .evt_fb_unused_o   (evt_fb_unused),
+      .evt_fb_late_o     (evt_fb_late)
   );
 
   // ASID flush controller
@@ -460,7 +425,7 @@ module yd_pf
       .rst_ni            (rst_n),
       .test_en_i         (test_en_i),
       .cfg_i             (cfg),
-      .congestion_i      (congestion_q),
+      .congestion_i      (congestion_level),
       .push_valid_i      (survivor_valid),
       .push_i            (survivor),
       .pf_ready_i        (pf_ready_i),
@@ -500,8 +465,8 @@ module yd_pf
     events.queue_drop = evt_queue_drop;
     events.issued = evt_issued;
     events.confirmed[confirm_report.engine] = confirm_report.valid;
-    events.fb_late[fb_late.engine] = fb_late.valid;
-    events.fb_unused[fb_unused.engine] = fb_unused.valid;
+    events.fb_late = evt_fb_late;
+    events.fb_unused = evt_fb_unused;
     events.md_tag_error = md_tag_error;
   end
 

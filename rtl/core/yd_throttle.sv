@@ -11,13 +11,18 @@ module yd_throttle
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input yd_cfg_t                           cfg_i,
-    input yd_feedback_t                      fb_unused_i,
-    input yd_feedback_t                      fb_late_i,
-    input logic         [YD_NUM_ENGINES-1:0] issued_i,
+    input yd_cfg_t                            cfg_i,
+    input logic         [YD_CONGESTION_W-1:0] congestion_i,
+    input yd_feedback_t                       fb_unused_i,
+    input yd_feedback_t                       fb_late_i,
+    input logic         [ YD_NUM_ENGINES-1:0] issued_i,
 
-    output yd_degree_t          [YD_NUM_ENGINES-1:0] degree_cap_o,
-    output yd_throttle_status_t                      status_o
+    output logic                [YD_CONGESTION_W-1:0] congestion_o,
+    output yd_degree_t                                congestion_clamp_o,
+    output yd_degree_t          [ YD_NUM_ENGINES-1:0] degree_cap_o,
+    output yd_throttle_status_t                       status_o,
+    output logic                [ YD_NUM_ENGINES-1:0] evt_fb_unused_o,
+    output logic                [ YD_NUM_ENGINES-1:0] evt_fb_late_o
 );
 
   localparam int unsigned ProductW = 2 * YD_WINDOW_W;
@@ -26,6 +31,14 @@ module yd_throttle
   localparam logic [YD_WINDOW_W-1:0] CountMax = '1;
 
   typedef logic [YD_WINDOW_W-1:0] count_t;
+  typedef logic [YD_CONGESTION_W-1:0] level_t;
+
+  // Entry registers
+  level_t                          congestion_q;
+  logic                            fb_unused_valid_q;
+  logic                            fb_late_valid_q;
+  yd_engine_e                      fb_unused_engine_q;
+  yd_engine_e                      fb_late_engine_q;
 
   count_t                          window;
   count_t                          high_limit;
@@ -59,6 +72,29 @@ module yd_throttle
     return value;
   endfunction
 
+  // Register congestion and feedback on entry. Only the valid bits and the
+  // congestion level are reset, and the engine fields load every cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      congestion_q      <= '0;
+      fb_unused_valid_q <= 1'b0;
+      fb_late_valid_q   <= 1'b0;
+    end else begin
+      congestion_q      <= congestion_i;
+      fb_unused_valid_q <= fb_unused_i.valid;
+      fb_late_valid_q   <= fb_late_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fb_unused_engine_q <= fb_unused_i.engine;
+    fb_late_engine_q   <= fb_late_i.engine;
+  end
+
+  // Select the congestion clamp of the registered level
+  assign congestion_o = congestion_q;
+  assign congestion_clamp_o = cfg_i.congestion_clamp[congestion_q];
+
   // Form the limits from P = U x W. The share is above U / 256 when
   // 256 x unused > P, which holds exactly when unused > P[15:8], and below
   // half of it when 512 x unused < P, which holds exactly when
@@ -71,8 +107,8 @@ module yd_throttle
   // Decode feedback per engine
   always_comb begin
     for (int e = 0; e < YD_NUM_ENGINES; e++) begin
-      unused_hit[e] = fb_unused_i.valid && (fb_unused_i.engine == yd_engine_e'(e));
-      late_hit[e]   = fb_late_i.valid && (fb_late_i.engine == yd_engine_e'(e));
+      unused_hit[e] = fb_unused_valid_q && (fb_unused_engine_q == yd_engine_e'(e));
+      late_hit[e]   = fb_late_valid_q && (fb_late_engine_q == yd_engine_e'(e));
     end
   end
 
@@ -142,19 +178,21 @@ module yd_throttle
     end
   end
 
-  // Only the throttle fields of the configuration and the engine of each
-  // feedback event are used here
+  // Only the throttle and clamp fields of the configuration and the engine
+  // of each feedback event are used here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs          = ^{cfg_i, fb_unused_i.line, fb_late_i.line};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Drive the caps and the status
+  // Drive the caps, the status and the feedback events
   assign degree_cap_o           = cap_q;
   assign status_o.cap           = cap_q;
   assign status_o.window_issued = issued_q;
   assign status_o.window_unused = unused_q;
   assign status_o.window_late   = late_q;
+  assign evt_fb_unused_o        = unused_hit;
+  assign evt_fb_late_o          = late_hit;
 
   // Caps stay in range
   for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_checks
@@ -166,9 +204,10 @@ module yd_throttle
   end
 
   `YD_ASSERT_ONEHOT0(OneIssuePerCycle, issued_i)
-  `YD_ASSERT_KNOWN(feedback_valid_known, {fb_unused_i.valid, fb_late_i.valid, issued_i})
+  `YD_ASSERT_KNOWN(feedback_valid_known, {fb_unused_valid_q, fb_late_valid_q, issued_i})
+  `YD_ASSERT_KNOWN(congestion_known, congestion_q)
   `YD_ASSERT_KNOWN(cap_known, cap_q)
   `YD_COVER(cover_unused_and_late_same_cycle,
-            fb_unused_i.valid && fb_late_i.valid && fb_unused_i.engine == fb_late_i.engine)
+            fb_unused_valid_q && fb_late_valid_q && fb_unused_engine_q == fb_late_engine_q)
 
 endmodule

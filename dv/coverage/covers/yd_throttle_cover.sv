@@ -11,8 +11,10 @@ module yd_throttle_cover
     input logic clk_i,
     input logic rst_ni,
     input yd_cfg_t cfg_i,
-    input yd_feedback_t fb_unused_i,
-    input yd_feedback_t fb_late_i,
+    input logic fb_unused_valid_i,
+    input yd_engine_e fb_unused_engine_i,
+    input logic fb_late_valid_i,
+    input yd_engine_e fb_late_engine_i,
     input logic [YD_NUM_ENGINES-1:0] issued_i,
     input logic [YD_NUM_ENGINES-1:0] window_end_i,
     input yd_degree_t [YD_NUM_ENGINES-1:0] cap_q_i,
@@ -44,12 +46,12 @@ module yd_throttle_cover
   cap_held_at_1: cover property (@(posedge clk_i) disable iff (!rst_ni) held_at_min);
   cap_held_at_9: cover property (@(posedge clk_i) disable iff (!rst_ni) held_at_max);
 
-  // Feedback
+  // Feedback, as registered on entry
   both_ports_one_engine: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      fb_unused_i.valid && fb_late_i.valid && fb_unused_i.engine == fb_late_i.engine);
+      fb_unused_valid_i && fb_late_valid_i && fb_unused_engine_i == fb_late_engine_i);
   feedback_in_window_end: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      (fb_unused_i.valid && window_end_i[fb_unused_i.engine])
-      || (fb_late_i.valid && window_end_i[fb_late_i.engine]));
+      (fb_unused_valid_i && window_end_i[fb_unused_engine_i])
+      || (fb_late_valid_i && window_end_i[fb_late_engine_i]));
   window_of_zero: cover property (@(posedge clk_i) disable iff (!rst_ni)
       cfg_i.throttle_window == '0 && |issued_i);
 
@@ -60,13 +62,15 @@ bind yd_throttle yd_throttle_cover #(
     .CapMin(CapMin),
     .CapMax(CapMax)
 ) u_cover (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .cfg_i       (cfg_i),
-    .fb_unused_i (fb_unused_i),
-    .fb_late_i   (fb_late_i),
-    .issued_i    (issued_i),
-    .window_end_i(window_end),
-    .cap_q_i     (cap_q),
-    .cap_d_i     (cap_d)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg_i),
+    .fb_unused_valid_i (fb_unused_valid_q),
+    .fb_unused_engine_i(fb_unused_engine_q),
+    .fb_late_valid_i   (fb_late_valid_q),
+    .fb_late_engine_i  (fb_late_engine_q),
+    .issued_i          (issued_i),
+    .window_end_i      (window_end),
+    .cap_q_i           (cap_q),
+    .cap_d_i           (cap_d)
 );

@@ -11,41 +11,57 @@ module tb_throttle;
   localparam int ResetWindow = 64;
   localparam int ResetUnused = 64;
 
-  logic                                     clk;
-  logic                                     rst_n;
-  yd_cfg_t                                  cfg;
-  yd_feedback_t                             fb_unused;
-  yd_feedback_t                             fb_late;
-  logic                [YD_NUM_ENGINES-1:0] issued;
-  yd_degree_t          [YD_NUM_ENGINES-1:0] degree_cap;
-  yd_throttle_status_t                      status;
+  logic                                      clk;
+  logic                                      rst_n;
+  yd_cfg_t                                   cfg;
+  logic                [YD_CONGESTION_W-1:0] congestion;
+  yd_feedback_t                              fb_unused;
+  yd_feedback_t                              fb_late;
+  logic                [ YD_NUM_ENGINES-1:0] issued;
+  logic                [YD_CONGESTION_W-1:0] congestion_level;
+  yd_degree_t                                congestion_clamp;
+  yd_degree_t          [ YD_NUM_ENGINES-1:0] degree_cap;
+  yd_throttle_status_t                       status;
+  logic                [ YD_NUM_ENGINES-1:0] evt_fb_unused;
+  logic                [ YD_NUM_ENGINES-1:0] evt_fb_late;
 
-  int unsigned                              errors;
-  int unsigned                              checked_cycles;
-  int unsigned                              window_ends;
-  int unsigned                              cap_lowered;
-  int unsigned                              cap_raised;
-  int unsigned                              held_at_one;
-  int unsigned                              held_at_nine;
-  int unsigned                              both_ports_same_engine;
+  int unsigned                               errors;
+  int unsigned                               checked_cycles;
+  int unsigned                               window_ends;
+  int unsigned                               cap_lowered;
+  int unsigned                               cap_raised;
+  int unsigned                               held_at_one;
+  int unsigned                               held_at_nine;
+  int unsigned                               both_ports_same_engine;
 
   // Reference state per engine, from the throttle rules
-  int                                       model_cap              [NumEngines];
-  int                                       model_issued           [NumEngines];
-  int                                       model_unused           [NumEngines];
-  int                                       model_late             [NumEngines];
-  int                                       model_window;
-  int                                       model_threshold;
+  int                                        model_cap              [NumEngines];
+  int                                        model_issued           [NumEngines];
+  int                                        model_unused           [NumEngines];
+  int                                        model_late             [NumEngines];
+  int                                        model_window;
+  int                                        model_threshold;
+
+  // Entry registers: the ports as the throttle sees them one cycle later
+  yd_feedback_t                              model_fb_unused_q;
+  yd_feedback_t                              model_fb_late_q;
+  int                                        model_congestion_q;
+  int unsigned                               congestion_checks;
 
   yd_throttle u_throttle (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .fb_unused_i (fb_unused),
-      .fb_late_i   (fb_late),
-      .issued_i    (issued),
-      .degree_cap_o(degree_cap),
-      .status_o    (status)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .congestion_i      (congestion),
+      .fb_unused_i       (fb_unused),
+      .fb_late_i         (fb_late),
+      .issued_i          (issued),
+      .congestion_o      (congestion_level),
+      .congestion_clamp_o(congestion_clamp),
+      .degree_cap_o      (degree_cap),
+      .status_o          (status),
+      .evt_fb_unused_o   (evt_fb_unused),
+      .evt_fb_late_o     (evt_fb_late)
   );
 
   initial begin
@@ -76,8 +92,11 @@ module tb_throttle;
       model_unused[e] = 0;
       model_late[e]   = 0;
     end
-    model_window    = ResetWindow;
-    model_threshold = ResetUnused;
+    model_window       = ResetWindow;
+    model_threshold    = ResetUnused;
+    model_fb_unused_q  = '0;
+    model_fb_late_q    = '0;
+    model_congestion_q = 0;
   endfunction
 
   function automatic int saturate(int value);
@@ -85,11 +104,16 @@ module tb_throttle;
   endfunction
 
   // Advance the model over one cycle. Window and threshold are the values
-  // driven in the cycle, and the unused share is compared as a real number
-  // against THRESHOLD / 256.
+  // driven in the cycle, the feedback is that of the ports one cycle before,
+  // and the unused share is compared as a real number against
+  // THRESHOLD / 256.
   function automatic void model_cycle();
-    real share;
-    real limit;
+    real          share;
+    real          limit;
+    yd_feedback_t seen_unused;
+    yd_feedback_t seen_late;
+    seen_unused     = model_fb_unused_q;
+    seen_late       = model_fb_late_q;
     model_window    = int'(cfg.throttle_window);
     model_threshold = int'(cfg.throttle_unused);
     for (int e = 0; e < NumEngines; e++) begin
@@ -100,14 +124,14 @@ module tb_throttle;
         model_late[e]   = 0;
         continue;
       end
-      if (fb_unused.valid && int'(fb_unused.engine) == e) begin
+      if (seen_unused.valid && int'(seen_unused.engine) == e) begin
         model_unused[e] = saturate(model_unused[e] + 1);
       end
-      if (fb_late.valid && int'(fb_late.engine) == e) begin
+      if (seen_late.valid && int'(seen_late.engine) == e) begin
         model_late[e] = saturate(model_late[e] + 1);
       end
-      if (fb_unused.valid && fb_late.valid && fb_unused.engine == fb_late.engine &&
-          int'(fb_late.engine) == e) begin
+      if (seen_unused.valid && seen_late.valid && seen_unused.engine == seen_late.engine &&
+          int'(seen_late.engine) == e) begin
         both_ports_same_engine++;
       end
       if (issued[e]) begin
@@ -169,8 +193,24 @@ module tb_throttle;
               ));
         check(int'(status.window_late[e]) == model_late[e], $sformatf(
               "engine %0d window late %0d, expected %0d", e, status.window_late[e], model_late[e]));
+        check(evt_fb_unused[e] === (model_fb_unused_q.valid && int'(model_fb_unused_q.engine) == e),
+              $sformatf("engine %0d unused feedback event %b", e, evt_fb_unused[e]));
+        check(evt_fb_late[e] === (model_fb_late_q.valid && int'(model_fb_late_q.engine) == e),
+              $sformatf("engine %0d late feedback event %b", e, evt_fb_late[e]));
       end
+      check(int'(congestion_level) == model_congestion_q, $sformatf(
+            "congestion level %0d, expected %0d", congestion_level, model_congestion_q));
+      check(congestion_clamp === cfg.congestion_clamp[model_congestion_q], $sformatf(
+            "congestion clamp %0d, expected %0d of level %0d",
+            congestion_clamp,
+            cfg.congestion_clamp[model_congestion_q],
+            model_congestion_q
+            ));
+      congestion_checks++;
       model_cycle();
+      model_fb_unused_q  = fb_unused;
+      model_fb_late_q    = fb_late;
+      model_congestion_q = int'(congestion);
     end
   end
 
@@ -190,6 +230,13 @@ module tb_throttle;
     issued    = '0;
   endtask
 
+  // Set the four clamps at random, 1 to 9 as the register block keeps them
+  task automatic random_clamps();
+    for (int level = 0; level < YD_CONGESTION_LEVELS; level++) begin
+      cfg.congestion_clamp[level] = yd_degree_t'($urandom_range(1, 9));
+    end
+  endtask
+
   // Drive one cycle of random traffic
   task automatic random_cycle(int issue_percent, int unused_percent, int late_percent);
     fb_unused        = '0;
@@ -204,6 +251,7 @@ module tb_throttle;
     if ($urandom_range(0, 99) < issue_percent) begin
       issued[$urandom_range(0, NumEngines-1)] = 1'b1;
     end
+    congestion = YD_CONGESTION_W'($urandom_range(0, YD_CONGESTION_LEVELS - 1));
     step();
   endtask
 
@@ -269,8 +317,10 @@ module tb_throttle;
     end
   endtask
 
-  // Feedback on both ports in the cycle of the issue that ends the window
-  // counts in that window, and feedback of another engine does not
+  // Feedback that reaches the counts in the cycle of the issue that ends the
+  // window counts in that window, and feedback of another engine does not.
+  // The throttle registers the feedback ports, so each event is driven one
+  // cycle ahead of the issue it must meet.
   task automatic test_same_cycle();
     int other_unused;
     $display("[tb_throttle] feedback and issue in the window-end cycle");
@@ -281,9 +331,9 @@ module tb_throttle;
     for (int i = 0; i < 16; i++) begin
       idle_inputs();
       issued[0] = 1'b1;
-      fb_unused.valid = (i < 4) || (i == 15);
+      fb_unused.valid = (i < 4) || (i == 14);
       fb_unused.engine = YD_ENG_STREAM;
-      fb_late.valid = (i == 15);
+      fb_late.valid = (i == 14);
       fb_late.engine = YD_ENG_STREAM;
       step();
     end
@@ -303,8 +353,8 @@ module tb_throttle;
     for (int i = 0; i < 16; i++) begin
       idle_inputs();
       issued[0] = 1'b1;
-      fb_unused.valid = (i < 4) || (i == 15);
-      fb_unused.engine = (i == 15) ? YD_ENG_TEMPORAL : YD_ENG_STREAM;
+      fb_unused.valid = (i < 4) || (i == 14);
+      fb_unused.engine = (i == 14) ? YD_ENG_TEMPORAL : YD_ENG_STREAM;
       step();
     end
     idle_inputs();
@@ -319,7 +369,7 @@ module tb_throttle;
       issued[0] = 1'b1;
       fb_unused.valid = (i == 3);
       fb_unused.engine = YD_ENG_STREAM;
-      fb_late.valid = (i == 15);
+      fb_late.valid = (i == 14);
       fb_late.engine = YD_ENG_STREAM;
       step();
     end
@@ -327,16 +377,15 @@ module tb_throttle;
     step();
     check(degree_cap[0] == 4'd9, $sformatf("engine 0 cap %0d, expected 9", degree_cap[0]));
 
-    // Feedback in the cycle after the window end opens the next window
+    // Feedback counted in the cycle after the window end opens the next
+    // window. It is on the port in the cycle of the ending issue.
     for (int i = 0; i < 16; i++) begin
       idle_inputs();
       issued[0] = 1'b1;
+      fb_unused.valid = (i == 15);
+      fb_unused.engine = YD_ENG_STREAM;
       step();
     end
-    idle_inputs();
-    fb_unused.valid  = 1'b1;
-    fb_unused.engine = YD_ENG_STREAM;
-    step();
     idle_inputs();
     step();
     check(status.window_unused[0] == 8'd1 && status.window_issued[0] == 8'd0,
@@ -381,6 +430,7 @@ module tb_throttle;
           4: set_window($urandom_range(1, 255), 0);
           default: set_window($urandom_range(1, 64), $urandom_range(1, 128));
         endcase
+        random_clamps();
       end
       if (i % 20000 == 10000) begin
         // Reset in mid-traffic, released away from the clock edge
@@ -413,7 +463,10 @@ module tb_throttle;
     void'($urandom(seed));
     $display("[tb_throttle] seed %0d", seed);
     cfg = '0;
+    cfg.congestion_clamp = {4'd3, 4'd6, 4'd9, 4'd9};
     set_window(ResetWindow, ResetUnused);
+    congestion = '0;
+    congestion_checks = 0;
     idle_inputs();
     model_reset();
 
@@ -424,7 +477,7 @@ module tb_throttle;
     #2ns;
     rst_n = 1'b1;
 
-    // Feedback in the first cycle after reset is counted
+    // Feedback on the ports in the first cycle after reset is counted
     fb_unused.valid = 1'b1;
     fb_unused.engine = YD_ENG_TEMPORAL;
     fb_late.valid = 1'b1;
@@ -447,7 +500,7 @@ module tb_throttle;
              held_at_one, held_at_nine, both_ports_same_engine);
     check(
         window_ends > 1000 && cap_lowered > 50 && cap_raised > 50 && held_at_one > 5 &&
-              held_at_nine > 5 && both_ports_same_engine > 100,
+              held_at_nine > 5 && both_ports_same_engine > 100 && congestion_checks > 1000,
         "too little traffic reached the cases");
     if (errors != 0) begin
       $display("FAIL tb_throttle: %0d errors", errors);
