@@ -280,9 +280,10 @@ interface specification says so.
 
    * - Signal
      - Valid in
-   * - ``u_alloc_table.next_valid_i``, ``next_set_i``
-     - *n*, from ``obs_i``. They launch the read of the record's set in the
-       lookup copy of the engine states.
+   * - ``u_alloc_table.next_valid_i``, ``next_pc_i``
+     - *n*, from ``obs_i``. The table folds the PC into the record's set and
+       launches the read of that set in the lookup copy of the engine
+       states.
    * - ``u_intake.demand_o``, ``flush_req_o``, ``flush_asid_o``
      - *n*\+1, combinational
    * - ``u_alloc_table.lookup_route_o``

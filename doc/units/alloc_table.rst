@@ -9,8 +9,9 @@ needed only after the compare and can be read a cycle ahead.
 The four states of the four ways of a set form one 80-bit word, and the 16
 words are kept in two ``yd_ram_1r1w`` copies that are written together. The
 lookup copy ``u_state_lookup`` is read in cycle *n* at the set of the record
-on the observation port (``next_valid_i``, ``next_set_i``, folded from
-``obs_i.pc`` in ``yd_pf``), so its word arrives with the demand in *n*\+1. The
+on the observation port (``next_valid_i`` and ``next_pc_i``, which ``yd_pf``
+connects to ``obs_i.valid`` and ``obs_i.pc``). The table folds the PC with
+``pc_fold`` into the set, so its word arrives with the demand in *n*\+1. The
 update copy ``u_state_update`` is read at the set of next cycle's epoch
 result, which the evaluator names a cycle ahead on ``result_next_valid_o`` and
 ``result_next_entry_o``. Both reads must name the set that is used in the
@@ -41,7 +42,8 @@ following cycle, which two assertions check.
      - Set and whole word of the last state write
    * - Record valid and set
      - 6
-     - ``next_valid_i``, ``next_set_i`` and ``eval_next_valid_i`` registered.
+     - ``next_valid_i``, the set folded from ``next_pc_i`` and
+       ``eval_next_valid_i``, registered.
        They enable the gates.
    * - Routed and sample demand payload
      - 167

@@ -17,9 +17,9 @@ module yd_alloc_table
     /* verilator lint_off UNUSEDSIGNAL */
     input yd_cfg_t                              cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Set of next cycle's demand, folded from the observation port in cycle n
+    // Valid and PC of next cycle's demand, from the observation port in cycle n
     input logic                                 next_valid_i,
-    input logic            [YD_ALLOC_SET_W-1:0] next_set_i,
+    input yd_pc_t                               next_pc_i,
     input yd_demand_t                           demand_i,
     input yd_degree_t      [YD_NUM_ENGINES-1:0] degree_cap_i,
     input yd_degree_t                           congestion_clamp_i,
@@ -166,7 +166,12 @@ module yd_alloc_table
   set_idx_t                                                     fwd_set_q;
   set_word_t                                                    fwd_word_q;
 
-  // Record valid and set, registered from the read-ahead ports
+  // Set of the record on the observation port, and its valid and set
+  // registered for the gate enables. The tag bits of the fold are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  yd_pc_hash_t                                                  next_hash;
+  /* verilator lint_on UNUSEDSIGNAL */
+  set_idx_t                                                     next_set;
   logic                                                         next_valid_q;
   set_idx_t                                                     next_set_q;
   logic              [   YD_ALLOC_SETS-1:0]                     record_set;
@@ -231,6 +236,10 @@ module yd_alloc_table
   yd_sample_demand_t                                            sample_demand_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Fold the PC of the record on the observation port into its set
+  assign next_hash = pc_fold(next_pc_i);
+  assign next_set  = next_hash[YD_ALLOC_SET_W-1:0];
+
   // Read both state copies a cycle ahead of their use
   yd_ram_1r1w #(
       .DEPTH(YD_ALLOC_SETS),
@@ -238,7 +247,7 @@ module yd_alloc_table
   ) u_state_lookup (
       .clk_i    (clk_i),
       .rd_en_i  (next_valid_i),
-      .rd_addr_i(next_set_i),
+      .rd_addr_i(next_set),
       .rd_data_o(lookup_rd_word),
       .wr_en_i  (state_we),
       .wr_addr_i(state_wr_set),
@@ -283,7 +292,7 @@ module yd_alloc_table
   end
 
   always_ff @(posedge clk_i) begin
-    next_set_q <= next_set_i;
+    next_set_q <= next_set;
   end
 
   always_comb begin

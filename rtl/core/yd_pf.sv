@@ -82,8 +82,6 @@ module yd_pf
   logic                                                            dead_fire;
   logic                                                            eval_next_valid;
   yd_alloc_idx_t                                                   eval_next_entry;
-  yd_pc_hash_t                                                     obs_hash;
-  logic                 [YD_ALLOC_SET_W-1:0]                       alloc_next_set;
 
   // Engines
   logic                 [  YD_NUM_ENGINES-1:0]                     engine_clk_en;
@@ -212,16 +210,13 @@ module yd_pf
 
   // Allocation table. Its lookup reads the states of the set of the record on
   // the observation port a cycle ahead of the demand.
-  assign obs_hash = pc_fold(obs_i.pc);
-  assign alloc_next_set = obs_hash[YD_ALLOC_SET_W-1:0];
-
   yd_alloc_table u_alloc_table (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .test_en_i         (test_en_i),
       .cfg_i             (cfg),
       .next_valid_i      (obs_i.valid),
-      .next_set_i        (alloc_next_set),
+      .next_pc_i         (obs_i.pc),
       .demand_i          (demand),
       .degree_cap_i      (degree_cap),
       .congestion_clamp_i(congestion_clamp),
@@ -475,8 +470,7 @@ module yd_pf
   // allocation table applies rather than every one the sample table fires
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{flush_asid, merge_busy, lookup_entry, dead_fire,
-                    obs_hash[YD_PC_HASH_W-1:YD_ALLOC_SET_W]};
+  assign unused = ^{flush_asid, merge_busy, lookup_entry, dead_fire};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Interface checks

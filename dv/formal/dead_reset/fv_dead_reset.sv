@@ -81,12 +81,14 @@ module fv_dead_reset
     eval_result_i <= eval_early_i;
   end
 
+  // The demand's PC is free here, so the read-ahead takes the zero-extended
+  // hash as its PC, whose fold is that hash
   yd_alloc_table u_alloc_table (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg),
       .next_valid_i      (demand_early_i.valid),
-      .next_set_i        (demand_early_i.pc_hash[YD_ALLOC_SET_W-1:0]),
+      .next_pc_i         (yd_pc_t'(demand_early_i.pc_hash)),
       .demand_i          (demand_i),
       .degree_cap_i      (degree_cap_i),
       .congestion_clamp_i(congestion_clamp_i),

@@ -95,7 +95,7 @@ module tb_alloc_table;
   logic                                                             evt_alloc_miss;
   logic                                                             evt_dead_reset;
   logic                                                             next_valid = 1'b0;
-  logic              [      YD_ALLOC_SET_W-1:0]                     next_set = '0;
+  yd_pc_t                                                           next_pc = '0;
   logic                                                             eval_next_valid = 1'b0;
   yd_alloc_idx_t                                                    eval_next_entry = '0;
   logic                                                             flush;
@@ -106,7 +106,7 @@ module tb_alloc_table;
       .rst_ni            (rst_n),
       .cfg_i             (cfg),
       .next_valid_i      (next_valid),
-      .next_set_i        (next_set),
+      .next_pc_i         (next_pc),
       .demand_i          (demand),
       .degree_cap_i      (caps),
       .congestion_clamp_i(congestion),
@@ -603,7 +603,9 @@ module tb_alloc_table;
     function automatic yd_demand_t make_demand(bit [9:0] hash);
       yd_demand_t d;
       d.valid = 1'b1;
+      // Give the PC a fold equal to the hash, as the intake's would be
       d.pc = yd_pc_t'({rand_below(32'h7fff), rand_below(32'hffff_ffff)});
+      d.pc[YD_PC_HASH_W-1:0] = d.pc[YD_PC_HASH_W-1:0] ^ pc_fold(d.pc) ^ hash;
       d.pc_hash = hash;
       d.line = yd_line_t'({rand_below(32'h3_ffff), rand_below(32'hffff_ffff)});
       d.huge = rand_below(2) == 1;
@@ -757,7 +759,7 @@ module tb_alloc_table;
       dead_reset = pend_s.dead_reset;
     end
     next_valid = s.demand.valid || s.record_only;
-    next_set = s.demand.pc_hash[YD_ALLOC_SET_W-1:0];
+    next_pc = s.demand.pc;
     eval_next_valid = s.eval_result.valid;
     eval_next_entry = s.eval_result.entry;
     #1;

@@ -140,7 +140,7 @@ module tb_record_path;
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
       .next_valid_i      (demand_early.valid),
-      .next_set_i        (demand_early.pc_hash[YD_ALLOC_SET_W-1:0]),
+      .next_pc_i         (demand_early.pc),
       .demand_i          (demand_i),
       .degree_cap_i      (degree_cap_i),
       .congestion_clamp_i(congestion_clamp_i),
