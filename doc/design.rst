@@ -57,8 +57,8 @@ Block diagram
 
 The reset synchronizer at the top feeds the synchronized reset to every
 unit. Every clock gate of the block is a single gate on the free-running
-``clk_i``, and ``yd_pf`` gives each engine an enable formed from flops rather
-than a clock of its own (see Clocking).
+``clk_i``, and the flush controller gives each engine an enable formed from
+flops rather than a clock of its own (see Clocking).
 
 Every output of ``yd_pf`` comes straight from a flop. ``pf_valid_o`` and
 ``pf_o`` are driven by the queue's output register, ``md_req_valid_o`` and
@@ -151,7 +151,7 @@ Units
        per-engine degree caps from late and unused feedback.
    * - ``u_flush_ctrl``
      - ``yd_flush_ctrl``
-     - ASID flush sequence, drain and clear.
+     - ASID flush sequence, drain and clear, and the four engine enables.
 
 The wrappers ``yd_ram_1r1w``, ``yd_clock_gate`` and ``yd_reset_sync`` hold
 every register file, clock gate and synchronizer. The single-port wrapper
@@ -891,8 +891,8 @@ value that is not read. ``test_en_i`` opens every gate for scan.
 
 Both register files take ``clk_i`` directly and have no gate. Their enables
 are never high while ``clk_en_i`` is low. A table read needs a demand in
-*n*\+1, and a table write, a push or a read of the waiting jobs needs a
-routed demand in *n*\+2 or ``busy_o``, and ``yd_pf`` raises ``clk_en_i`` for
+*n*\+1, and a table write, a push or a read of the waiting jobs needs a routed
+demand in *n*\+2 or ``busy_o``, and ``u_flush_ctrl`` raises ``clk_en_i`` for
 each of these. ``lookup_train_i`` drives only the table read enable and
 ``table_read_o``. ``busy_o`` is the OR of the read flag, the table write flag
 and the valid flag of the job on the output.

@@ -148,7 +148,13 @@ cases, and then random traffic.
        record outcomes and flush requests are checked for a second ASID
        change during a flush, a record in the clear cycle, reset during a
        flush, and ``CTRL.FLUSH_EN`` cleared during a flush. Random busy
-       inputs and requests with resets for 200,000 cycles.
+       inputs and requests with resets for 200,000 cycles. The evaluator
+       shows busy through a waiting snapshot or a low ready, in turn. Every
+       cycle it also compares the four engine enables with their terms
+       (all high in reset), with records, routed trains, ``CTRL.ENGINE_EN``
+       and ``CTRL.CLOCK_FORCE`` random in the random phase, and the run
+       fails unless records of disabled engines met a closed enable and
+       records alone opened enabled ones more than 1,000 times each.
    * - ``alloc_table``
      - ``yd_alloc_table``
      - Model of lookup, ages, allocation, routing and the seven update steps.

@@ -12,8 +12,9 @@ read and write enables.
 Engine enables
 ~~~~~~~~~~~~~~
 
-``yd_pf`` gives each engine an enable ``clk_en_i`` rather than a clock. Inside
-the engine a group's gate enable is ``clk_en_i`` ANDed with the group's own
+``u_flush_ctrl`` forms an enable for each engine (``engine_clk_en_o``),
+which reaches the engine as ``clk_en_i`` in place of a clock. Inside the
+engine a group's gate enable is ``clk_en_i`` ANDed with the group's own
 enable, and flops with no group enable sit behind one gate enabled by
 ``clk_en_i`` alone. The enable of engine *e* is high in a cycle when any of
 these holds:

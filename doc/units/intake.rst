@@ -14,9 +14,9 @@ valid bits, the write pointer and the current ASID are reset flops on the
 block clock.
 
 The registered valid bit leaves the unit on ``record_valid_o`` before any
-suppression or flush drop. ``yd_pf`` enables the stream, stride and spatial
-engines with it while their CTRL.ENGINE_EN bits are set, and the allocation
-table registers its own copy from ``next_valid_i`` for its gates.
+suppression or flush drop. The flush controller enables the stream, stride
+and spatial engines with it while their CTRL.ENGINE_EN bits are set, and the
+allocation table registers its own copy from ``next_valid_i`` for its gates.
 
 .. list-table:: Intake state
    :header-rows: 1

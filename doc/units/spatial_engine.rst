@@ -29,8 +29,8 @@ offset and pattern bank from that lookup.
      - Free-running block clock and the block reset
    * - ``clk_en_i``
      - in
-     - Engine enable from ``yd_pf``, which every clock gate of the engine
-       needs to open
+     - Engine enable from ``u_flush_ctrl``, which every clock gate of the
+       engine needs to open
    * - ``test_en_i``
      - in
      - Scan enable, which forces every storage clock gate open
@@ -379,12 +379,12 @@ Clock gates and busy
 ~~~~~~~~~~~~~~~~~~~~
 
 The engine runs on the free block clock ``clk_i``, and ``clk_en_i`` from
-``yd_pf`` says in which cycles the engine may change. Every flop sits behind
-exactly one ``yd_clock_gate`` on ``clk_i``. The gate enable of a group is
-``clk_en_i`` ANDed with the group's own enable. Flops that have no group
-enable sit behind a gate opened by ``clk_en_i`` alone (``u_plain_gate`` in
-the engine and in ``u_pattern``). The five register files take ``clk_i``
-directly and have no gate.
+``u_flush_ctrl`` says in which cycles the engine may change. Every flop sits
+behind exactly one ``yd_clock_gate`` on ``clk_i``. The gate enable of a group
+is ``clk_en_i`` ANDed with the group's own enable. Flops that have no group
+enable sit behind a gate opened by ``clk_en_i`` alone (``u_plain_gate`` in the
+engine and in ``u_pattern``). The five register files take ``clk_i`` directly
+and have no gate.
 
 .. list-table:: Clock gates of the spatial engine
    :header-rows: 1
@@ -443,9 +443,9 @@ Each gate takes ``test_en_i``. Every group carries an assertion, sampled on
 low and ``test_en_i`` low. The assertion ``update_write_open`` checks that a
 conflict buffer slot changes only in a cycle with its gate open. The entry and
 recency position gates also open while the reset is asserted, and every gate
-needs ``clk_en_i``, which ``yd_pf`` holds high in reset, so that the reset
-flops see clock edges while they are held. A flush also clocks every tag,
-which leaves a tag that is never compared because the entry is invalid.
+needs ``clk_en_i``, which ``u_flush_ctrl`` holds high in reset, so that the
+reset flops see clock edges while they are held. A flush also clocks every
+tag, which leaves a tag that is never compared because the entry is invalid.
 
 ``busy_o`` is high while the engine holds a lookup whose training is still
 due, the forwarding copy of the last word write, a job, an update in the
@@ -473,18 +473,18 @@ gates then open.
 Unit testbench
 ~~~~~~~~~~~~~~
 
-The unit testbench drives ``clk_i`` freely and ``clk_en_i`` as ``yd_pf``
-does: high for a valid record in *n*\+1, a routed spatial training in
-*n*\+2, ``busy_o``, a flush, a forced clock and reset. In phases of the
-random traffic the record term is narrowed to records with the spatial
-train bit. It checks that no output moves across a cycle with the enable
-low, and that the flops without a group enable see no clock edge then.
-The directed case for the enable idles the engine with the enable low,
-opens it with records that do not train the engine, and checks that a
-learned pattern gives its first candidate in *n*\+3 after a long idle. The
-directed case for the second collision above makes a prediction read of a
-row in the write cycle of its update and checks the candidates against the
-counters as they stood before the write.
+The unit testbench drives ``clk_i`` freely and ``clk_en_i`` as
+``u_flush_ctrl`` does for an enabled engine: high for a valid record in
+*n*\+1, a routed spatial training in *n*\+2, ``busy_o``, a flush, a forced
+clock and reset. In phases of the random traffic the record term is narrowed
+to records with the spatial train bit, as for a disabled engine. It checks
+that no output moves across a cycle with the enable low, and that the flops
+without a group enable see no clock edge then. The directed case for the
+enable idles the engine with the enable low, opens it with records that do not
+train the engine, and checks that a learned pattern gives its first candidate
+in *n*\+3 after a long idle. The directed case for the second collision above
+makes a prediction read of a row in the write cycle of its update and checks
+the candidates against the counters as they stood before the write.
 
 Cost
 ~~~~

@@ -245,13 +245,13 @@ stays low.
 Clock gates
 ~~~~~~~~~~~
 
-The engine takes the free-running ``clk_i`` and the engine enable
-``clk_en_i`` from ``yd_pf``. Every ``yd_clock_gate`` of the engine is driven
-by ``clk_i`` itself, so the clock tree sees one gate level. The flops that
-have no write enable of their own sit behind one gate enabled by
-``clk_en_i``. Each other group has a gate whose enable is ``clk_en_i`` ANDed
-with the group's own enable, because an ASAP7 flop has no enable and a held
-bit would otherwise cost a hold multiplexer.
+The engine takes the free-running ``clk_i`` and the engine enable ``clk_en_i``
+from ``u_flush_ctrl``. Every ``yd_clock_gate`` of the engine is driven by
+``clk_i`` itself, so the clock tree sees one gate level. The flops that have
+no write enable of their own sit behind one gate enabled by ``clk_en_i``. Each
+other group has a gate whose enable is ``clk_en_i`` ANDed with the group's own
+enable, because an ASAP7 flop has no enable and a held bit would otherwise
+cost a hold multiplexer.
 
 Every group enable is formed from flops and the routed demand, which the
 allocation table registers. The victim of the next allocation is kept

@@ -493,17 +493,17 @@ this.
 Clocking
 ~~~~~~~~
 
-The engine and its three modules take the block's free-running ``clk_i``
-and the engine enable ``clk_en_i`` from ``yd_pf``. Every clock gate is one
+The engine and its three modules take the block's free-running ``clk_i`` and
+the engine enable ``clk_en_i`` from ``u_flush_ctrl``. Every clock gate is one
 ``yd_clock_gate`` on ``clk_i``, forced open by ``test_en_i``, and no gate
 drives another. The flops without an enable of their own sit behind one gate
 per module, enabled by ``clk_en_i`` alone. A group gate is enabled by
-``clk_en_i`` and the group's own enable, which is formed from flops with a
-few gates. The twelve register files take ``clk_i`` directly and have their
+``clk_en_i`` and the group's own enable, which is formed from flops with a few
+gates. The twelve register files take ``clk_i`` directly and have their
 enables asserted only in cycles in which ``clk_en_i`` is high. The response
 register loads on ``clk_i`` without a gate.
 
-``yd_pf`` opens the engine for a routed temporal demand in *n*\+2, for
+``u_flush_ctrl`` opens the engine for a routed temporal demand in *n*\+2, for
 ``busy_o``, during a flush and its clear, for CTRL.CLOCK_FORCE and in reset.
 A response registered while the engine was idle raises ``busy_o``, so the
 engine is open in the cycle that uses it. Assertions check that each group

@@ -66,11 +66,11 @@ and a 4-bit cap. The feedback counts saturate at 255. The issued count needs
 no saturation, because a window ends at the issue that brings it to *W* and
 a window shortened below the count ends at the next issue.
 
-The window end compares the unused count *u*, including a registered
-feedback event of the same cycle, with the product *P* = *T* x *W*, formed every cycle from the
-configuration. The share is above the threshold when 256 x *u* > *P*, which
-for an integer *u* holds exactly when *u* > *P*\[15:8]. It is below half of
-the threshold when 512 x *u* < *P*, which holds exactly when 2 x *u* <
+The window end compares the unused count *u*, including a registered feedback
+event of the same cycle, with the product *P* = *T* x *W*, formed every cycle
+from the configuration. The share is above the threshold when 256 x *u* > *P*,
+which for an integer *u* holds exactly when *u* > *P*\[15:8]. It is below half
+of the threshold when 512 x *u* < *P*, which holds exactly when 2 x *u* <
 ceil(*P* / 256). No divider is used. Only one prefetch issues a cycle, so one
 comparison, on the unused count of the issuing engine, serves all four.
 
@@ -85,10 +85,10 @@ Storage and cost
 The window counts and caps stay in 112 reset flops without clock gates, and
 the entry registers in 8 more. Unit synthesis of ``yd_throttle``
 (``YD_TOP=yd_throttle make synth``) gave 1,342 standard cells, with a worst
-register to register slack of 2,095 ps at 320 MHz at the slow corner. That
-run predates the entry registers and the clamp select, which sat in
-``yd_pf`` then, and it has not been repeated. A version with a gate per engine for each count and for
-the cap (16 gates, each opened by its own feedback or issue event, a window
-end or a zero window) gave 1,416 cells. Every count already takes its old
-value through its incrementer when its event is absent, so a gate removes no
-multiplexer and only adds the gate and its enable.
+register to register slack of 2,095 ps at 320 MHz at the slow corner. That run
+predates the entry registers and the clamp select, which sat in ``yd_pf``
+then, and it has not been repeated. A version with a gate per engine for each
+count and for the cap (16 gates, each opened by its own feedback or issue
+event, a window end or a zero window) gave 1,416 cells. Every count already
+takes its old value through its incrementer when its event is absent, so a
+gate removes no multiplexer and only adds the gate and its enable.

@@ -11,17 +11,26 @@ module yd_flush_ctrl
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic                      flush_req_i,
-    input logic [YD_NUM_ENGINES-1:0] engine_busy_i,
-    input logic                      eval_busy_i,
+    // Only the engine enables and CLOCK_FORCE are used here, and only the
+    // valid bit and the train bits of the routed demand
+    /* verilator lint_off UNUSEDSIGNAL */
+    input yd_cfg_t                         cfg_i,
+    input yd_routed_t                      routed_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                            record_valid_i,
+    input logic                            flush_req_i,
+    input logic       [YD_NUM_ENGINES-1:0] engine_busy_i,
+    input logic                            snap_valid_i,
+    input logic                            snap_ready_i,
 
-    output logic flush_active_o,
-    output logic flush_clear_o
+    output logic                      flush_active_o,
+    output logic                      flush_clear_o,
+    output logic [YD_NUM_ENGINES-1:0] engine_clk_en_o
 );
 
   // Idle cycles in a row before the clear. Two cover the demand pipeline from
   // the intake to the engines, and two more cover an evaluation result, which
-  // reaches the allocation table up to two cycles after eval_busy_i falls.
+  // reaches the allocation table up to two cycles after eval_busy falls.
   localparam int unsigned QuietCycles = 4;
   localparam int unsigned QuietW = $clog2(QuietCycles + 1);
 
@@ -35,9 +44,12 @@ module yd_flush_ctrl
   flush_state_e              state_q;
   logic         [QuietW-1:0] quiet_d;
   logic         [QuietW-1:0] quiet_q;
+  logic                      eval_busy;
   logic                      all_idle;
 
-  assign all_idle = (engine_busy_i == '0) && !eval_busy_i;
+  // A snapshot waits for the evaluator or is inside it
+  assign eval_busy = snap_valid_i || !snap_ready_i;
+  assign all_idle  = (engine_busy_i == '0) && !eval_busy;
 
   // Step the flush sequence
   always_comb begin
@@ -83,9 +95,28 @@ module yd_flush_ctrl
   assign flush_active_o = (state_q != FlushIdle);
   assign flush_clear_o  = (state_q == FlushClear);
 
+  // Enable each engine for a routed demand, for pending work, during a flush,
+  // when forced and in reset. Every term is a flop or a shallow decode of
+  // flops. The stream, stride and spatial engines read their tables in the
+  // routing cycle, so they are also enabled for every registered record while
+  // their CTRL.ENGINE_EN bit is set. The lookup's train bit, which needs the
+  // same bit, drives only their read enable.
+  always_comb begin
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      engine_clk_en_o[e] = (routed_i.demand.valid && routed_i.route.eng[e].train) ||
+          engine_busy_i[e] || flush_active_o || flush_clear_o || cfg_i.clock_force || !rst_ni;
+    end
+    engine_clk_en_o[YD_ENG_STREAM] = engine_clk_en_o[YD_ENG_STREAM] ||
+        (record_valid_i && cfg_i.engine_en[YD_ENG_STREAM]);
+    engine_clk_en_o[YD_ENG_STRIDE] = engine_clk_en_o[YD_ENG_STRIDE] ||
+        (record_valid_i && cfg_i.engine_en[YD_ENG_STRIDE]);
+    engine_clk_en_o[YD_ENG_SPATIAL] = engine_clk_en_o[YD_ENG_SPATIAL] ||
+        (record_valid_i && cfg_i.engine_en[YD_ENG_SPATIAL]);
+  end
+
   // Sequence checks
   `YD_ASSERT_KNOWN(state_known, state_q)
-  `YD_ASSERT_KNOWN(inputs_known, {flush_req_i, engine_busy_i, eval_busy_i})
+  `YD_ASSERT_KNOWN(inputs_known, {flush_req_i, engine_busy_i, snap_valid_i, snap_ready_i})
   `YD_ASSERT(state_legal, state_q inside {FlushIdle, FlushDrain, FlushClear})
   `YD_ASSERT_NEVER(request_while_active, flush_req_i && flush_active_o)
   `YD_ASSERT(request_starts_flush, flush_req_i |=> flush_active_o && !flush_clear_o)

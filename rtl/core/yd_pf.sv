@@ -91,7 +91,6 @@ module yd_pf
   logic                                                            spatial_update_drop;
   logic                                                            stride_read;
   logic                                                            stride_write;
-  logic                                                            eval_busy;
 
   // Candidate path
   logic                 [  YD_NUM_ENGINES-1:0]                     cand_valid;
@@ -178,17 +177,20 @@ module yd_pf
       .evt_fb_late_o     (evt_fb_late)
   );
 
-  // ASID flush controller
-  assign eval_busy = snap_valid || !snap_ready;
-
+  // ASID flush controller and engine enables
   yd_flush_ctrl u_flush_ctrl (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .flush_req_i   (flush_req),
-      .engine_busy_i (engine_busy),
-      .eval_busy_i   (eval_busy),
-      .flush_active_o(flush_active),
-      .flush_clear_o (flush_clear)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .routed_i       (routed),
+      .record_valid_i (record_valid),
+      .flush_req_i    (flush_req),
+      .engine_busy_i  (engine_busy),
+      .snap_valid_i   (snap_valid),
+      .snap_ready_i   (snap_ready),
+      .flush_active_o (flush_active),
+      .flush_clear_o  (flush_clear),
+      .engine_clk_en_o(engine_clk_en)
   );
 
   // Intake
@@ -275,25 +277,6 @@ module yd_pf
       .result_next_entry_o(eval_next_entry),
       .result_o           (eval_result)
   );
-
-  // Enable each engine for a routed demand, for pending work, during a flush,
-  // when forced and in reset. Every term is a flop or a shallow decode of
-  // flops. The stream, stride and spatial engines read their tables in the
-  // routing cycle, so they are also enabled for every registered record while
-  // their CTRL.ENGINE_EN bit is set. The lookup's train bit, which needs the
-  // same bit, drives only their read enable.
-  always_comb begin
-    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
-      engine_clk_en[e] = (routed.demand.valid && routed.route.eng[e].train) || engine_busy[e] ||
-          flush_active || flush_clear || cfg.clock_force || !rst_n;
-    end
-    engine_clk_en[YD_ENG_STREAM] = engine_clk_en[YD_ENG_STREAM] ||
-        (record_valid && cfg.engine_en[YD_ENG_STREAM]);
-    engine_clk_en[YD_ENG_STRIDE] = engine_clk_en[YD_ENG_STRIDE] ||
-        (record_valid && cfg.engine_en[YD_ENG_STRIDE]);
-    engine_clk_en[YD_ENG_SPATIAL] = engine_clk_en[YD_ENG_SPATIAL] ||
-        (record_valid && cfg.engine_en[YD_ENG_SPATIAL]);
-  end
 
   // Stream engine
   yd_stream_engine u_stream_engine (

@@ -12,9 +12,19 @@ module tb_flush_ctrl;
   logic                             rst_n;
   logic                             flush_req;
   logic        [YD_NUM_ENGINES-1:0] engine_busy;
-  logic                             eval_busy;
+  logic                             snap_valid;
+  logic                             snap_ready;
   logic                             flush_active;
   logic                             flush_clear;
+
+  // Engine enable inputs and outputs
+  yd_cfg_t                          cfg;
+  yd_routed_t                       routed;
+  logic                             record_valid;
+  logic        [YD_NUM_ENGINES-1:0] engine_clk_en;
+  int unsigned                      checked_enables;
+  int unsigned                      disabled_closed;
+  int unsigned                      enabled_by_record;
 
   int unsigned                      errors;
   int unsigned                      checked_cycles;
@@ -49,6 +59,7 @@ module tb_flush_ctrl;
   logic                             seq_flush_drop;
   logic                             seq_active;
   logic                             seq_clear;
+  logic        [YD_NUM_ENGINES-1:0] seq_clk_en;
   int unsigned                      seq_requests;
   int unsigned                      seq_clears;
 
@@ -68,13 +79,18 @@ module tb_flush_ctrl;
   );
 
   yd_flush_ctrl u_seq_flush_ctrl (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .flush_req_i   (seq_flush_req),
-      .engine_busy_i (seq_busy),
-      .eval_busy_i   (1'b0),
-      .flush_active_o(seq_active),
-      .flush_clear_o (seq_clear)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (seq_cfg),
+      .routed_i       ('0),
+      .record_valid_i (1'b0),
+      .flush_req_i    (seq_flush_req),
+      .engine_busy_i  (seq_busy),
+      .snap_valid_i   (1'b0),
+      .snap_ready_i   (1'b1),
+      .flush_active_o (seq_active),
+      .flush_clear_o  (seq_clear),
+      .engine_clk_en_o(seq_clk_en)
   );
 
   // Count requests and clears of the sequence pair
@@ -88,13 +104,18 @@ module tb_flush_ctrl;
   end
 
   yd_flush_ctrl u_flush_ctrl (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .flush_req_i   (flush_req),
-      .engine_busy_i (engine_busy),
-      .eval_busy_i   (eval_busy),
-      .flush_active_o(flush_active),
-      .flush_clear_o (flush_clear)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .routed_i       (routed),
+      .record_valid_i (record_valid),
+      .flush_req_i    (flush_req),
+      .engine_busy_i  (engine_busy),
+      .snap_valid_i   (snap_valid),
+      .snap_ready_i   (snap_ready),
+      .flush_active_o (flush_active),
+      .flush_clear_o  (flush_clear),
+      .engine_clk_en_o(engine_clk_en)
   );
 
   initial begin
@@ -128,6 +149,20 @@ module tb_flush_ctrl;
     model_length     = 0;
   endfunction
 
+  // Expected engine enables. An engine is enabled for its routed training,
+  // its busy input, a running flush, CLOCK_FORCE and reset, and the stream,
+  // stride and spatial engines also for a record while CTRL.ENGINE_EN
+  // enables them.
+  function automatic logic [YD_NUM_ENGINES-1:0] model_enables(logic in_reset);
+    logic [YD_NUM_ENGINES-1:0] enables;
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      enables[e] = in_reset || model_active || cfg.clock_force || engine_busy[e] ||
+          (routed.demand.valid && routed.route.eng[e].train) ||
+          (e != int'(YD_ENG_TEMPORAL) && record_valid && cfg.engine_en[e]);
+    end
+    return enables;
+  endfunction
+
   // Check the outputs of the cycle, then step the model over its edge. The
   // clear comes in the first cycle of a flush that follows QuietCycles cycles
   // of the flush with every busy input low, and the flush ends after it.
@@ -141,6 +176,7 @@ module tb_flush_ctrl;
       if (!rst_n) begin
         model_reset();
         check(!flush_active && !flush_clear, "flush outputs high in reset");
+        check(engine_clk_en === '1, $sformatf("engine enables %b in reset", engine_clk_en));
         continue;
       end
       checked_cycles++;
@@ -148,7 +184,21 @@ module tb_flush_ctrl;
             "flush_active %b, expected %b", flush_active, model_active));
       check(flush_clear === model_clear_next, $sformatf(
             "flush_clear %b, expected %b", flush_clear, model_clear_next));
-      last_idle = (engine_busy == '0) && !eval_busy;
+      check(engine_clk_en === model_enables(1'b0), $sformatf(
+            "engine enables %b, expected %b", engine_clk_en, model_enables(1'b0)));
+      checked_enables++;
+      for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+        if (e != int'(YD_ENG_TEMPORAL) && record_valid && !cfg.engine_en[e] &&
+            !engine_clk_en[e]) begin
+          disabled_closed++;
+        end
+        if (record_valid && cfg.engine_en[e] && engine_clk_en[e] && !model_active &&
+            !cfg.clock_force && !engine_busy[e] &&
+            !(routed.demand.valid && routed.route.eng[e].train)) begin
+          enabled_by_record++;
+        end
+      end
+      last_idle = (engine_busy == '0) && !snap_valid && snap_ready;
       if (model_clear_next) begin
         flushes_cleared++;
         if (model_length > longest_flush) begin
@@ -178,12 +228,38 @@ module tb_flush_ctrl;
     #1ns;
   endtask
 
+  // Show the evaluator idle, or busy with a waiting snapshot or one inside it
+  task automatic set_eval_busy(logic busy);
+    snap_valid = 1'b0;
+    snap_ready = 1'b1;
+    if (busy) begin
+      if ($urandom_range(0, 1) == 0) begin
+        snap_valid = 1'b1;
+        snap_ready = 1'($urandom_range(0, 1));
+      end else begin
+        snap_ready = 1'b0;
+      end
+    end
+  endtask
+
   // Drive busy inputs: each high with the given percentage, in runs
   task automatic drive_busy(int busy_percent);
     for (int e = 0; e < YD_NUM_ENGINES; e++) begin
       engine_busy[e] = $urandom_range(0, 99) < busy_percent;
     end
-    eval_busy = $urandom_range(0, 99) < busy_percent;
+    set_eval_busy($urandom_range(0, 99) < busy_percent);
+  endtask
+
+  // Drive the inputs that only the engine enables read
+  task automatic drive_enable_inputs();
+    record_valid = $urandom_range(0, 1) == 1;
+    routed = '0;
+    routed.demand.valid = $urandom_range(0, 3) == 0;
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      routed.route.eng[e].train = $urandom_range(0, 1) == 1;
+    end
+    cfg.engine_en   = YD_NUM_ENGINES'($urandom_range(0, 15));
+    cfg.clock_force = $urandom_range(0, 19) == 0;
   endtask
 
   // Request a flush the way the intake does, never while one runs
@@ -209,7 +285,7 @@ module tb_flush_ctrl;
     int unsigned cycles;
     $display("[tb_flush_ctrl] flush with every unit idle");
     engine_busy = '0;
-    eval_busy   = 1'b0;
+    set_eval_busy(1'b0);
     request_flush();
     check(flush_active, "flush_active not high in the cycle after the request");
     cycles = 0;
@@ -226,20 +302,22 @@ module tb_flush_ctrl;
   // Each busy input alone holds the flush, and a busy cycle restarts the wait
   task automatic test_each_busy();
     $display("[tb_flush_ctrl] each busy input holds the flush");
-    for (int source = 0; source <= YD_NUM_ENGINES; source++) begin
+    for (int source = 0; source <= YD_NUM_ENGINES + 1; source++) begin
       engine_busy = '0;
-      eval_busy   = 1'b0;
+      set_eval_busy(1'b0);
       request_flush();
       if (source < YD_NUM_ENGINES) begin
         engine_busy[source] = 1'b1;
+      end else if (source == YD_NUM_ENGINES) begin
+        snap_valid = 1'b1;
       end else begin
-        eval_busy = 1'b1;
+        snap_ready = 1'b0;
       end
       step(50);
       check(flush_active && !flush_clear, $sformatf("busy source %0d did not hold the flush", source
             ));
       engine_busy = '0;
-      eval_busy   = 1'b0;
+      set_eval_busy(1'b0);
       step(QuietCycles - 1);
       engine_busy[source%YD_NUM_ENGINES] = 1'b1;
       step();
@@ -254,7 +332,7 @@ module tb_flush_ctrl;
   task automatic test_back_to_back();
     $display("[tb_flush_ctrl] back-to-back flushes");
     engine_busy = '0;
-    eval_busy   = 1'b0;
+    set_eval_busy(1'b0);
     for (int i = 0; i < 5; i++) begin
       request_flush();
       while (!flush_clear) begin
@@ -275,7 +353,7 @@ module tb_flush_ctrl;
     $display("[tb_flush_ctrl] reset during a flush");
     for (int round = 0; round < 6; round++) begin
       engine_busy = 4'b0010;
-      eval_busy   = 1'b0;
+      set_eval_busy(1'b0);
       request_flush();
       step(round);
       #2ns;
@@ -455,6 +533,7 @@ module tb_flush_ctrl;
         busy_percent = $urandom_range(0, 60);
       end
       drive_busy(busy_percent);
+      drive_enable_inputs();
       flush_req = !flush_active && ($urandom_range(0, 99) < 10);
       if ($urandom_range(0, 9999) < 5) begin
         #2ns;
@@ -488,7 +567,14 @@ module tb_flush_ctrl;
     $display("[tb_flush_ctrl] seed %0d", seed);
     flush_req = 1'b0;
     engine_busy = '0;
-    eval_busy = 1'b0;
+    snap_valid = 1'b0;
+    snap_ready = 1'b1;
+    cfg = '0;
+    routed = '0;
+    record_valid = 1'b0;
+    checked_enables = 0;
+    disabled_closed = 0;
+    enabled_by_record = 0;
     seq_obs = '0;
     seq_cfg = '0;
     seq_cfg.flush_en = 1'b1;
@@ -519,8 +605,13 @@ module tb_flush_ctrl;
              quiet_restarts, longest_flush);
     $display("[tb_flush_ctrl] intake pair: %0d flush requests, %0d clears", seq_requests,
              seq_clears);
-    check(flushes_cleared > 1000 && flushes_reset > 5 && quiet_restarts > 1000,
-          "too little traffic reached the cases");
+    $display("[tb_flush_ctrl] enables checked in %0d cycles, %0d closed on a disabled record",
+             checked_enables, disabled_closed);
+    $display("[tb_flush_ctrl] %0d enables opened by a record alone", enabled_by_record);
+    check(
+        flushes_cleared > 1000 && flushes_reset > 5 && quiet_restarts > 1000 &&
+          disabled_closed > 1000 && enabled_by_record > 1000,
+        "too little traffic reached the cases");
     if (errors != 0) begin
       $display("FAIL tb_flush_ctrl: %0d errors", errors);
       $fatal(1, "errors");
