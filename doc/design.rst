@@ -289,8 +289,8 @@ interface specification says so.
    * - ``u_alloc_table.lookup_route_o``
      - *n*\+1, combinational. It enables the table reads of the stream,
        stride and spatial engines.
-   * - ``u_stride_engine.table_read_o``
-     - *n*\+1
+   * - ``u_stride_engine.activity_o``
+     - *n*\+1 for the table read, *n*\+3 for the table write
    * - ``u_alloc_table.routed_o``, ``sample_demand_o``, ``sample_alloc_o``,
        ``evt_alloc_miss_o``
      - *n*\+2, registered
@@ -299,8 +299,6 @@ interface specification says so.
        table and the evaluator
    * - ``u_stride_engine.train_drop_o``
      - *n*\+2
-   * - ``u_stride_engine.table_write_o``
-     - *n*\+3
    * - ``u_stride_engine.cand_valid_o``
      - *n*\+3 for the first candidate, then one per cycle
    * - ``u_stride_engine.page_cut_o``, ``u_stream_engine.page_cut_o``,
@@ -738,8 +736,8 @@ every hit with a nonzero delta, including a demand whose job is dropped. A
 read in a later cycle gets the written entry by forwarding (see Stride
 storage), so demands of one PC one or two cycles apart train exactly as if
 they came far apart.
-``table_read_o`` is high in the cycle of each read and ``table_write_o`` in
-the cycle of each write.
+``activity_o`` counts one in the cycle of each read and one in the cycle of
+each write.
 
 A flush (``flush_i``) clears every valid bit at the end of its cycle,
 including one that a miss sets in the same cycle. It does not stop the
@@ -839,7 +837,7 @@ table write of the demand two records earlier, which trained in cycle *n*
 and writes in *n*\+1. When the write register holds the same index, the
 macro read enable stays low, and the training in *n*\+2 takes the entry
 from the retire register, which holds that write by then. The read still
-counts on ``table_read_o``, so the table activity does not change.
+counts in ``activity_o``, so the table activity does not change.
 
 The candidate on ``cand_o`` is driven straight from the job it belongs to,
 which holds the job fields, the offset of that candidate and the number of
@@ -893,9 +891,9 @@ Both register files take ``clk_i`` directly and have no gate. Their enables
 are never high while ``clk_en_i`` is low. A table read needs a demand in
 *n*\+1, and a table write, a push or a read of the waiting jobs needs a routed
 demand in *n*\+2 or ``busy_o``, and ``u_flush_ctrl`` raises ``clk_en_i`` for
-each of these. ``lookup_train_i`` drives only the table read enable and
-``table_read_o``. ``busy_o`` is the OR of the read flag, the table write flag
-and the valid flag of the job on the output.
+each of these. ``lookup_train_i`` drives only the table read enable and its
+count in ``activity_o``. ``busy_o`` is the OR of the read flag, the table
+write flag and the valid flag of the job on the output.
 
 Assertions on ``clk_i`` check that every gated group, the engine group
 included, holds its value in a cycle after one with its gate enable low, that
@@ -1023,8 +1021,7 @@ hierarchical reference from the top. Each is sampled at the rising clock edge.
    * - ``u_spatial_engine.update_drop_o``
      - 1
      - A pattern update was dropped by the conflict buffer.
-   * - ``activity_o`` of each engine (``table_read_o`` and ``table_write_o``
-       of the stride engine), and ``events``
+   * - ``activity_o`` of each engine, and ``events``
      - ``yd_activity_t``, ``yd_events_t``
      - Table reads plus writes of the cycle, as the event counters count
        them, and every event strobe of the cycle.

@@ -1320,8 +1320,7 @@ module yd_scoreboard
         activity_seen[YD_ENG_STREAM] += 64'(tb_top.u_dut.u_stream_engine.activity_o);
         activity_seen[YD_ENG_SPATIAL] += 64'(tb_top.u_dut.u_spatial_engine.activity_o);
         activity_seen[YD_ENG_TEMPORAL] += 64'(tb_top.u_dut.u_temporal_engine.activity_o);
-        activity_seen[YD_ENG_STRIDE] += 64'(tb_top.u_dut.u_stride_engine.table_read_o) +
-            64'(tb_top.u_dut.u_stride_engine.table_write_o);
+        activity_seen[YD_ENG_STRIDE] += 64'(tb_top.u_dut.u_stride_engine.activity_o);
         drops_seen[YD_ENG_STREAM] += 64'(tb_top.u_dut.u_stream_engine.train_drop_o === 1'b1);
         drops_seen[YD_ENG_STRIDE] += 64'(tb_top.u_dut.u_stride_engine.train_drop_o === 1'b1);
         drops_seen[YD_ENG_SPATIAL] += 64'(tb_top.u_dut.u_spatial_engine.train_drop_o === 1'b1);

@@ -89,8 +89,6 @@ module yd_pf
   logic                 [  YD_NUM_ENGINES-1:0]                     engine_train_drop;
   yd_activity_t         [  YD_NUM_ENGINES-1:0]                     engine_activity;
   logic                                                            spatial_update_drop;
-  logic                                                            stride_read;
-  logic                                                            stride_write;
 
   // Candidate path
   logic                 [  YD_NUM_ENGINES-1:0]                     cand_valid;
@@ -310,12 +308,9 @@ module yd_pf
       .cand_o        (cand[YD_ENG_STRIDE]),
       .train_drop_o  (engine_train_drop[YD_ENG_STRIDE]),
       .page_cut_o    (stride_page_cut),
-      .table_read_o  (stride_read),
-      .table_write_o (stride_write),
+      .activity_o    (engine_activity[YD_ENG_STRIDE]),
       .busy_o        (engine_busy[YD_ENG_STRIDE])
   );
-
-  assign engine_activity[YD_ENG_STRIDE] = YD_ACT_W'(stride_read) + YD_ACT_W'(stride_write);
 
   // Spatial pattern engine
   yd_spatial_engine u_spatial_engine (

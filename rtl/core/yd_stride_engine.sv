@@ -24,13 +24,12 @@ module yd_stride_engine
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       flush_i,
 
-    output logic       cand_valid_o,
-    output yd_cand_t   cand_o,
-    output logic       train_drop_o,
-    output yd_degree_t page_cut_o,
-    output logic       table_read_o,
-    output logic       table_write_o,
-    output logic       busy_o
+    output logic         cand_valid_o,
+    output yd_cand_t     cand_o,
+    output logic         train_drop_o,
+    output yd_degree_t   page_cut_o,
+    output yd_activity_t activity_o,
+    output logic         busy_o
 );
 
   // Table geometry and entry fields
@@ -516,8 +515,9 @@ module yd_stride_engine
 
   assign cand_valid_o = cur_valid_q;
   assign page_cut_o = page_cut_q;
-  assign table_read_o = read_en;
-  assign table_write_o = write_valid_q;
+
+  // Count the read of n+1 and the write of n+3
+  assign activity_o = yd_activity_t'(read_en) + yd_activity_t'(write_valid_q);
   assign busy_o = read_q || write_valid_q || cur_valid_q;
 
 `ifndef SYNTHESIS
@@ -572,7 +572,7 @@ module yd_stride_engine
   logic                                          engine_quiet;
   logic [$bits(offset_q)+$bits(remaining_q)-1:0] progress_bits;
 
-  assign engine_quiet  = !cand_valid_o && !table_write_o && (page_cut_o == '0);
+  assign engine_quiet  = !cand_valid_o && !write_valid_q && (page_cut_o == '0);
   assign progress_bits = {offset_q, remaining_q};
 
   // Collect the flops on the engine clock

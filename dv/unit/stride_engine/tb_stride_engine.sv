@@ -34,20 +34,19 @@ module tb_stride_engine;
     int          generated;
   } model_entry_t;
 
-  logic       clk_i;
-  logic       clk_en_i;
-  logic       rst_ni;
-  yd_demand_t demand_i;
-  logic       lookup_train_i;
-  yd_routed_t routed_i;
-  logic       flush_i;
-  logic       cand_valid_o;
-  yd_cand_t   cand_o;
-  logic       train_drop_o;
-  yd_degree_t page_cut_o;
-  logic       table_read_o;
-  logic       table_write_o;
-  logic       busy_o;
+  logic         clk_i;
+  logic         clk_en_i;
+  logic         rst_ni;
+  yd_demand_t   demand_i;
+  logic         lookup_train_i;
+  yd_routed_t   routed_i;
+  logic         flush_i;
+  logic         cand_valid_o;
+  yd_cand_t     cand_o;
+  logic         train_drop_o;
+  yd_degree_t   page_cut_o;
+  yd_activity_t activity_o;
+  logic         busy_o;
 
   yd_stride_engine u_dut (
       .clk_i         (clk_i),
@@ -62,8 +61,7 @@ module tb_stride_engine;
       .cand_o        (cand_o),
       .train_drop_o  (train_drop_o),
       .page_cut_o    (page_cut_o),
-      .table_read_o  (table_read_o),
-      .table_write_o (table_write_o),
+      .activity_o    (activity_o),
       .busy_o        (busy_o)
   );
 
@@ -342,13 +340,16 @@ module tb_stride_engine;
       cut_seen += longint'(expect_cut);
       cut_triggers++;
     end
-    if (table_write_o !== expect_write) begin
-      error($sformatf("table_write_o %b, expected %b", table_write_o, expect_write));
+    // The activity counts the lookup read and the table write, which the
+    // table's own write port shows apart
+    if (activity_o !== yd_activity_t'(expect_write) + yd_activity_t'(s.valid && s.train)) begin
+      error($sformatf("activity_o %0d, expected a write %b and a read %b", activity_o,
+                      expect_write, s.valid && s.train));
     end
-    if (table_write_o === 1'b1) watch_write();
-    if (table_read_o !== (s.valid && s.train)) begin
-      error($sformatf("table_read_o %b, expected %b", table_read_o, s.valid && s.train));
+    if (u_dut.u_table.wr_en_i !== expect_write) begin
+      error($sformatf("table write %b, expected %b", u_dut.u_table.wr_en_i, expect_write));
     end
+    if (u_dut.u_table.wr_en_i === 1'b1) watch_write();
     if (cand_valid_o === 1'b1) begin
       cands_seen++;
       cand_log.push_back(cand_o);
