@@ -143,7 +143,8 @@ Units
      - 32-entry prefetch queue and the issue port's output register.
    * - ``u_regs``
      - ``yd_regs``
-     - APB4 registers, configuration ``yd_cfg_t``, the 32 event counters.
+     - APB4 registers, configuration ``yd_cfg_t``, the collection of the
+       event strobes and the 32 event counters.
        Its unit is ``yd_event_counters`` (counters).
    * - ``u_throttle``
      - ``yd_throttle``
@@ -1021,7 +1022,7 @@ hierarchical reference from the top. Each is sampled at the rising clock edge.
    * - ``u_spatial_engine.update_drop_o``
      - 1
      - A pattern update was dropped by the conflict buffer.
-   * - ``activity_o`` of each engine, and ``events``
+   * - ``activity_o`` of each engine, and ``u_regs.events``
      - ``yd_activity_t``, ``yd_events_t``
      - Table reads plus writes of the cycle, as the event counters count
        them, and every event strobe of the cycle.

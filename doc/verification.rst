@@ -352,7 +352,9 @@ cases, and then random traffic.
        its W1C clear, transfers next to the end of reset, reset in
        mid-transfer, the wait states of every register group with transfers
        back to back, the scan enable with the bus idle, and random traffic
-       with events and resets (``+TRANSFERS`` sets its length). Counter
+       with event strobes and resets (``+TRANSFERS`` sets its length). The
+       counter model folds the raw strobes of the units and the tag error
+       port into its own steps. Counter
        phases read every counter against its own count and against a count
        kept by the cycle number, clear while counting, carry past 2\ :sup:`32`
        and wrap at 2\ :sup:`48` from values placed in the counter RAM, race

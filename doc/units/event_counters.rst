@@ -43,11 +43,13 @@ data one cycle later.
 Events
 ~~~~~~
 
-``yd_pf`` gathers the strobes of the units into ``yd_events_t`` every cycle.
-Each field counts the events of its cycle. A 1-bit field is one event, a
-per-engine vector holds one event per engine, and ``activity``,
-``train_drop`` and ``page_drop`` are counts. ``yd_event_counters`` folds
-them into one step per counter.
+``yd_pf`` passes the strobes of the units to ``yd_regs`` on ``strobes_i``
+(``yd_event_strobes_t``), and ``yd_regs`` folds them every cycle into
+``yd_events_t`` for ``yd_event_counters``. Each field of ``yd_events_t``
+counts the events of its cycle. A 1-bit field is one event, a per-engine
+vector holds one event per engine, and ``activity``, ``train_drop`` and
+``page_drop`` are counts. ``yd_event_counters`` folds them into one step per
+counter.
 
 .. list-table:: Sources of the events
    :header-rows: 1
@@ -56,7 +58,8 @@ them into one step per counter.
    * - Field
      - Source
    * - ``record``
-     - ``u_intake`` demand, ``evt_suppressed_o`` or ``evt_flush_drop_o``
+     - ``u_intake`` demand, ``evt_suppressed_o`` or ``evt_flush_drop_o``,
+       ORed in ``yd_regs``
    * - ``demand``, ``rec_suppressed``, ``rec_flush_drop``
      - ``u_intake.demand_o.valid``, ``evt_suppressed_o``,
        ``evt_flush_drop_o``
@@ -71,7 +74,7 @@ them into one step per counter.
      - ``activity_o`` of the engine (stride: table read plus table write)
    * - ``train_drop[e]``
      - ``train_drop_o`` of the engine, plus ``update_drop_o`` for the
-       spatial engine
+       spatial engine, added in ``yd_regs``
    * - ``fifo_drop``, ``page_drop``
      - ``u_cand_merge.evt_fifo_drop_o``, ``evt_page_drop_o``
    * - ``filter_dup``, ``filter_pinned``
@@ -79,12 +82,13 @@ them into one step per counter.
    * - ``queue_drop``, ``issued``
      - ``u_pf_queue.evt_queue_drop_o``, ``evt_issued_o``
    * - ``confirmed[e]``
-     - ``u_sandbox.confirm_o`` for its engine
+     - ``u_sandbox.confirm_o`` for its engine, decoded in ``yd_regs``
    * - ``fb_late[e]``, ``fb_unused[e]``
-     - ``fb_late_i`` and ``fb_unused_i`` for their engine, one cycle after
-       the port, because ``yd_pf`` registers them on entry
+     - ``u_throttle.evt_fb_late_o`` and ``evt_fb_unused_o``, one cycle
+       after the port, because the throttle registers the feedback on entry
    * - ``md_tag_error``
-     - ``u_temporal_engine.md_tag_error_o``
+     - ``md_tag_error_i`` of ``yd_regs``, which is
+       ``u_temporal_engine.md_tag_error_o``
 
 Pre-counters and sweep
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -64,7 +64,6 @@ module yd_pf
   logic                                                            record_valid;
   yd_demand_t                                                      demand;
   logic                                                            flush_req;
-  logic                 [       YD_ASID_W-1:0]                     flush_asid;
   logic                                                            flush_active;
   logic                                                            flush_clear;
   yd_route_t                                                       lookup_route;
@@ -79,7 +78,6 @@ module yd_pf
   yd_epoch_snap_t                                                  snap;
   yd_eval_result_t                                                 eval_result;
   yd_dead_reset_t                                                  dead_reset;
-  logic                                                            dead_fire;
   logic                                                            eval_next_valid;
   yd_alloc_idx_t                                                   eval_next_entry;
 
@@ -105,7 +103,6 @@ module yd_pf
   logic                                                            invalidate_valid;
   yd_sb_loc_t                                                      invalidate_loc;
   logic                                                            drop_armed;
-  logic                                                            merge_busy;
   logic                                                            md_tag_error;
 
   // Event strobes
@@ -125,7 +122,16 @@ module yd_pf
   logic                 [  YD_NUM_ENGINES-1:0]                     evt_issued;
   logic                 [  YD_NUM_ENGINES-1:0]                     evt_fb_unused;
   logic                 [  YD_NUM_ENGINES-1:0]                     evt_fb_late;
-  yd_events_t                                                      events;
+  yd_event_strobes_t                                               event_strobes;
+
+  // The new ASID is taken by the intake itself, the merge's busy flag feeds
+  // only the testbench, and the dead reset event counts the resets the
+  // allocation table applies rather than every one the sample table fires
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 [       YD_ASID_W-1:0]                     flush_asid;
+  logic                                                            merge_busy;
+  logic                                                            dead_fire;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Synchronize reset deassertion
   yd_reset_sync u_reset_sync (
@@ -153,7 +159,7 @@ module yd_pf
       .pslverr_o     (pslverr_o),
       .md_tag_error_i(md_tag_error),
       .flush_active_i(flush_active),
-      .events_i      (events),
+      .strobes_i     (event_strobes),
       .throttle_i    (throttle_status),
       .cfg_o         (cfg)
   );
@@ -414,42 +420,26 @@ module yd_pf
       .evt_issued_o      (evt_issued)
   );
 
-  // Collect the events of the cycle for the counter block
-  always_comb begin
-    events = '0;
-    events.record = demand.valid || evt_suppressed || evt_flush_drop;
-    events.demand = demand.valid;
-    events.rec_suppressed = evt_suppressed;
-    events.rec_flush_drop = evt_flush_drop;
-    events.alloc_miss = evt_alloc_miss;
-    events.dead_reset = evt_dead_reset;
-    events.epoch_close = evt_epoch_close;
-    events.epoch_postponed = evt_epoch_postponed;
-    events.activity = engine_activity;
-    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
-      events.train_drop[e] = YD_DROP_W'(engine_train_drop[e]);
-    end
-    events.train_drop[YD_ENG_SPATIAL] = YD_DROP_W'(engine_train_drop[YD_ENG_SPATIAL]) +
-        YD_DROP_W'(spatial_update_drop);
-    events.fifo_drop = evt_fifo_drop;
-    events.page_drop = evt_page_drop;
-    events.filter_dup = evt_filter_dup;
-    events.filter_pinned = evt_filter_pinned;
-    events.queue_drop = evt_queue_drop;
-    events.issued = evt_issued;
-    events.confirmed[confirm_report.engine] = confirm_report.valid;
-    events.fb_late = evt_fb_late;
-    events.fb_unused = evt_fb_unused;
-    events.md_tag_error = md_tag_error;
-  end
-
-  // The new ASID is taken by the intake itself, the merge's busy flag feeds
-  // only the testbench, and the dead reset event counts the resets the
-  // allocation table applies rather than every one the sample table fires
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = ^{flush_asid, merge_busy, lookup_entry, dead_fire};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Gather the event strobes for the counter block
+  assign event_strobes.demand          = demand.valid;
+  assign event_strobes.suppressed      = evt_suppressed;
+  assign event_strobes.flush_drop      = evt_flush_drop;
+  assign event_strobes.alloc_miss      = evt_alloc_miss;
+  assign event_strobes.dead_reset      = evt_dead_reset;
+  assign event_strobes.epoch_close     = evt_epoch_close;
+  assign event_strobes.epoch_postponed = evt_epoch_postponed;
+  assign event_strobes.activity        = engine_activity;
+  assign event_strobes.train_drop      = engine_train_drop;
+  assign event_strobes.update_drop     = spatial_update_drop;
+  assign event_strobes.fifo_drop       = evt_fifo_drop;
+  assign event_strobes.page_drop       = evt_page_drop;
+  assign event_strobes.filter_dup      = evt_filter_dup;
+  assign event_strobes.filter_pinned   = evt_filter_pinned;
+  assign event_strobes.queue_drop      = evt_queue_drop;
+  assign event_strobes.issued          = evt_issued;
+  assign event_strobes.confirm         = confirm_report;
+  assign event_strobes.fb_late         = evt_fb_late;
+  assign event_strobes.fb_unused       = evt_fb_unused;
 
   // Interface checks
   `YD_ASSERT(pf_payload_stable, pf_valid_o && !pf_ready_i |=> pf_valid_o && $stable(pf_o), clk_i,

@@ -24,7 +24,10 @@ module yd_regs
     output logic                      pslverr_o,
     input  logic                      md_tag_error_i,
     input  logic                      flush_active_i,
-    input  yd_events_t                events_i,
+    // The PC hash of the confirmation is not counted
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  yd_event_strobes_t         strobes_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  yd_throttle_status_t       throttle_i,
     output yd_cfg_t                   cfg_o
 );
@@ -122,6 +125,7 @@ module yd_regs
   yd_reg_data_t                          merged;
 
   // Event counter signals
+  yd_events_t                            events;
   logic                                  counter_space;
   logic         [YD_COUNTER_INDEX_W-1:0] counter_index;
   logic                                  counter_hi;
@@ -426,12 +430,43 @@ module yd_regs
   assign counter_clear = write_en && (reg_addr == YD_REG_COUNTER_CTRL) &&
       bus_q.strb[YD_COUNTER_CTRL_CLEAR_BIT/8] && bus_q.wdata[YD_COUNTER_CTRL_CLEAR_BIT];
 
+  // Collect the events of the cycle. A record ends as exactly one of a
+  // demand, a suppression and a flush drop, and the spatial engine's training
+  // drops include its dropped pattern updates.
+  always_comb begin
+    events = '0;
+    events.record = strobes_i.demand || strobes_i.suppressed || strobes_i.flush_drop;
+    events.demand = strobes_i.demand;
+    events.rec_suppressed = strobes_i.suppressed;
+    events.rec_flush_drop = strobes_i.flush_drop;
+    events.alloc_miss = strobes_i.alloc_miss;
+    events.dead_reset = strobes_i.dead_reset;
+    events.epoch_close = strobes_i.epoch_close;
+    events.epoch_postponed = strobes_i.epoch_postponed;
+    events.activity = strobes_i.activity;
+    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
+      events.train_drop[e] = YD_DROP_W'(strobes_i.train_drop[e]);
+    end
+    events.train_drop[YD_ENG_SPATIAL] = YD_DROP_W'(strobes_i.train_drop[YD_ENG_SPATIAL]) +
+        YD_DROP_W'(strobes_i.update_drop);
+    events.fifo_drop = strobes_i.fifo_drop;
+    events.page_drop = strobes_i.page_drop;
+    events.filter_dup = strobes_i.filter_dup;
+    events.filter_pinned = strobes_i.filter_pinned;
+    events.queue_drop = strobes_i.queue_drop;
+    events.issued = strobes_i.issued;
+    events.confirmed[strobes_i.confirm.engine] = strobes_i.confirm.valid;
+    events.fb_late = strobes_i.fb_late;
+    events.fb_unused = strobes_i.fb_unused;
+    events.md_tag_error = md_tag_error_i;
+  end
+
   // Count the events and read the counters
   yd_event_counters u_counters (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .test_en_i(test_en_i),
-      .events_i (events_i),
+      .events_i (events),
       .read_i   (counter_read),
       .clear_i  (counter_clear),
       .index_i  (counter_index),

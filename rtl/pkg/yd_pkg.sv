@@ -359,6 +359,30 @@ package yd_pkg;
     logic                                      md_tag_error;
   } yd_events_t;
 
+  // Event strobes as the units drive them. The register block folds them
+  // into yd_events_t.
+  typedef struct packed {
+    logic                              demand;
+    logic                              suppressed;
+    logic                              flush_drop;
+    logic                              alloc_miss;
+    logic                              dead_reset;
+    logic                              epoch_close;
+    logic                              epoch_postponed;
+    yd_activity_t [YD_NUM_ENGINES-1:0] activity;
+    logic [YD_NUM_ENGINES-1:0]         train_drop;
+    logic                              update_drop;
+    logic [YD_NUM_ENGINES-1:0]         fifo_drop;
+    yd_page_cut_t                      page_drop;
+    logic                              filter_dup;
+    logic                              filter_pinned;
+    logic [YD_NUM_ENGINES-1:0]         queue_drop;
+    logic [YD_NUM_ENGINES-1:0]         issued;
+    yd_pc_engine_report_t              confirm;
+    logic [YD_NUM_ENGINES-1:0]         fb_late;
+    logic [YD_NUM_ENGINES-1:0]         fb_unused;
+  } yd_event_strobes_t;
+
   // State helpers. Each one reads only its own field of the state.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic state_is_ia(yd_state_e state);

@@ -34,14 +34,14 @@ always @(posedge clk) begin
   if (trace_counting && rst_n === 1'b1) begin
     longint record_index;
     for (int e = 0; e < YD_NUM_ENGINES; e++) begin
-      trace_stats.engine_activity[e] += u_dut.events.activity[e];
-      trace_stats.activity += u_dut.events.activity[e];
-      trace_stats.kernel_activity[trace_kernel_now] += u_dut.events.activity[e];
-      trace_stats.train_drops[e] += u_dut.events.train_drop[e];
+      trace_stats.engine_activity[e] += u_dut.u_regs.events.activity[e];
+      trace_stats.activity += u_dut.u_regs.events.activity[e];
+      trace_stats.kernel_activity[trace_kernel_now] += u_dut.u_regs.events.activity[e];
+      trace_stats.train_drops[e] += u_dut.u_regs.events.train_drop[e];
     end
-    trace_stats.issued += $countones(u_dut.events.issued);
-    trace_stats.confirmed += $countones(u_dut.events.confirmed);
-    if (u_dut.events.record === 1'b1) begin
+    trace_stats.issued += $countones(u_dut.u_regs.events.issued);
+    trace_stats.confirmed += $countones(u_dut.u_regs.events.confirmed);
+    if (u_dut.u_regs.events.record === 1'b1) begin
       trace_stats.records++;
       trace_stats.kernel_records[trace_kernel_now]++;
     end

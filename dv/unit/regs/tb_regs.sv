@@ -79,7 +79,7 @@ module tb_regs;
   logic                       md_tag_error;
   yd_cfg_t                    cfg;
   logic                       flush_active;
-  yd_events_t                 events;
+  yd_event_strobes_t          strobes;
   yd_throttle_status_t        throttle_status;
   int unsigned                event_mode;
 
@@ -145,7 +145,7 @@ module tb_regs;
       .pslverr_o     (pslverr),
       .md_tag_error_i(md_tag_error),
       .flush_active_i(flush_active),
-      .events_i      (events),
+      .strobes_i     (strobes),
       .throttle_i    (throttle_status),
       .cfg_o         (cfg)
   );
@@ -156,23 +156,23 @@ module tb_regs;
     forever #HalfPeriod clk = ~clk;
   end
 
-  // Drive events, throttle state and the flush flag after each edge
+  // Drive event strobes, throttle state and the flush flag after each edge
   initial begin
     forever begin
       @(posedge clk);
       #1ns;
       case (event_mode)
-        0: events = '0;
+        0: strobes = '0;
         1:
-        events = yd_events_t'({$urandom(), $urandom(), $urandom()} &
-                                 {$urandom(), $urandom(), $urandom()} &
-                                 {$urandom(), $urandom(), $urandom()});
-        2: events = '1;
-        default: events = yd_events_t'({$urandom(), $urandom(), $urandom()});
+        strobes = yd_event_strobes_t'({$urandom(), $urandom(), $urandom()} &
+                                      {$urandom(), $urandom(), $urandom()} &
+                                      {$urandom(), $urandom(), $urandom()});
+        2: strobes = '1;
+        default: strobes = yd_event_strobes_t'({$urandom(), $urandom(), $urandom()});
       endcase
       // Keep the page cut within the two engines' largest sum
-      if (events.page_drop > yd_page_cut_t'(YD_PAGE_CUT_MAX)) begin
-        events.page_drop = yd_page_cut_t'(YD_PAGE_CUT_MAX);
+      if (strobes.page_drop > yd_page_cut_t'(YD_PAGE_CUT_MAX)) begin
+        strobes.page_drop = yd_page_cut_t'(YD_PAGE_CUT_MAX);
       end
       if (event_mode >= 3) begin
         throttle_status = yd_throttle_status_t'({$urandom(), $urandom(), $urandom(), $urandom()});
@@ -236,22 +236,26 @@ module tb_regs;
     model_latch_valid = 1'b0;
   endfunction
 
-  // Fold one cycle of events into per-counter steps, as the event table lists them
-  function automatic void event_steps(yd_events_t ev, output longint unsigned steps[NumCounters]);
+  // Fold one cycle of unit strobes into per-counter steps, as the event table
+  // lists them. A record is any of a demand, a suppression and a flush drop,
+  // the spatial engine's training drops add its pattern update drops, a
+  // confirmation counts for its engine, and the tag error is the port's.
+  function automatic void event_steps(yd_event_strobes_t ev, logic tag_error,
+                                      output longint unsigned steps[NumCounters]);
     foreach (steps[k]) steps[k] = 0;
-    steps[0] = 64'(ev.record);
+    steps[0] = 64'(ev.demand || ev.suppressed || ev.flush_drop);
     steps[1] = 64'(ev.demand);
-    steps[2] = 64'(ev.rec_suppressed);
-    steps[3] = 64'(ev.rec_flush_drop);
+    steps[2] = 64'(ev.suppressed);
+    steps[3] = 64'(ev.flush_drop);
     steps[4] = 64'(ev.alloc_miss);
     steps[5] = 64'(ev.dead_reset);
     steps[6] = 64'(ev.epoch_close);
     steps[7] = 64'(ev.epoch_postponed);
     for (int e = 0; e < 4; e++) begin
       steps[CntActivity+e] = 64'(ev.activity[e]);
-      steps[CntTrainDrop+e] = 64'(ev.train_drop[e]);
+      steps[CntTrainDrop+e] = 64'(ev.train_drop[e]) + ((e == 2) ? 64'(ev.update_drop) : 64'd0);
       steps[CntIssued+e] = 64'(ev.issued[e]);
-      steps[CntConfirmed+e] = 64'(ev.confirmed[e]);
+      steps[CntConfirmed+e] = 64'(ev.confirm.valid && int'(ev.confirm.engine) == e);
       steps[24] += 64'(ev.fifo_drop[e]);
       steps[26] += 64'(ev.fb_late[e]);
       steps[27] += 64'(ev.fb_unused[e]);
@@ -260,7 +264,7 @@ module tb_regs;
     steps[25] = 64'(ev.page_drop);
     steps[28] = 64'(ev.filter_dup);
     steps[29] = 64'(ev.filter_pinned);
-    steps[31] = 64'(ev.md_tag_error);
+    steps[31] = 64'(tag_error);
   endfunction
 
   function automatic logic model_counter_space(logic [11:0] addr);
@@ -297,7 +301,7 @@ module tb_regs;
   // Move the counter model on by one cycle
   function automatic void model_count_cycle();
     longint unsigned steps[NumCounters];
-    event_steps(events, steps);
+    event_steps(strobes, md_tag_error, steps);
     foreach (model_count[k]) begin
       if (model_clear) begin
         model_count[k] = 0;
@@ -1246,7 +1250,9 @@ module tb_regs;
     step(300);
     read_all_counters();
     event_mode = 2;
-    step(700);
+    step(350);
+    pulse_tag_error(5);
+    step(345);
     read_all_counters();
     drain_counters();
     read_all_counters();
@@ -1595,7 +1601,7 @@ module tb_regs;
     bus_idle();
     md_tag_error = 1'b0;
     event_mode = 0;
-    events = '0;
+    strobes = '0;
     flush_active = 1'b0;
     checked_counter_reads = 0;
     held_write_reads = 0;
