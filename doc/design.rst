@@ -87,6 +87,11 @@ dropped line (see Sandbox).
 Units
 -----
 
+``yd_pf`` holds the unit instances below, the wires between them and
+assertions. It has no logic of its own, so every cell of the block belongs
+to exactly one unit. The reset synchronizer ``u_reset_sync`` is the only
+instance outside the table, and ``md_rsp_ready_o`` is its ready output.
+
 .. list-table:: Units in ``yd_pf``
    :header-rows: 1
    :widths: 20 22 58

@@ -61,24 +61,25 @@ cycle in which its enable was high.
 Disabled engines
 ~~~~~~~~~~~~~~~~
 
-Without the CTRL.ENGINE_EN bit in the record term, the gate of a disabled
-stream, stride or spatial engine opened for every record. It is now closed
-in those cycles once the engine is idle. In such a cycle the engine has no
-lookup, no training, no pending work and no flush, so its valid flags,
-pointers, recency order and table valid bits would have loaded the values
-they hold. The flops that would have loaded something new are data registers
-that load in every open cycle, from the record's lookup in *n*\+1 or from the
-routed demand and the table word in *n*\+2. The tables below give each such
-group and why holding it while the gate is closed is safe. Two facts cover
-most rows:
+Because the record term needs the engine's CTRL.ENGINE_EN bit, the gate of a
+disabled, idle stream, stride or spatial engine stays closed in cycles in
+which a record alone would open it. In such a cycle the engine has no
+lookup, no training, no pending work and no flush. Its valid flags,
+pointers, recency order and table valid bits would load the values they
+hold, except the stride engine's ``retire_valid_q``. The flops that would
+load something new are data registers that load in every open cycle, from
+the record's lookup in *n*\+1 or from the routed demand and the table word
+in *n*\+2. The tables below give each such group and why holding it while
+the gate is closed is safe. Two facts cover most rows:
 
 * A training in *n*\+2 needs the lookup's train bit in *n*\+1, which opens
   the gate in *n*\+1, so a register loaded from the lookup is always
   reloaded in the cycle before its first use after the engine is enabled
   again (``routed_after_open_gate``).
 * A register that is read only behind a valid flag is not read while that
-  flag is low. The valid flags named below are part of ``busy_o``, so they
-  are low while the engine is idle, and the gate stays open until they fall.
+  flag is low. The valid flags named below are part of ``busy_o``, except
+  ``retire_valid_q`` of the stride engine, so they are low while the engine
+  is idle, and the gate stays open until they fall.
 
 The group gates of the engines open only for a training, a job or an update
 that is present, so they are closed in these cycles either way, except the
@@ -164,8 +165,8 @@ current job fields of the spatial engine, listed below.
      - The update at the head of the conflict buffer, or the arrival
      - Read only behind ``write_pending_q``
 
-The temporal engine has no record term, so its gate is unchanged. The
-stream engine's unit testbench enables the engine only for a lookup train
+The temporal engine has no record term, so a record never opens its gate.
+The stream engine's unit testbench enables the engine only for a lookup train
 bit, a routed training, ``busy_o``, a flush, a forced enable and reset, so a
 record without a train bit leaves its gate closed. The spatial and stride
 testbenches do the same in some phases of their random runs, and open the
