@@ -262,7 +262,9 @@ The allocation table reads the states of a demand's set and of an epoch
 result's set a cycle ahead. ``alloc_route`` and ``dead_reset`` therefore take
 the demand and the epoch result on free inputs one cycle before the table
 does, drive the read-ahead ports from them and register them into the table,
-and ``ib_release`` does the same for the demand. ``yd_formal_defs.svh`` defines
+and ``ib_release`` does the same for the demand. The free demand's PC is not
+tied to its hash, so the wrappers give ``next_pc_i`` the zero-extended hash,
+whose fold is the hash itself. ``yd_formal_defs.svh`` defines
 ``YD_ONE_CLOCK``, under which the units read each clock gate as an enable of
 the flops behind it, so the proofs keep one clock.
 
