@@ -49,16 +49,16 @@ Block diagram
       +-------------------+    +------------------------------------+
                             issue report (unpin, invalidate and drop_armed go to u_sandbox)
 
-      congestion_i -> register -> level to u_pf_queue, clamp to u_alloc_table
-      fb_unused_i, fb_late_i -> register -> u_throttle, event counters
+      congestion_i -> u_throttle (register) -> level to u_pf_queue, clamp to u_alloc_table
+      fb_unused_i, fb_late_i -> u_throttle (register) -> caps, event counters
       APB -> u_regs (registers the bus) -> cfg to every unit
       u_temporal_engine <-> md_req_o, md_rsp_i (metadata port)
       u_reset_sync -> md_rsp_ready_o
 
 The reset synchronizer at the top feeds the synchronized reset to every
 unit. Every clock gate of the block is a single gate on the free-running
-``clk_i``, and ``yd_pf`` gives each engine an enable formed from flops rather
-than a clock of its own (see Clocking).
+``clk_i``, and the flush controller gives each engine an enable formed from
+flops rather than a clock of its own (see Clocking).
 
 Every output of ``yd_pf`` comes straight from a flop. ``pf_valid_o`` and
 ``pf_o`` are driven by the queue's output register, ``md_req_valid_o`` and
@@ -69,6 +69,8 @@ Every output of ``yd_pf`` comes straight from a flop. ``pf_valid_o`` and
 ``md_rsp_valid_i`` and ``md_rsp_i`` are registered on entry, so a feedback
 event or a metadata response transferred in cycle *t* is used in *t*\+1.
 These entry registers load in every cycle without a gate. The congestion
+and feedback registers sit in ``u_throttle``, the response register in
+``u_temporal_engine`` and the APB registers in ``u_regs``. The congestion
 register and the valid bits of the feedback and response registers are
 reset, and the APB registers take no reset (see Event counters).
 
@@ -84,6 +86,11 @@ dropped line (see Sandbox).
 
 Units
 -----
+
+``yd_pf`` holds the unit instances below, the wires between them and
+assertions. It has no logic of its own, so every cell of the block belongs
+to exactly one unit. The reset synchronizer ``u_reset_sync`` is the only
+instance outside the table, and ``md_rsp_ready_o`` is its ready output.
 
 .. list-table:: Units in ``yd_pf``
    :header-rows: 1
@@ -141,14 +148,16 @@ Units
      - 32-entry prefetch queue and the issue port's output register.
    * - ``u_regs``
      - ``yd_regs``
-     - APB4 registers, configuration ``yd_cfg_t``, the 32 event counters.
+     - APB4 registers, configuration ``yd_cfg_t``, the collection of the
+       event strobes and the 32 event counters.
        Its unit is ``yd_event_counters`` (counters).
    * - ``u_throttle``
      - ``yd_throttle``
-     - Per-engine degree caps from late and unused feedback.
+     - Entry registers of congestion and feedback, the congestion clamp,
+       per-engine degree caps from late and unused feedback.
    * - ``u_flush_ctrl``
      - ``yd_flush_ctrl``
-     - ASID flush sequence, drain and clear.
+     - ASID flush sequence, drain and clear, and the four engine enables.
 
 The wrappers ``yd_ram_1r1w``, ``yd_clock_gate`` and ``yd_reset_sync`` hold
 every register file, clock gate and synchronizer. The single-port wrapper
@@ -277,16 +286,17 @@ interface specification says so.
 
    * - Signal
      - Valid in
-   * - ``u_alloc_table.next_valid_i``, ``next_set_i``
-     - *n*, from ``obs_i``. They launch the read of the record's set in the
-       lookup copy of the engine states.
+   * - ``u_alloc_table.next_valid_i``, ``next_pc_i``
+     - *n*, from ``obs_i``. The table folds the PC into the record's set and
+       launches the read of that set in the lookup copy of the engine
+       states.
    * - ``u_intake.demand_o``, ``flush_req_o``, ``flush_asid_o``
      - *n*\+1, combinational
    * - ``u_alloc_table.lookup_route_o``
      - *n*\+1, combinational. It enables the table reads of the stream,
        stride and spatial engines.
-   * - ``u_stride_engine.table_read_o``
-     - *n*\+1
+   * - ``u_stride_engine.activity_o``
+     - *n*\+1 for the table read, *n*\+3 for the table write
    * - ``u_alloc_table.routed_o``, ``sample_demand_o``, ``sample_alloc_o``,
        ``evt_alloc_miss_o``
      - *n*\+2, registered
@@ -295,8 +305,6 @@ interface specification says so.
        table and the evaluator
    * - ``u_stride_engine.train_drop_o``
      - *n*\+2
-   * - ``u_stride_engine.table_write_o``
-     - *n*\+3
    * - ``u_stride_engine.cand_valid_o``
      - *n*\+3 for the first candidate, then one per cycle
    * - ``u_stride_engine.page_cut_o``, ``u_stream_engine.page_cut_o``,
@@ -734,8 +742,8 @@ every hit with a nonzero delta, including a demand whose job is dropped. A
 read in a later cycle gets the written entry by forwarding (see Stride
 storage), so demands of one PC one or two cycles apart train exactly as if
 they came far apart.
-``table_read_o`` is high in the cycle of each read and ``table_write_o`` in
-the cycle of each write.
+``activity_o`` counts one in the cycle of each read and one in the cycle of
+each write.
 
 A flush (``flush_i``) clears every valid bit at the end of its cycle,
 including one that a miss sets in the same cycle. It does not stop the
@@ -835,7 +843,7 @@ table write of the demand two records earlier, which trained in cycle *n*
 and writes in *n*\+1. When the write register holds the same index, the
 macro read enable stays low, and the training in *n*\+2 takes the entry
 from the retire register, which holds that write by then. The read still
-counts on ``table_read_o``, so the table activity does not change.
+counts in ``activity_o``, so the table activity does not change.
 
 The candidate on ``cand_o`` is driven straight from the job it belongs to,
 which holds the job fields, the offset of that candidate and the number of
@@ -887,11 +895,11 @@ value that is not read. ``test_en_i`` opens every gate for scan.
 
 Both register files take ``clk_i`` directly and have no gate. Their enables
 are never high while ``clk_en_i`` is low. A table read needs a demand in
-*n*\+1, and a table write, a push or a read of the waiting jobs needs a
-routed demand in *n*\+2 or ``busy_o``, and ``yd_pf`` raises ``clk_en_i`` for
-each of these. ``lookup_train_i`` drives only the table read enable and
-``table_read_o``. ``busy_o`` is the OR of the read flag, the table write flag
-and the valid flag of the job on the output.
+*n*\+1, and a table write, a push or a read of the waiting jobs needs a routed
+demand in *n*\+2 or ``busy_o``, and ``u_flush_ctrl`` raises ``clk_en_i`` for
+each of these. ``lookup_train_i`` drives only the table read enable and its
+count in ``activity_o``. ``busy_o`` is the OR of the read flag, the table
+write flag and the valid flag of the job on the output.
 
 Assertions on ``clk_i`` check that every gated group, the engine group
 included, holds its value in a cycle after one with its gate enable low, that
@@ -1019,8 +1027,7 @@ hierarchical reference from the top. Each is sampled at the rising clock edge.
    * - ``u_spatial_engine.update_drop_o``
      - 1
      - A pattern update was dropped by the conflict buffer.
-   * - ``activity_o`` of each engine (``table_read_o`` and ``table_write_o``
-       of the stride engine), and ``events``
+   * - ``activity_o`` of each engine, and ``u_regs.events``
      - ``yd_activity_t``, ``yd_events_t``
      - Table reads plus writes of the cycle, as the event counters count
        them, and every event strobe of the cycle.

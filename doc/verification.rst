@@ -149,7 +149,13 @@ cases, and then random traffic.
        record outcomes and flush requests are checked for a second ASID
        change during a flush, a record in the clear cycle, reset during a
        flush, and ``CTRL.FLUSH_EN`` cleared during a flush. Random busy
-       inputs and requests with resets for 200,000 cycles.
+       inputs and requests with resets for 200,000 cycles. The evaluator
+       shows busy through a waiting snapshot or a low ready, in turn. Every
+       cycle it also compares the four engine enables with their terms
+       (all high in reset), with records, routed trains, ``CTRL.ENGINE_EN``
+       and ``CTRL.CLOCK_FORCE`` random in the random phase, and the run
+       fails unless records of disabled engines met a closed enable and
+       records alone opened enabled ones more than 1,000 times each.
    * - ``alloc_table``
      - ``yd_alloc_table``
      - Model of lookup, ages, allocation, routing and the seven update steps.
@@ -203,8 +209,11 @@ cases, and then random traffic.
        generated count, interleaved PCs of one index with gaps of 0 to 2
        cycles, a full buffer, two and three PCs alternating every cycle at
        degree 9, and a flush. Random and stress phases with flushes and
-       resets, with the engine enable forced and gated in turn. The run
-       fails if no demand was dropped or the enable never went low.
+       resets, with the engine enable forced and gated in turn. In the gated
+       phases a record without a lookup train bit opens the enable in one
+       3,000-cycle stretch and leaves it closed in the next, as for a
+       disabled engine. The run fails if no demand was dropped, the enable
+       never went low or no record met a closed enable.
    * - ``stream_engine``
      - ``yd_stream_engine``, ``yd_ram_1r1w``, ``yd_clock_gate``
      - Model of the 32 trackers (region tag, LRU victim, run, direction and
@@ -333,14 +342,17 @@ cases, and then random traffic.
    * - ``throttle``
      - ``yd_throttle``
      - Model of the per-engine window, with the unused share compared as a
-       real number with ``THROTTLE.UNUSED``/256. Every cycle it compares each
-       engine's cap and the issued, unused and late counts of the status
-       output. Directed phases for the cap falling to 1 and rising to 9,
-       shares exactly at the threshold and at half of it (both hold the cap),
-       feedback on both ports and of another engine in the window-end cycle,
-       feedback in the cycle after it, a window of 0, and feedback in the
-       first cycle after reset. Random traffic for 100,000 cycles with window
-       and threshold changes and resets.
+       real number with ``THROTTLE.UNUSED``/256, and of the entry registers,
+       which delay the feedback and congestion ports by one cycle. Every
+       cycle it compares each engine's cap, the issued, unused and late
+       counts of the status output, the feedback events, the registered
+       congestion level and its clamp. Directed phases for the cap falling
+       to 1 and rising to 9, shares exactly at the threshold and at half of
+       it (both hold the cap), feedback on both ports and of another engine
+       counted in the window-end cycle, feedback counted in the cycle after
+       it, a window of 0, and feedback on the ports in the first cycle after
+       reset. Random traffic for 100,000 cycles with window, threshold and
+       clamp changes, random congestion and resets.
    * - ``regs``
      - ``yd_regs``, ``yd_ram_1r1w``
      - Own model of the register map and of the 32 event counters. Walking
@@ -349,7 +361,9 @@ cases, and then random traffic.
        its W1C clear, transfers next to the end of reset, reset in
        mid-transfer, the wait states of every register group with transfers
        back to back, the scan enable with the bus idle, and random traffic
-       with events and resets (``+TRANSFERS`` sets its length). Counter
+       with event strobes and resets (``+TRANSFERS`` sets its length). The
+       counter model folds the raw strobes of the units and the tag error
+       port into its own steps. Counter
        phases read every counter against its own count and against a count
        kept by the cycle number, clear while counting, carry past 2\ :sup:`32`
        and wrap at 2\ :sup:`48` from values placed in the counter RAM, race

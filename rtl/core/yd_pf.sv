@@ -55,22 +55,15 @@ module yd_pf
   /* verilator lint_on SYNCASYNCNET */
   logic                                                            rst_ready;
   yd_cfg_t                                                         cfg;
-  logic                 [ YD_CONGESTION_W-1:0]                     congestion_q;
+  logic                 [ YD_CONGESTION_W-1:0]                     congestion_level;
   yd_degree_t                                                      congestion_clamp;
   yd_degree_t           [  YD_NUM_ENGINES-1:0]                     degree_cap;
   yd_throttle_status_t                                             throttle_status;
-  logic                                                            fb_unused_valid_q;
-  logic                                                            fb_late_valid_q;
-  yd_feedback_t                                                    fb_unused_q;
-  yd_feedback_t                                                    fb_late_q;
-  yd_feedback_t                                                    fb_unused;
-  yd_feedback_t                                                    fb_late;
 
   // Record path
   logic                                                            record_valid;
   yd_demand_t                                                      demand;
   logic                                                            flush_req;
-  logic                 [       YD_ASID_W-1:0]                     flush_asid;
   logic                                                            flush_active;
   logic                                                            flush_clear;
   yd_route_t                                                       lookup_route;
@@ -85,11 +78,8 @@ module yd_pf
   yd_epoch_snap_t                                                  snap;
   yd_eval_result_t                                                 eval_result;
   yd_dead_reset_t                                                  dead_reset;
-  logic                                                            dead_fire;
   logic                                                            eval_next_valid;
   yd_alloc_idx_t                                                   eval_next_entry;
-  yd_pc_hash_t                                                     obs_hash;
-  logic                 [YD_ALLOC_SET_W-1:0]                       alloc_next_set;
 
   // Engines
   logic                 [  YD_NUM_ENGINES-1:0]                     engine_clk_en;
@@ -97,9 +87,6 @@ module yd_pf
   logic                 [  YD_NUM_ENGINES-1:0]                     engine_train_drop;
   yd_activity_t         [  YD_NUM_ENGINES-1:0]                     engine_activity;
   logic                                                            spatial_update_drop;
-  logic                                                            stride_read;
-  logic                                                            stride_write;
-  logic                                                            eval_busy;
 
   // Candidate path
   logic                 [  YD_NUM_ENGINES-1:0]                     cand_valid;
@@ -116,7 +103,6 @@ module yd_pf
   logic                                                            invalidate_valid;
   yd_sb_loc_t                                                      invalidate_loc;
   logic                                                            drop_armed;
-  logic                                                            merge_busy;
   logic                                                            md_tag_error;
 
   // Event strobes
@@ -134,7 +120,18 @@ module yd_pf
   logic                                                            evt_filter_pinned;
   logic                 [  YD_NUM_ENGINES-1:0]                     evt_queue_drop;
   logic                 [  YD_NUM_ENGINES-1:0]                     evt_issued;
-  yd_events_t                                                      events;
+  logic                 [  YD_NUM_ENGINES-1:0]                     evt_fb_unused;
+  logic                 [  YD_NUM_ENGINES-1:0]                     evt_fb_late;
+  yd_event_strobes_t                                               event_strobes;
+
+  // The new ASID is taken by the intake itself, the merge's busy flag feeds
+  // only the testbench, and the dead reset event counts the resets the
+  // allocation table applies rather than every one the sample table fires
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 [       YD_ASID_W-1:0]                     flush_asid;
+  logic                                                            merge_busy;
+  logic                                                            dead_fire;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Synchronize reset deassertion
   yd_reset_sync u_reset_sync (
@@ -162,70 +159,42 @@ module yd_pf
       .pslverr_o     (pslverr_o),
       .md_tag_error_i(md_tag_error),
       .flush_active_i(flush_active),
-      .events_i      (events),
+      .strobes_i     (event_strobes),
       .throttle_i    (throttle_status),
       .cfg_o         (cfg)
   );
 
-  // Register congestion on entry
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      congestion_q <= '0;
-    end else begin
-      congestion_q <= congestion_i;
-    end
-  end
-
-  // Select the congestion clamp
-  assign congestion_clamp = cfg.congestion_clamp[congestion_q];
-
-  // Register the feedback on entry. Only the valid bits are reset, and the
-  // payload loads every cycle.
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      fb_unused_valid_q <= 1'b0;
-      fb_late_valid_q   <= 1'b0;
-    end else begin
-      fb_unused_valid_q <= fb_unused_i.valid;
-      fb_late_valid_q   <= fb_late_i.valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fb_unused_q <= fb_unused_i;
-    fb_late_q   <= fb_late_i;
-  end
-
-  always_comb begin
-    fb_unused = fb_unused_q;
-    fb_unused.valid = fb_unused_valid_q;
-    fb_late = fb_late_q;
-    fb_late.valid = fb_late_valid_q;
-  end
-
-  // Feedback throttle
+  // Congestion and feedback entry registers and the feedback throttle
   yd_throttle u_throttle (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .fb_unused_i (fb_unused),
-      .fb_late_i   (fb_late),
-      .issued_i    (evt_issued),
-      .degree_cap_o(degree_cap),
-      .status_o    (throttle_status)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .congestion_i      (congestion_i),
+      .fb_unused_i       (fb_unused_i),
+      .fb_late_i         (fb_late_i),
+      .issued_i          (evt_issued),
+      .congestion_o      (congestion_level),
+      .congestion_clamp_o(congestion_clamp),
+      .degree_cap_o      (degree_cap),
+      .status_o          (throttle_status),
+      .evt_fb_unused_o   (evt_fb_unused),
+      .evt_fb_late_o     (evt_fb_late)
   );
 
-  // ASID flush controller
-  assign eval_busy = snap_valid || !snap_ready;
-
+  // ASID flush controller and engine enables
   yd_flush_ctrl u_flush_ctrl (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .flush_req_i   (flush_req),
-      .engine_busy_i (engine_busy),
-      .eval_busy_i   (eval_busy),
-      .flush_active_o(flush_active),
-      .flush_clear_o (flush_clear)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .routed_i       (routed),
+      .record_valid_i (record_valid),
+      .flush_req_i    (flush_req),
+      .engine_busy_i  (engine_busy),
+      .snap_valid_i   (snap_valid),
+      .snap_ready_i   (snap_ready),
+      .flush_active_o (flush_active),
+      .flush_clear_o  (flush_clear),
+      .engine_clk_en_o(engine_clk_en)
   );
 
   // Intake
@@ -247,16 +216,13 @@ module yd_pf
 
   // Allocation table. Its lookup reads the states of the set of the record on
   // the observation port a cycle ahead of the demand.
-  assign obs_hash = pc_fold(obs_i.pc);
-  assign alloc_next_set = obs_hash[YD_ALLOC_SET_W-1:0];
-
   yd_alloc_table u_alloc_table (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .test_en_i         (test_en_i),
       .cfg_i             (cfg),
       .next_valid_i      (obs_i.valid),
-      .next_set_i        (alloc_next_set),
+      .next_pc_i         (obs_i.pc),
       .demand_i          (demand),
       .degree_cap_i      (degree_cap),
       .congestion_clamp_i(congestion_clamp),
@@ -316,21 +282,6 @@ module yd_pf
       .result_o           (eval_result)
   );
 
-  // Enable each engine for a routed demand, for pending work, during a flush,
-  // when forced and in reset. Every term is a flop or a shallow decode of
-  // flops. The stream, stride and spatial engines read their tables in the
-  // routing cycle, so they are enabled for every registered record, and the
-  // lookup's train bit drives only their read enable.
-  always_comb begin
-    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
-      engine_clk_en[e] = (routed.demand.valid && routed.route.eng[e].train) || engine_busy[e] ||
-          flush_active || flush_clear || cfg.clock_force || !rst_n;
-    end
-    engine_clk_en[YD_ENG_STREAM]  = engine_clk_en[YD_ENG_STREAM] || record_valid;
-    engine_clk_en[YD_ENG_STRIDE]  = engine_clk_en[YD_ENG_STRIDE] || record_valid;
-    engine_clk_en[YD_ENG_SPATIAL] = engine_clk_en[YD_ENG_SPATIAL] || record_valid;
-  end
-
   // Stream engine
   yd_stream_engine u_stream_engine (
       .clk_i         (clk_i),
@@ -363,12 +314,9 @@ module yd_pf
       .cand_o        (cand[YD_ENG_STRIDE]),
       .train_drop_o  (engine_train_drop[YD_ENG_STRIDE]),
       .page_cut_o    (stride_page_cut),
-      .table_read_o  (stride_read),
-      .table_write_o (stride_write),
+      .activity_o    (engine_activity[YD_ENG_STRIDE]),
       .busy_o        (engine_busy[YD_ENG_STRIDE])
   );
-
-  assign engine_activity[YD_ENG_STRIDE] = YD_ACT_W'(stride_read) + YD_ACT_W'(stride_write);
 
   // Spatial pattern engine
   yd_spatial_engine u_spatial_engine (
@@ -456,7 +404,7 @@ module yd_pf
       .rst_ni            (rst_n),
       .test_en_i         (test_en_i),
       .cfg_i             (cfg),
-      .congestion_i      (congestion_q),
+      .congestion_i      (congestion_level),
       .push_valid_i      (survivor_valid),
       .push_i            (survivor),
       .pf_ready_i        (pf_ready_i),
@@ -472,43 +420,26 @@ module yd_pf
       .evt_issued_o      (evt_issued)
   );
 
-  // Collect the events of the cycle for the counter block
-  always_comb begin
-    events = '0;
-    events.record = demand.valid || evt_suppressed || evt_flush_drop;
-    events.demand = demand.valid;
-    events.rec_suppressed = evt_suppressed;
-    events.rec_flush_drop = evt_flush_drop;
-    events.alloc_miss = evt_alloc_miss;
-    events.dead_reset = evt_dead_reset;
-    events.epoch_close = evt_epoch_close;
-    events.epoch_postponed = evt_epoch_postponed;
-    events.activity = engine_activity;
-    for (int e = 0; e < YD_NUM_ENGINES; e++) begin
-      events.train_drop[e] = YD_DROP_W'(engine_train_drop[e]);
-    end
-    events.train_drop[YD_ENG_SPATIAL] = YD_DROP_W'(engine_train_drop[YD_ENG_SPATIAL]) +
-        YD_DROP_W'(spatial_update_drop);
-    events.fifo_drop = evt_fifo_drop;
-    events.page_drop = evt_page_drop;
-    events.filter_dup = evt_filter_dup;
-    events.filter_pinned = evt_filter_pinned;
-    events.queue_drop = evt_queue_drop;
-    events.issued = evt_issued;
-    events.confirmed[confirm_report.engine] = confirm_report.valid;
-    events.fb_late[fb_late.engine] = fb_late.valid;
-    events.fb_unused[fb_unused.engine] = fb_unused.valid;
-    events.md_tag_error = md_tag_error;
-  end
-
-  // The new ASID is taken by the intake itself, the merge's busy flag feeds
-  // only the testbench, and the dead reset event counts the resets the
-  // allocation table applies rather than every one the sample table fires
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = ^{flush_asid, merge_busy, lookup_entry, dead_fire,
-                    obs_hash[YD_PC_HASH_W-1:YD_ALLOC_SET_W]};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Gather the event strobes for the counter block
+  assign event_strobes.demand          = demand.valid;
+  assign event_strobes.suppressed      = evt_suppressed;
+  assign event_strobes.flush_drop      = evt_flush_drop;
+  assign event_strobes.alloc_miss      = evt_alloc_miss;
+  assign event_strobes.dead_reset      = evt_dead_reset;
+  assign event_strobes.epoch_close     = evt_epoch_close;
+  assign event_strobes.epoch_postponed = evt_epoch_postponed;
+  assign event_strobes.activity        = engine_activity;
+  assign event_strobes.train_drop      = engine_train_drop;
+  assign event_strobes.update_drop     = spatial_update_drop;
+  assign event_strobes.fifo_drop       = evt_fifo_drop;
+  assign event_strobes.page_drop       = evt_page_drop;
+  assign event_strobes.filter_dup      = evt_filter_dup;
+  assign event_strobes.filter_pinned   = evt_filter_pinned;
+  assign event_strobes.queue_drop      = evt_queue_drop;
+  assign event_strobes.issued          = evt_issued;
+  assign event_strobes.confirm         = confirm_report;
+  assign event_strobes.fb_late         = evt_fb_late;
+  assign event_strobes.fb_unused       = evt_fb_unused;
 
   // Interface checks
   `YD_ASSERT(pf_payload_stable, pf_valid_o && !pf_ready_i |=> pf_valid_o && $stable(pf_o), clk_i,
@@ -533,6 +464,24 @@ module yd_pf
     if (e != int'(YD_ENG_TEMPORAL)) begin : g_read_in_routing
       `YD_ASSERT_NEVER(gated_engine_lookup,
                        !engine_clk_en[e] && demand.valid && lookup_route.eng[e].train, clk_i, rst_n)
+    end
+  end
+  // A disabled engine's gate closes once its work drains
+  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_disable_checks
+    `YD_ASSERT_NEVER(disabled_idle_gate_open,
+                     engine_clk_en[e] && !cfg.engine_en[e] && !engine_busy[e] &&
+                     !(routed.demand.valid && routed.route.eng[e].train) && !flush_active &&
+                     !flush_clear && !cfg.clock_force, clk_i, rst_n)
+    `YD_COVER(cover_disabled_gate_closed, record_valid && !cfg.engine_en[e] && !engine_clk_en[e],
+              clk_i, rst_n)
+  end
+  // A routed training of an engine that reads in the routing cycle follows a
+  // cycle with its gate open, which loaded the engine's lookup registers
+  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_routed_checks
+    if (e != int'(YD_ENG_TEMPORAL)) begin : g_read_in_routing
+      `YD_ASSERT(routed_after_open_gate,
+                 routed.demand.valid && routed.route.eng[e].train |-> $past(engine_clk_en[e]),
+                 clk_i, rst_n)
     end
   end
   `YD_ASSERT_NEVER(gated_stream_page_cut,
