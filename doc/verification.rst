@@ -425,9 +425,14 @@ its own cycle budget for the watchdog.
        so responses return out of order. A test can fix the latency, answer
        in order, hold every response or only the read responses, and inject
        a response with a tag that no request holds. In the cycle of an
-       injected response it holds request ready low, because the block
-       judges the tag a cycle later and would count a request taken in that
-       cycle as outstanding (see ``doc/known_issues.rst``). It checks every
+       injected response it holds request ready low, so that no request
+       taken in that cycle shares its tag. A test can instead ask for
+       same-cycle responses, which break the latency rule of the L2: a
+       request that waits with ready low is taken in the next cycle together
+       with a response of its own tag, only while another access is
+       outstanding, and is answered again later as usual. Such a response to
+       a read carries the stored line with every valid successor changed to
+       a line never shown to the block. It checks every
        accepted request: no unknown tag, index or write bit, no tag reused while
        outstanding, no second access to an outstanding index, at most eight
        accesses outstanding, no read of a line not written since the last
@@ -871,6 +876,34 @@ The queue tests run with the stride engine alone (``+ENGINES=2``).
        counter stays still and the other enabled engines except temporal
        show activity. The test reads the counters and does not observe the
        gated clocks.
+   * - ``top_engine_disable_gate``
+     - Random traffic of 16 streams, four of them replaying chains that
+       miss in the L2, trains all four engines in allocation bypass, so
+       that an engine trains again as soon as it is enabled. Each engine is
+       then disabled in turn by a ``CTRL`` write under traffic, with
+       ``CTRL.CLOCK_FORCE`` clear. Within 2,000 cycles of the write it must
+       drain, which is the first cycle from the second after the write with
+       its ``busy_o`` low, no flush active or clearing and, for temporal, no
+       access outstanding. From that cycle to the access cycle of the write
+       that enables it again, about 3,000 cycles with records, its
+       ``clk_en_i`` may be high only while a flush is active or clearing,
+       its ``busy_o``, per-cycle table activity and routed trainings stay
+       zero, and its ``ACTIVITY`` counter does not move. Enabled again, it
+       must get routed trainings, table activity and candidates (for
+       temporal, taken triggers and metadata accesses). Then, with read
+       responses held, temporal is disabled with at least one read
+       outstanding. A walk or a record that waits on a held read stops the
+       engine's requests, so random traffic seldom holds more than one. Its
+       ``clk_en_i`` must stay high while reads are outstanding, and a new
+       ASID starts a flush that waits for them. After their release the
+       flush must complete within 2,000 cycles, and temporal must drain
+       within 2,000 cycles and is then watched as above. In every cycle of
+       the test an engine whose ``busy_o`` is high, or temporal with an
+       access outstanding, must have ``clk_en_i`` high. The scoreboard and
+       the temporal checker judge every training and candidate throughout.
+       The test follows the rule that a disabled engine's gate closes once
+       its work and any flush have drained, so that a record no longer
+       opens it.
 
 ``top_sys_counters`` takes each expected count from the source below. A
 source named as a model is the reference model stepped by the scoreboard,
@@ -1090,6 +1123,25 @@ per cycle.
        a request from before the reset arrives after it,
        ``STATUS.MD_TAG_ERROR`` is set afterwards (the W1C of R included) and
        ``MD_TAG_ERROR`` reads 1.
+   * - ``top_md_rsp_same_cycle``
+     - The temporal engine alone, four PCs chasing 80-line lists with
+       responses after 24 to 60 cycles in random order and request ready
+       half of the time. After two laps, twelve same-cycle responses are
+       driven one at a time under traffic, eight on reads and four on
+       writes, each with another access outstanding. No access with the tag
+       is outstanding at the start of that cycle, so each is an unexpected
+       tag: ``MD_TAG_ERROR`` must grow by one before the request's own
+       response arrives and ``STATUS.MD_TAG_ERROR`` must be set. The bit is
+       then cleared, and the request's own response must leave the counter
+       and the bit unchanged. The temporal checker judges the tag error of
+       every response and every candidate, so a walk that took the changed
+       line as a read's answer would push a line never trained. At least
+       four tags must be used, the counter must read twelve at the end, and
+       every access must be answered. Then ten triggers are primed as in
+       ``top_tp_l1_disable`` and exactly eight reads must become
+       outstanding with no further request. The test follows the rule that
+       a response taken in the transfer cycle of a request with its tag is
+       unexpected.
 
 The register port tests run their transfers back to back, each setup phase
 in the cycle after the PREADY of the transfer before, and check the wait
@@ -1869,6 +1921,17 @@ expected from random traffic and nothing counts it.
      - ASID switch with metadata reads in flight.
      - ``top_tp_flush_inflight``
      - directed
+   * - Clock gating
+     - Each engine disabled under traffic, its gate closed once its work
+       drains, and temporal disabled with reads in flight across an ASID
+       flush.
+     - ``top_engine_disable_gate``
+     - directed
+   * - Temporal engine
+     - A response in the transfer cycle of a request with its tag, on reads
+       and on writes, with other accesses outstanding.
+     - ``top_md_rsp_same_cycle``
+     - counted
    * - Top
      - Work on every port in the first cycle after reset.
      - ``top_first_cycle``

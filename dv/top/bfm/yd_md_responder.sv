@@ -51,6 +51,16 @@ module yd_md_responder
   bit hold_reads;
   bit check_format;
 
+  // Same-cycle responses: with same_cycle_left above zero, a request that waits with ready low
+  // is accepted in the next cycle together with a response of its own tag, which breaks the L2's
+  // latency rule of one cycle or more. The request must find at least same_cycle_others
+  // accesses outstanding, same_cycle_kind picks reads (1), writes (2) or either (0), and
+  // same_cycle_pct is the chance taken for each such request.
+  int unsigned same_cycle_left;
+  int unsigned same_cycle_pct;
+  int unsigned same_cycle_others;
+  int unsigned same_cycle_kind;
+
   // Two reserved ways of every L2 set, never cleared by a reset
   logic [YD_MD_DATA_W-1:0] store[Lines];
   bit written[Lines];
@@ -63,6 +73,7 @@ module yd_md_responder
   bit index_busy[Lines];
   bit presenting;
   bit presenting_injected;
+  bit presenting_same_cycle;
   bit req_waiting;
   yd_md_req_t req_waiting_value;
   longint now;
@@ -81,6 +92,15 @@ module yd_md_responder
   longint unsigned lost_at_reset;
   longint unsigned ready_low_cycles;
   int unsigned peak_outstanding;
+
+  // Same-cycle responses taken, each with its request
+  typedef struct {
+    longint     cycle;
+    yd_md_req_t req;
+    int unsigned others;
+  } same_cycle_t;
+  same_cycle_t same_cycle_log[$];
+
   int unsigned errors;
   string first_error;
 
@@ -92,6 +112,10 @@ module yd_md_responder
     hold_responses = 1'b0;
     hold_reads = 1'b0;
     check_format = 1'b1;
+    same_cycle_left = 0;
+    same_cycle_pct = 100;
+    same_cycle_others = 1;
+    same_cycle_kind = 0;
     now = 0;
     order_next = 0;
     clear_stats();
@@ -112,6 +136,7 @@ module yd_md_responder
     lost_at_reset = 0;
     ready_low_cycles = 0;
     peak_outstanding = 0;
+    same_cycle_log.delete();
     errors = 0;
     first_error = "";
   endfunction
@@ -136,6 +161,7 @@ module yd_md_responder
     foreach (written_since_reset[i]) written_since_reset[i] = 1'b0;
     presenting = 1'b0;
     presenting_injected = 1'b0;
+    presenting_same_cycle = 1'b0;
     req_waiting = 1'b0;
   endfunction
 
@@ -164,6 +190,10 @@ module yd_md_responder
     hold_responses = 1'b0;
     hold_reads = 1'b0;
     check_format = 1'b1;
+    same_cycle_left = 0;
+    same_cycle_pct = 100;
+    same_cycle_others = 1;
+    same_cycle_kind = 0;
   endfunction
 
   function automatic int unsigned pending_count();
@@ -212,6 +242,28 @@ module yd_md_responder
       if (inject_tag((first + i) % Tags, delay) >= 0) return int'((first + i) % Tags);
     end
     return -1;
+  endfunction
+
+  // Data of a same-cycle response to a read: the line as stored with every valid successor
+  // moved to a line the block was never shown, so a walk that took it would push that line
+  function automatic logic [YD_MD_DATA_W-1:0] poisoned_line(int unsigned index);
+    logic [YD_MD_DATA_W-1:0] data;
+    data = store[index];
+    for (int s = 0; s < 8; s++) begin
+      if (data[s*64+63]) data[s*64+:50] = data[s*64+:50] ^ 50'h2_a5a5_5a5a_c3c3;
+    end
+    return data;
+  endfunction
+
+  // Whether the request waiting at the port may be answered in its own transfer cycle
+  function automatic bit same_cycle_due(yd_md_req_t req);
+    if (same_cycle_left == 0 || !req_waiting || $isunknown(req.tag) || $isunknown(req.write)) begin
+      return 1'b0;
+    end
+    if (same_cycle_kind == 1 && req.write) return 1'b0;
+    if (same_cycle_kind == 2 && !req.write) return 1'b0;
+    if (outstanding_count() < same_cycle_others) return 1'b0;
+    return ($urandom % 100) < same_cycle_pct;
   endfunction
 
   // Fold a line into chunks of a given width, each chunk XORed in from bit 0 up
@@ -313,6 +365,14 @@ module yd_md_responder
         pending_t item;
         access_t access;
         check_request(md_req_i);
+        if (presenting_same_cycle) begin
+          if (md_req_i.tag != md_rsp_o.tag) begin
+            error($sformatf("same-cycle response with tag %0d, but the request taken has tag %0d",
+                            md_rsp_o.tag, md_req_i.tag));
+          end
+          same_cycle_log.push_back('{cycle: tb_top.cycle, req: md_req_i,
+                                     others: outstanding_count()});
+        end
         requests++;
         access.cycle = tb_top.cycle;
         access.req = md_req_i;
@@ -342,6 +402,11 @@ module yd_md_responder
         if (outstanding_count() > peak_outstanding) peak_outstanding = outstanding_count();
       end
 
+      if (presenting_same_cycle && !(md_req_valid_i === 1'b1 && md_req_ready_o === 1'b1)) begin
+        error($sformatf("same-cycle response with tag %0d, but no request was taken with it",
+                        md_rsp_o.tag));
+      end
+
       // Retire the response taken this cycle
       if (presenting && md_rsp_ready_i === 1'b1) begin
         responses++;
@@ -353,6 +418,20 @@ module yd_md_responder
           outstanding_index[md_rsp_o.tag] = -1;
         end
         presenting = 1'b0;
+        presenting_same_cycle = 1'b0;
+      end
+
+      // Answer the waiting request in its own transfer cycle. Its payload holds while it
+      // waits, so its tag is known one cycle ahead. The request is answered again later as usual.
+      if (!presenting && !hold_responses && same_cycle_due(md_req_i)) begin
+        yd_md_rsp_t rsp;
+        rsp.tag = md_req_i.tag;
+        rsp.rdata = md_req_i.write ? {16{$urandom}} : poisoned_line(int'(md_req_i.index));
+        md_rsp_o <= rsp;
+        presenting = 1'b1;
+        presenting_injected = 1'b1;
+        presenting_same_cycle = 1'b1;
+        same_cycle_left--;
       end
 
       // Present a due response: the oldest in order mode, a random one otherwise. An
@@ -387,12 +466,13 @@ module yd_md_responder
       end
       md_rsp_valid_o <= presenting;
 
-      // Take no request in the cycle of an injected response. The block checks the tag a cycle
-      // later, so a request transferred with the response would make its tag outstanding.
+      // Take no request in the cycle of an injected response, so that no request can share its
+      // tag. A same-cycle response is the exception and takes its request with it.
       begin
         bit ready;
         ready = ($urandom % 100) < req_ready_pct;
-        md_req_ready_o <= ready && !(presenting && presenting_injected);
+        if (presenting_same_cycle) md_req_ready_o <= 1'b1;
+        else md_req_ready_o <= ready && !(presenting && presenting_injected);
       end
     end
   end
