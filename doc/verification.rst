@@ -64,8 +64,9 @@ Running the checks
        OpenROAD flow scripts (``FLOW_HOME`` must point at them), prints the
        standard-cell count beside the 60,000-cell budget, and times the
        netlist at the WC corner with OpenSTA. A hierarchical run beside the
-       flat one gives the standard cells of every unit
-       (``syn/unit_cells.py``).
+       flat one gives the standard cells and macros of every unit build
+       (``syn/unit_builds.py``) and fails on a cell that lies in no build
+       or in two.
    * - ``make gls``
      - ``dv/gls/run_gls.sh``, the gate-level test of the ``make synth``
        netlist, described in ``doc/implementation.rst``.
@@ -148,7 +149,13 @@ cases, and then random traffic.
        record outcomes and flush requests are checked for a second ASID
        change during a flush, a record in the clear cycle, reset during a
        flush, and ``CTRL.FLUSH_EN`` cleared during a flush. Random busy
-       inputs and requests with resets for 200,000 cycles.
+       inputs and requests with resets for 200,000 cycles. The evaluator
+       shows busy through a waiting snapshot or a low ready, in turn. Every
+       cycle it also compares the four engine enables with their terms
+       (all high in reset), with records, routed trains, ``CTRL.ENGINE_EN``
+       and ``CTRL.CLOCK_FORCE`` random in the random phase, and the run
+       fails unless records of disabled engines met a closed enable and
+       records alone opened enabled ones more than 1,000 times each.
    * - ``alloc_table``
      - ``yd_alloc_table``
      - Model of lookup, ages, allocation, routing and the seven update steps.
@@ -202,8 +209,11 @@ cases, and then random traffic.
        generated count, interleaved PCs of one index with gaps of 0 to 2
        cycles, a full buffer, two and three PCs alternating every cycle at
        degree 9, and a flush. Random and stress phases with flushes and
-       resets, with the engine enable forced and gated in turn. The run
-       fails if no demand was dropped or the enable never went low.
+       resets, with the engine enable forced and gated in turn. In the gated
+       phases a record without a lookup train bit opens the enable in one
+       3,000-cycle stretch and leaves it closed in the next, as for a
+       disabled engine. The run fails if no demand was dropped, the enable
+       never went low or no record met a closed enable.
    * - ``stream_engine``
      - ``yd_stream_engine``, ``yd_ram_1r1w``, ``yd_clock_gate``
      - Model of the 32 trackers (region tag, LRU victim, run, direction and
@@ -262,10 +272,18 @@ cases, and then random traffic.
        send a response in the first cycle after the reset for exactly one tag
        error, send one unexpected tag for exactly one tag error, send two
        triggers of one training entry in consecutive cycles, and probe a line
-       in the cycle the record stage allocates it. Further directed phases
-       record a pair
-       into the slot of the trigger's own key ahead of its first read, where
-       the model expects no candidate, start a flush in a walk's read, where
+       in the cycle the record stage allocates it. Another phase sends a
+       response in the transfer cycle of the request with its tag, carrying
+       random data, with reads held until eight are outstanding, in random
+       traffic with write-backs, and in a chase checked against the model.
+       The L2 model judges each such response against the accesses
+       outstanding at the start of the cycle, so it expects one tag error and
+       no use of the response, and then the use of the request's own
+       response. Every response of every phase must be used in the next
+       cycle exactly when the L2 model finds its tag outstanding. Further
+       directed phases record a pair into the slot of the trigger's own key
+       ahead of its first read, where the model expects no candidate, start
+       a flush in a walk's read, where
        the candidates must be a prefix of the model's and the metadata must
        survive the flush, and flush and reset while the record stage maps a
        line, each followed by a chase checked against the model. A sweep
@@ -324,14 +342,17 @@ cases, and then random traffic.
    * - ``throttle``
      - ``yd_throttle``
      - Model of the per-engine window, with the unused share compared as a
-       real number with ``THROTTLE.UNUSED``/256. Every cycle it compares each
-       engine's cap and the issued, unused and late counts of the status
-       output. Directed phases for the cap falling to 1 and rising to 9,
-       shares exactly at the threshold and at half of it (both hold the cap),
-       feedback on both ports and of another engine in the window-end cycle,
-       feedback in the cycle after it, a window of 0, and feedback in the
-       first cycle after reset. Random traffic for 100,000 cycles with window
-       and threshold changes and resets.
+       real number with ``THROTTLE.UNUSED``/256, and of the entry registers,
+       which delay the feedback and congestion ports by one cycle. Every
+       cycle it compares each engine's cap, the issued, unused and late
+       counts of the status output, the feedback events, the registered
+       congestion level and its clamp. Directed phases for the cap falling
+       to 1 and rising to 9, shares exactly at the threshold and at half of
+       it (both hold the cap), feedback on both ports and of another engine
+       counted in the window-end cycle, feedback counted in the cycle after
+       it, a window of 0, and feedback on the ports in the first cycle after
+       reset. Random traffic for 100,000 cycles with window, threshold and
+       clamp changes, random congestion and resets.
    * - ``regs``
      - ``yd_regs``, ``yd_ram_1r1w``
      - Own model of the register map and of the 32 event counters. Walking
@@ -340,7 +361,9 @@ cases, and then random traffic.
        its W1C clear, transfers next to the end of reset, reset in
        mid-transfer, the wait states of every register group with transfers
        back to back, the scan enable with the bus idle, and random traffic
-       with events and resets (``+TRANSFERS`` sets its length). Counter
+       with event strobes and resets (``+TRANSFERS`` sets its length). The
+       counter model folds the raw strobes of the units and the tag error
+       port into its own steps. Counter
        phases read every counter against its own count and against a count
        kept by the cycle number, clear while counting, carry past 2\ :sup:`32`
        and wrap at 2\ :sup:`48` from values placed in the counter RAM, race
@@ -425,9 +448,14 @@ its own cycle budget for the watchdog.
        so responses return out of order. A test can fix the latency, answer
        in order, hold every response or only the read responses, and inject
        a response with a tag that no request holds. In the cycle of an
-       injected response it holds request ready low, because the block
-       judges the tag a cycle later and would count a request taken in that
-       cycle as outstanding (see ``doc/known_issues.rst``). It checks every
+       injected response it holds request ready low, so that no request
+       taken in that cycle shares its tag. A test can instead ask for
+       same-cycle responses, which break the latency rule of the L2: a
+       request that waits with ready low is taken in the next cycle together
+       with a response of its own tag, only while another access is
+       outstanding, and is answered again later as usual. Such a response to
+       a read carries the stored line with every valid successor changed to
+       a line never shown to the block. It checks every
        accepted request: no unknown tag, index or write bit, no tag reused while
        outstanding, no second access to an outstanding index, at most eight
        accesses outstanding, no read of a line not written since the last
@@ -871,6 +899,34 @@ The queue tests run with the stride engine alone (``+ENGINES=2``).
        counter stays still and the other enabled engines except temporal
        show activity. The test reads the counters and does not observe the
        gated clocks.
+   * - ``top_engine_disable_gate``
+     - Random traffic of 16 streams, four of them replaying chains that
+       miss in the L2, trains all four engines in allocation bypass, so
+       that an engine trains again as soon as it is enabled. Each engine is
+       then disabled in turn by a ``CTRL`` write under traffic, with
+       ``CTRL.CLOCK_FORCE`` clear. Within 2,000 cycles of the write it must
+       drain, which is the first cycle from the second after the write with
+       its ``busy_o`` low, no flush active or clearing and, for temporal, no
+       access outstanding. From that cycle to the access cycle of the write
+       that enables it again, about 3,000 cycles with records, its
+       ``clk_en_i`` may be high only while a flush is active or clearing,
+       its ``busy_o``, per-cycle table activity and routed trainings stay
+       zero, and its ``ACTIVITY`` counter does not move. Enabled again, it
+       must get routed trainings, table activity and candidates (for
+       temporal, taken triggers and metadata accesses). Then, with read
+       responses held, temporal is disabled with at least one read
+       outstanding. A walk or a record that waits on a held read stops the
+       engine's requests, so random traffic seldom holds more than one. Its
+       ``clk_en_i`` must stay high while reads are outstanding, and a new
+       ASID starts a flush that waits for them. After their release the
+       flush must complete within 2,000 cycles, and temporal must drain
+       within 2,000 cycles and is then watched as above. In every cycle of
+       the test an engine whose ``busy_o`` is high, or temporal with an
+       access outstanding, must have ``clk_en_i`` high. The scoreboard and
+       the temporal checker judge every training and candidate throughout.
+       The test follows the rule that a disabled engine's gate closes once
+       its work and any flush have drained, so that a record no longer
+       opens it.
 
 ``top_sys_counters`` takes each expected count from the source below. A
 source named as a model is the reference model stepped by the scoreboard,
@@ -1090,6 +1146,25 @@ per cycle.
        a request from before the reset arrives after it,
        ``STATUS.MD_TAG_ERROR`` is set afterwards (the W1C of R included) and
        ``MD_TAG_ERROR`` reads 1.
+   * - ``top_md_rsp_same_cycle``
+     - The temporal engine alone, four PCs chasing 80-line lists with
+       responses after 24 to 60 cycles in random order and request ready
+       half of the time. After two laps, twelve same-cycle responses are
+       driven one at a time under traffic, eight on reads and four on
+       writes, each with another access outstanding. No access with the tag
+       is outstanding at the start of that cycle, so each is an unexpected
+       tag: ``MD_TAG_ERROR`` must grow by one before the request's own
+       response arrives and ``STATUS.MD_TAG_ERROR`` must be set. The bit is
+       then cleared, and the request's own response must leave the counter
+       and the bit unchanged. The temporal checker judges the tag error of
+       every response and every candidate, so a walk that took the changed
+       line as a read's answer would push a line never trained. At least
+       four tags must be used, the counter must read twelve at the end, and
+       every access must be answered. Then ten triggers are primed as in
+       ``top_tp_l1_disable`` and exactly eight reads must become
+       outstanding with no further request. The test follows the rule that
+       a response taken in the transfer cycle of a request with its tag is
+       unexpected.
 
 The register port tests run their transfers back to back, each setup phase
 in the cycle after the PREADY of the transfer before, and check the wait
@@ -1701,6 +1776,11 @@ expected from random traffic and nothing counts it.
        ``top_tp_reset_outstanding``, ``top_sys_reset_first_cycle``
      - directed
    * - Temporal engine
+     - A response in the transfer cycle of the request with its tag, for
+       reads and writes, with other accesses outstanding.
+     - ``temporal_engine``
+     - counted
+   * - Temporal engine
      - Reserved ways holding random data that was never written by the
        block.
      - ``temporal_engine``, ``top_tp_r2_r5``
@@ -1869,6 +1949,17 @@ expected from random traffic and nothing counts it.
      - ASID switch with metadata reads in flight.
      - ``top_tp_flush_inflight``
      - directed
+   * - Clock gating
+     - Each engine disabled under traffic, its gate closed once its work
+       drains, and temporal disabled with reads in flight across an ASID
+       flush.
+     - ``top_engine_disable_gate``
+     - directed
+   * - Temporal engine
+     - A response in the transfer cycle of a request with its tag, on reads
+       and on writes, with other accesses outstanding.
+     - ``top_md_rsp_same_cycle``
+     - counted
    * - Top
      - Work on every port in the first cycle after reset.
      - ``top_first_cycle``
