@@ -4,16 +4,11 @@
 import sys
 from pathlib import Path
 
-# Offset left between the reference flops of two units
-SKEW_PS = 50.0
-# Setup allowance of the route between two units
-WIRE_PS = 100.0
 # Rounding of the figures read from OpenSTA
 ROUND_PS = 0.2
 
 FIELDS = ["instance", "module", "port", "direction", "kind", "driver", "far",
-          "arrival_max", "arrival_min", "required_max", "hold_slack", "drive_parties",
-          "receive_parties"]
+          "arrival_max", "arrival_min", "required_driver", "required_loads", "hold_slack"]
 KEEP_KINDS = {"block_port", "constant", "unloaded", "reset"}
 
 
@@ -44,6 +39,9 @@ def main():
     period = float(wc_header["period"])
     setup_margin = float(wc_header["setup_uncertainty"])
     hold_margin = float(wc_header["hold_uncertainty"])
+    skew = float(wc_header["skew"])
+    wire = float(wc_header["wire"])
+    reserve = float(wc_header["reserve"])
     if set(wc) != set(bc):
         sys.exit("budget: the WC and BC runs list different port bits")
 
@@ -57,9 +55,8 @@ def main():
         if len(modules[module]) > 1:
             sys.exit(f"budget: {module} has several instances, which one budget cannot serve")
 
-    # Sort every bit and compute its allowance. The spare of a pin is the
-    # cycle less the worst path through it, less the skew and the wire, and
-    # each side of the pin takes half of it.
+    # Place the boundary time of every net between units halfway between
+    # its arrival and required time at the driver
     failures = []
     budgets = {}
     for key, bit in sorted(wc.items()):
@@ -75,53 +72,28 @@ def main():
         if kind != "timed":
             failures.append(f"{name}: cannot be classified ({kind})")
             continue
-        arrival = float(bit["arrival_max"])
-        own_far = period - float(bit["required_max"])
-        if bit["direction"] == "input":
-            own, far = own_far, arrival
-        else:
-            own, far = arrival, own_far
-        # Charge the skew and the wire once for every boundary that the
-        # worst path through the pin crosses, and give every party on it an
-        # equal share of the spare
-        drive_parties = int(bit["drive_parties"])
-        receive_parties = int(bit["receive_parties"])
-        if bit["direction"] == "input":
-            own_parties, far_parties = receive_parties, drive_parties
-        else:
-            own_parties, far_parties = drive_parties, receive_parties
-        crossing = SKEW_PS + WIRE_PS
-        own += (own_parties - 1) * crossing
-        far += (far_parties - 1) * crossing
-        spare = period - crossing - own - far
-        allowance = own + spare * own_parties / (own_parties + far_parties)
-        earliest = float(corner_bit["arrival_min"])
-        budgets[key] = {
-            "kind": kind, "own": own, "far": far, "parties": f"{own_parties}/{far_parties}", "spare": spare, "allowance": allowance,
-            "earliest": earliest, "hold_spare": float(corner_bit["hold_slack"]) - SKEW_PS,
-        }
-        if spare < -ROUND_PS:
-            failures.append(f"{name}: own {own:.1f} ps and far side {far:.1f} ps leave "
-                            f"{spare:.1f} ps of the cycle after skew and wire")
-
-    # Give a receiving pin at most the rest of the cycle after its driver's
-    # allowance. The worst paths through the two pins can differ in their
-    # parties, so the shares alone need not add up.
-    for key, bit in sorted(wc.items()):
-        budget = budgets.get(key, {})
-        if bit["direction"] != "input" or budget.get("kind") != "timed":
+        inside = bit["driver"].split("/", 1)[0] == bit["instance"]
+        if inside != (bit["direction"] == "output"):
+            failures.append(f"{name}: {bit['direction']} driven by {bit['driver']}")
             continue
-        for far in bit["far"].split(","):
-            driver = budgets.get(tuple(far.split("/", 1)), {})
-            if driver.get("kind") != "timed":
-                continue
-            rest = period - SKEW_PS - WIRE_PS - driver["allowance"]
-            if rest < budget["own"] - ROUND_PS:
-                failures.append(f"{far} to {bit['instance']}/{bit['port']}: the driving"
-                                f" allowance leaves {rest:.1f} ps for {budget['own']:.1f} ps")
-            budget["allowance"] = min(budget["allowance"], rest)
+        arrival = float(bit["arrival_max"])
+        required = float(bit["required_driver"])
+        boundary = (arrival + required) / 2
+        budget = {"kind": kind, "arrival": arrival, "required": required, "boundary": boundary,
+                  "earliest": float(corner_bit["arrival_min"]),
+                  "hold_spare": float(corner_bit["hold_slack"]) - skew}
+        if bit["direction"] == "output":
+            budget["allowance"] = boundary
+            budget["margin"] = boundary - arrival
+        else:
+            budget["allowance"] = period - boundary - skew - wire
+            budget["margin"] = float(bit["required_loads"]) - boundary - skew - wire
+        budgets[key] = budget
+        if required < arrival - ROUND_PS:
+            failures.append(f"{name}: required {required:.1f} ps before arrival {arrival:.1f} ps"
+                            f" at {bit['driver']}")
 
-    # Check that every pair of a driving and a receiving port on one net adds up
+    # Pair every receiving bit with the driving bit on its net
     pairs = []
     for key, bit in sorted(wc.items()):
         if bit["direction"] != "input" or budgets.get(key, {}).get("kind") != "timed":
@@ -129,18 +101,12 @@ def main():
         for far in bit["far"].split(","):
             if far.startswith("top:") or far == "-":
                 continue
-            instance, port = far.split("/", 1)
-            driver = budgets.get((instance, port))
+            driver = budgets.get(tuple(far.split("/", 1)))
             if driver is None or driver["kind"] != "timed":
                 failures.append(f"{bit['instance']}/{bit['port']}: driven by {far}, which has "
                                 f"no budget")
                 continue
-            receiver = budgets[key]
-            total = driver["allowance"] + receiver["allowance"] + SKEW_PS + WIRE_PS
-            pairs.append((far, f"{bit['instance']}/{bit['port']}", driver, receiver, total))
-            if total > period + ROUND_PS:
-                failures.append(f"{far} to {bit['instance']}/{bit['port']}: allowances, skew "
-                                f"and wire add up to {total:.1f} ps")
+            pairs.append((far, f"{bit['instance']}/{bit['port']}", driver, budgets[key]))
 
     if failures:
         for failure in failures:
@@ -154,12 +120,12 @@ def main():
         keys = sorted(key for key in wc if key[0] == instance)
         counts = {}
         lines = [f"# Port budgets of {module} from the block's timing of instance {instance}",
-                 f"# Cycle {period:.0f} ps, skew {SKEW_PS:.0f} ps, wire {WIRE_PS:.0f} ps,"
-                 f" setup uncertainty {setup_margin:.0f} ps, hold uncertainty"
+                 f"# Cycle {period:.0f} ps, skew {skew:.0f} ps, wire {wire:.0f} ps, reserve"
+                 f" {reserve:.0f} ps, setup uncertainty {setup_margin:.0f} ps, hold uncertainty"
                  f" {hold_margin:.0f} ps"]
-        table = ["# Nets of {} (ps; own and far from WC timing, earliest from BC)".format(module),
-                 "\t".join(["port", "direction", "kind", "far_pins", "parties", "own_wc", "far_wc",
-                            "spare", "allowance", "far_allowance", "earliest_bc",
+        table = [f"# Nets of {module} (ps; WC figures at the driver, earliest from BC)",
+                 "\t".join(["port", "direction", "kind", "far_pins", "arrival_wc", "required_wc",
+                            "boundary", "allowance", "margin", "earliest_bc",
                             "hold_spare_bc"])]
         for key in keys:
             bit = wc[key]
@@ -170,48 +136,55 @@ def main():
             if kind != "timed":
                 lines.append(f"# {bit['direction']} {port}: {kind}, keeps the delays of the"
                              f" block's ports")
-                table.append("\t".join([port, bit["direction"], kind, bit["far"]] + ["-"] * 8))
+                table.append("\t".join([port, bit["direction"], kind, bit["far"]] + ["-"] * 7))
                 continue
-            far_allowance = period - SKEW_PS - WIRE_PS - budget["allowance"]
             if bit["direction"] == "input":
                 command = "set_input_delay"
-                maximum = period - budget["allowance"]
-                minimum = budget["earliest"] - SKEW_PS
+                maximum = budget["boundary"] + skew + wire
+                minimum = budget["earliest"] - skew
             else:
                 command = "set_output_delay"
-                maximum = period - budget["allowance"] - setup_margin
+                maximum = period - setup_margin - budget["boundary"]
                 minimum = hold_margin - budget["earliest"]
             for bound, value in (("max", maximum), ("min", minimum)):
                 lines.append(f"{command} -clock clk -reference_pin $reference_pin -{bound} "
                              f"{value:.1f} [get_ports {{{port}}}]")
-            table.append("\t".join([port, bit["direction"], kind, bit["far"], budget["parties"]] + [
-                f"{budget[name]:.1f}" for name in ("own", "far", "spare", "allowance")] + [
-                f"{far_allowance:.1f}", f"{budget['earliest']:.1f}",
-                f"{budget['hold_spare']:.1f}"]))
+            table.append("\t".join([port, bit["direction"], kind, bit["far"]] + [
+                f"{budget[name]:.1f}" for name in ("arrival", "required", "boundary",
+                                                   "allowance", "margin", "earliest",
+                                                   "hold_spare")]))
         summary = ", ".join(f"{kind} {count}" for kind, count in sorted(counts.items()))
         lines.append(f"# Port bits: {summary}")
         (out_dir / f"{module}.sdc").write_text("\n".join(lines) + "\n")
         (out_dir / f"{module}.nets").write_text("\n".join(table) + "\n")
         print(f"budget: {module}, {summary}, written to {out_dir / (module + '.sdc')}")
 
-    # Write the pairs of the block and the smallest spares
-    pair_lines = ["\t".join(["driver_pin", "receiver_pin", "driver_own_wc",
-                             "receiver_own_wc", "driver_allowance", "receiver_allowance",
-                             "total", "earliest_bc"])]
-    for driver_pin, receiver_pin, driver, receiver, total in pairs:
+    # Write the pairs of the block
+    pair_lines = ["\t".join(["driver_pin", "receiver_pin", "boundary", "driver_allowance",
+                             "receiver_allowance", "total", "earliest_bc"])]
+    for driver_pin, receiver_pin, driver, receiver in pairs:
+        total = driver["allowance"] + receiver["allowance"] + skew + wire
         pair_lines.append("\t".join([driver_pin, receiver_pin] + [
-            f"{value:.1f}" for value in (driver["own"], receiver["own"], driver["allowance"],
+            f"{value:.1f}" for value in (driver["boundary"], driver["allowance"],
                                          receiver["allowance"], total, driver["earliest"])]))
     (out_dir / "pairs.nets").write_text("\n".join(pair_lines) + "\n")
-    timed = sorted((budget["spare"], f"{key[0]}/{key[1]}") for key, budget in budgets.items()
-                   if budget["kind"] == "timed")
-    print(f"budget: {len(timed)} timed port bits, {len(pairs)} unit-to-unit pairs, all within"
-          f" {period:.0f} ps")
-    for spare, name in timed[:10]:
-        print(f"budget: spare {spare:8.1f} ps at {name}")
+
+    # Print the tightest bits and the smallest margins
+    timed = {key: budget for key, budget in budgets.items() if budget["kind"] == "timed"}
+    print(f"budget: {len(timed)} timed port bits, {len(pairs)} unit-to-unit pairs, reserve"
+          f" {reserve:.0f} ps per crossing")
+    tightest = sorted((budget["required"] - budget["arrival"], f"{key[0]}/{key[1]}")
+                      for key, budget in timed.items())
+    for slack, name in tightest[:10]:
+        print(f"budget: slack {slack:8.1f} ps at {name}")
+    for direction, label in (("output", "driving"), ("input", "receiving")):
+        margins = sorted((budget["margin"], budget["allowance"], f"{key[0]}/{key[1]}")
+                         for key, budget in timed.items() if wc[key]["direction"] == direction)
+        for margin, allowance, name in margins[:3]:
+            print(f"budget: {label} allowance {allowance:.1f} ps, {margin:.1f} ps over own"
+                  f" delay, at {name}")
     short = sorted((budget["hold_spare"], f"{key[0]}/{key[1]}") for key, budget in
-                   budgets.items() if budget["kind"] == "timed"
-                   and wc[key]["direction"] == "input" and budget["hold_spare"] < 0)
+                   timed.items() if wc[key]["direction"] == "input" and budget["hold_spare"] < 0)
     print(f"budget: {len(short)} input bits need hold delay in their unit for the skew")
 
 

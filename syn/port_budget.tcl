@@ -21,7 +21,17 @@ foreach name {clk_period clk_setup_uncertainty clk_hold_uncertainty} {
 
 # Leave the reset tree out as make synth does, because it is not buffered
 # before placement. The reset ports of the units are then untimed.
-set sync_cells [get_cells -quiet u_reset_sync*]
+# The synchronizer is a unit of its own or flattened into the top, so its
+# leaf cells are found by name.
+set sync_cells [list]
+set iterator [sta::leaf_instance_iterator]
+while {[$iterator has_next]} {
+  set instance [$iterator next]
+  if {[string match u_reset_sync* [get_full_name $instance]]} {
+    lappend sync_cells $instance
+  }
+}
+$iterator finish
 if {[llength $sync_cells] == 0} {
   puts "budget: no reset synchronizer cells found"
   exit 1
@@ -107,45 +117,6 @@ proc port_net {port_pin} {
   return $net
 }
 
-# Count the parties on the worst setup path through a port on each side of
-# its net's driver. A party is a unit, or the top when the path starts or
-# ends there (a flop or a port of yd_pf). Logic of the top between two units
-# belongs to neither.
-proc path_parties {port_pin driver} {
-  set paths [find_timing_paths -through $port_pin -path_delay max -group_path_count 1]
-  if {[llength $paths] != 1} {
-    return "- -"
-  }
-  set owners [list]
-  set boundary -1
-  foreach point [get_property [lindex $paths 0] points] {
-    set name [get_full_name [get_property $point pin]]
-    lappend owners [owner $name]
-    if {$name eq $driver} {
-      set boundary [expr {[llength $owners] - 1}]
-    }
-  }
-  if {$boundary < 0} {
-    return "- -"
-  }
-  set last [expr {[llength $owners] - 1}]
-  set counts [list]
-  foreach {first end} [list 0 $boundary [expr {$boundary + 1}] $last] {
-    set parties [list]
-    for {set index $first} {$index <= $end} {incr index} {
-      set party [lindex $owners $index]
-      if {$party eq "top" && $index != 0 && $index != $last} {
-        continue
-      }
-      if {[lindex $parties end] ne $party} {
-        lappend parties $party
-      }
-    }
-    lappend counts [llength $parties]
-  }
-  return $counts
-}
-
 # Find the unit instances, every hierarchical cell of the top
 set units [dict create]
 foreach cell [get_cells *] {
@@ -159,11 +130,101 @@ if {[dict size $units] == 0} {
   exit 1
 }
 
+# Find the net arcs from a leaf driver in one owner to a leaf load in
+# another. Tie cells are left out, as their nets are constants.
+set crossings [list]
+set crossing_drivers [dict create]
+set iterator [sta::leaf_instance_iterator]
+while {[$iterator has_next]} {
+  set instance [$iterator next]
+  if {[string match TIE* [get_property $instance ref_name]]} {
+    continue
+  }
+  set pins [$instance pin_iterator]
+  while {[$pins has_next]} {
+    set driver [$pins next]
+    if {![$driver is_driver]} {
+      continue
+    }
+    set vertex [lindex [$driver vertices] 0]
+    if {$vertex eq "NULL" || $vertex eq ""} {
+      continue
+    }
+    set from_owner [owner [get_full_name $driver]]
+    set edges [$vertex out_edge_iterator]
+    while {[$edges has_next]} {
+      set load [[[$edges next] to] pin]
+      if {![$load is_top_level_port] && [owner [get_full_name $load]] ne $from_owner} {
+        lappend crossings [list $driver $load]
+        dict set crossing_drivers [get_full_name $driver] $driver
+      }
+    }
+    $edges finish
+  }
+  $pins finish
+}
+$iterator finish
+puts "budget: [llength $crossings] net arcs from [dict size $crossing_drivers] drivers cross\
+  between units"
+if {[llength $crossings] == 0} {
+  puts "budget: no net arc between units found"
+  exit 1
+}
+
+# Charge every crossing at WC with the clock uncertainty between units, the
+# wire and the receiver's reserve. Lower the reserve in steps of 10 ps until
+# no crossing driver has negative slack, and give up below zero.
+proc worst_crossings {count} {
+  set slacks [list]
+  dict for {name pin} $::crossing_drivers {
+    set worst ""
+    foreach edge {rise fall} {
+      set slack [get_property $pin slack_max_$edge]
+      if {[finite $slack] && ($worst eq "" || $slack < $worst)} {
+        set worst $slack
+      }
+    }
+    if {$worst ne ""} {
+      lappend slacks [list $name $worst]
+    }
+  }
+  return [lrange [lsort -real -index 1 $slacks] 0 [expr {$count - 1}]]
+}
+
+set skew 50.0
+set wire 100.0
+set reserve [expr {$corner eq "WC" ? 40.0 : 0.0}]
+if {$corner eq "WC"} {
+  while {1} {
+    set charge [expr {$skew + $wire + $reserve}]
+    foreach crossing $crossings {
+      lassign $crossing driver load
+      set_assigned_delay -net -rise -fall -from $driver -to $load $charge
+    }
+    report_worst_slack -max -digits 1
+    set tightest [worst_crossings 10]
+    set worst [lindex $tightest 0 1]
+    puts [format "budget: reserve %.0f ps, charge %.0f ps per crossing, worst crossing slack\
+      %.1f ps" $reserve $charge $worst]
+    if {$worst >= 0} {
+      break
+    }
+    foreach pair $tightest {
+      puts [format "budget: tight %s %.1f ps" {*}$pair]
+    }
+    if {$reserve < 10} {
+      puts "budget: even no reserve leaves negative slack between units"
+      break
+    }
+    set reserve [expr {$reserve - 10.0}]
+  }
+}
+
 # Write one line for every port bit of every unit
 set static_ports [list clk_i test_en_i]
 set out [open $::env(YD_BUDGET_RAW) w]
 puts $out "# corner $corner period $clk_period setup_uncertainty $clk_setup_uncertainty\
-  hold_uncertainty $clk_hold_uncertainty"
+  hold_uncertainty $clk_hold_uncertainty skew $skew wire $wire reserve $reserve"
 set lines 0
 dict for {instance module} $units {
   foreach port_pin [get_pins -of_objects [get_cells $instance]] {
@@ -221,26 +282,21 @@ dict for {instance module} $units {
       set kind timed
     }
 
-    # Read the figures of the port: the arrival at the net, and the
-    # required times at the loads on the far side of an output or inside
-    # the unit for an input
+    # Read the figures of the port: the arrival and required time at the
+    # net's driver, and the required time at the loads inside the unit for
+    # an input
     set arrival_max [pin_figure $drivers arrival_max]
     set arrival_min [pin_figure $drivers arrival_min]
-    set required_max [pin_figure $loads required_max]
+    set required_driver [pin_figure $drivers required_max]
+    set required_loads [pin_figure $loads required_max]
     set hold_slack [pin_figure $loads slack_min]
-    if {$kind eq "timed" && "-" in [list $arrival_max $arrival_min $required_max $hold_slack]} {
+    if {$kind eq "timed" && "-" in [list $arrival_max $arrival_min $required_driver \
+        $required_loads $hold_slack]} {
       set kind [expr {$base in {rst_ni rst_no} ? "reset" : "untimed"}]
-    }
-    set parties "- -"
-    if {$kind eq "timed" && $corner eq "WC"} {
-      set parties [path_parties $port_pin $driver]
-      if {"-" in $parties} {
-        set kind untimed
-      }
     }
     puts $out [join [list $instance $module $port $direction $kind $driver \
       [expr {[llength $far] > 0 ? [join [lsort -unique $far] ,] : "-"}] \
-      $arrival_max $arrival_min $required_max $hold_slack {*}$parties] "\t"]
+      $arrival_max $arrival_min $required_driver $required_loads $hold_slack] "\t"]
     incr lines
   }
 }

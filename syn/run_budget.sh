@@ -5,10 +5,7 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 # YD_UNITS picks units (every unit build by default), YD_BUDGET_DIR moves the
 # output and YD_SYN_WORK the synthesis folder
-default_units="yd_intake yd_alloc_table yd_sample_table yd_epoch_eval yd_stream_engine
-  yd_stride_engine yd_spatial_engine yd_temporal_engine yd_cand_merge yd_sandbox yd_pf_queue
-  yd_throttle yd_regs yd_flush_ctrl yd_reset_sync"
-units=$(echo ${YD_UNITS:-$default_units})
+units=$(echo ${YD_UNITS:-$(sed -e 's/#.*//' "$root/syn/unit_builds.txt" | awk 'NF {print $1}')})
 syn_work=${YD_SYN_WORK:-$root/build/syn}
 out_dir=${YD_BUDGET_DIR:-$root/build/budget}
 flow=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}
@@ -22,6 +19,7 @@ mkdir -p "$out_dir"
 for unit in $units; do
   rm -f "$out_dir/$unit.sdc" "$out_dir/$unit.nets"
 done
+rm -f "$out_dir/netlist.txt"
 
 # Time the block at both corners, the latest figures at WC and the earliest
 # at BC
@@ -48,7 +46,7 @@ for corner in WC BC; do
 done
 [[ $status == 0 ]] || { echo "budget: OpenSTA failed, see $out_dir/sta_*.log" >&2; exit 1; }
 
-# Split the cycle and write the constraints
+# Place the boundary times and write the constraints
 python3 "$root/syn/port_budget.py" "$out_dir/ports_WC.txt" "$out_dir/ports_BC.txt" \
   "$out_dir" $units
 
@@ -58,3 +56,6 @@ for unit in $units; do
     [[ -s $file ]] || { echo "budget: no budget written for $unit" >&2; exit 1; }
   done
 done
+
+# Name the netlist that the budgets come from, for make pnr
+echo "$netlist" >"$out_dir/netlist.txt"
