@@ -31,14 +31,24 @@ if ! flock -n 9; then
   exit 1
 fi
 
-# Budget the ports of a unit from the block's own timing, which
-# syn/constraint.sdc reads through YD_PORT_BUDGET
+# Take the port budget of a unit from make budget and keep a copy beside
+# the run, so that a later make budget cannot change it under the flow.
+# syn/constraint.sdc reads it through YD_PORT_BUDGET.
 budget=
 if [[ $top != yd_pf ]]; then
-  echo "pnr: writing the port budget of $top"
-  YD_UNITS=$top YD_BUDGET_DIR=$work/budget bash "$root/syn/run_budget.sh"
-  budget=$work/budget/$top.sdc
-  [[ -s $budget ]] || { echo "pnr: no port budget for $top" >&2; exit 1; }
+  budget_dir=${YD_BUDGET_DIR:-$root/build/budget}
+  netlist=${YD_SYN_WORK:-$root/build/syn}/hier/results/asap7/yd_pf/base/1_2_yosys.v
+  source_sdc=$budget_dir/$top.sdc
+  [[ -s $source_sdc ]] || { echo "pnr: no port budget $source_sdc, run make budget" >&2; exit 1; }
+  [[ -s $netlist ]] || { echo "pnr: missing $netlist, run make synth" >&2; exit 1; }
+  if [[ ! $source_sdc -nt $netlist ]] \
+      || [[ $(cat "$budget_dir/netlist.txt" 2>/dev/null) != "$netlist" ]]; then
+    echo "pnr: $source_sdc is older than $netlist or from another netlist, run make budget" >&2
+    exit 1
+  fi
+  budget=$work/port_budget.sdc
+  cp "$source_sdc" "$budget"
+  echo "pnr: port budget of $top from $source_sdc"
 fi
 export YD_PORT_BUDGET=$budget
 
