@@ -10,6 +10,10 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 # Pins of each kind of timed path and the count they are checked against
 PATH_KINDS = {"clock_gate": "clock_gates", "port_input": "port_inputs", "port_output": "port_outputs"}
+# Input bits that the constraints of a build set a false path from. The
+# corner report times rst_ni as data in every build but yd_pf, while
+# syn/constraint.sdc also frees it in the synchronizer built alone.
+FALSE_PATH_INPUTS = {"yd_reset_sync": {"rst_ni"}}
 
 SIGNOFF_LINES = {
     "design": r"design (\S+)",
@@ -124,8 +128,13 @@ def check(figures, violations):
                             f"total {total:.2f} ps)")
 
     # Every clock gate enable and data port bit must be timed with slack
+    free = FALSE_PATH_INPUTS.get(figures["design"], set())
+    freed = [entry for entry in figures["untimed"] if entry[0] == "port_input" and entry[3] in free]
+    figures["untimed"] = [entry for entry in figures["untimed"] if entry not in freed]
     for (kind, kind_check, corner), (timed, worst) in figures["paths"].items():
         expected = counts[PATH_KINDS[kind]]
+        if kind == "port_input":
+            expected -= sum(1 for entry in freed if entry[1:3] == (kind_check, corner))
         if timed != expected:
             problems.append(f"{expected - timed} of {expected} {kind} pins untimed for "
                             f"{kind_check} at {corner}")
