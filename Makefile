@@ -53,15 +53,20 @@ mutants:
 synth:
 	bash syn/run_synth.sh
 
-.PHONY: pnr gls budget assemble
+.PHONY: pnr pnr-units gls budget assemble
 
 # Port budgets of the units from the make synth netlist
 budget:
 	bash syn/run_budget.sh
 
-# Place and route for ASAP7 (YD_TOP=<unit> builds one unit alone)
+# Place and route for ASAP7 (YD_TOP=<unit> builds one unit alone with the
+# budget of make budget)
 pnr:
 	bash syn/run_pnr.sh
+
+# Budget every unit once, then lay out every unit build (YD_PNR_PARALLEL at a time)
+pnr-units:
+	bash syn/run_units.sh
 
 # Time the paths between the routed unit builds (YD_ASSEMBLE_UNITS for a partial run)
 assemble:

@@ -104,14 +104,15 @@ open and `rst_ni` bypasses the reset synchronizer.
 | `make formal` | the seven SymbiYosys proofs and six covers of `dv/formal` in one run |
 | `make mutants` | every mutant of `dv/mutants/table.tsv` against its unit test |
 | `make synth` | the OpenROAD flow's synthesis step for ASAP7, flat and hierarchical, the flop, clock-gate and buffer counts, a timing report at the slow corner, and the standard cells and macros of every unit build; fails on a cell in no build or in two |
-| `make pnr` | the OpenROAD flow for ASAP7 to the final report, then the sign-off report (`syn/report_pnr.py`); `YD_TOP=<unit>` builds one unit alone with its port budget from `make budget` |
+| `make pnr` | the OpenROAD flow for ASAP7 to the final report, then the sign-off report (`syn/report_pnr.py`); `YD_TOP=<unit>` builds one unit alone with its port budget from the folder of `make budget` (`YD_BUDGET_DIR`, `build/budget` by default), and stops if that budget is missing or older than the hierarchical netlist |
+| `make pnr-units` | `make budget` once, then `make pnr` of every unit build, largest first, `YD_PNR_PARALLEL` at a time (4 by default) with two threads each, each in `build/pnr/<unit>` with its log; prints a PASS or FAIL line per unit from its sign-off report and fails if any unit fails |
 | `make assemble` | one OpenSTA run over the routed unit builds at WC and BC that lines up their reference flops and times every path between units; fails on negative slack or a missing unit (`YD_ASSEMBLE_UNITS` picks units for development, which is not a sign-off) |
-| `make budget` | the port budgets of the units from the block's own timing of the hierarchical `make synth` netlist at WC and BC (`YD_UNITS` to pick units) |
+| `make budget` | the port budgets of every unit build from the block's own timing of the hierarchical `make synth` netlist at WC and BC, in one run (`YD_UNITS` to pick units) |
 | `make gls` | the register file model check, then the gate-level stride test on the RTL (Verilator) and on the `make synth` netlist (Icarus Verilog 13) |
 | `make traces` | rebuilds the RISC-V kernel traces (needs `gcc-riscv64-unknown-elf` and `qemu-user`) |
 
 The test command is `make lint elab test coverage formal mutants`, which is
-what `.ci/run` calls. `make synth`, `make budget`, `make pnr`, `make assemble` and `make gls` run outside it.
+what `.ci/run` calls. `make synth`, `make budget`, `make pnr`, `make pnr-units`, `make assemble` and `make gls` run outside it.
 `.ci/run` starts `ib_release:cover` first and on its own, runs `make formal`
 without it, and fails when the cover fails.
 
