@@ -502,9 +502,10 @@ finding O4 asks for.
      - A unit's internal ports take their delays from the block's own
        timing of each net in ``make synth``, at WC for the maximum and BC
        for the minimum. The driving and receiving allowances of a net, the
-       skew between two units and the wire between them add up to at most
-       the cycle (Port budgets of a unit build in the implementation
-       guide). ``make pnr`` of a unit always takes its budget.
+       skew between two units and the wire between them add up to exactly
+       the cycle, and every path through a unit keeps at least its own
+       delay and a reserve (Port budgets of a unit build in the
+       implementation guide). ``make pnr`` of a unit always takes its budget.
      - ``make budget``, which fails on any net that does not fit. The
        unit-by-unit sign-off has not been run with budgets, so the fix is
        not covered by a sign-off.

@@ -22,6 +22,9 @@ synthesized netlist is also simulated at gate level with Icarus Verilog.
    * - ``make pnr``
      - ``syn/run_pnr.sh``. The flow from synthesis to the final report in
        ``build/pnr/<top>``, then ``syn/report_pnr.py`` on its reports.
+   * - ``make pnr-units``
+     - ``syn/run_units.sh``. ``make budget`` once, then ``make pnr`` of every
+       unit build (see Port budgets of a unit build).
    * - ``make assemble``
      - ``syn/run_assemble.sh``. One OpenSTA run over the routed unit builds
        that times every path between units (see Assembled timing check).
@@ -171,10 +174,10 @@ Port budgets of a unit build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Most ports of a unit are nets inside ``yd_pf``. When every unit is laid out
-alone, the two units on such a net must between them leave room for the
-route that joins them and for the offset of their clock trees. The port
-budget gives every side of the net an allowance, and the allowances on one
-net add up to the cycle.
+alone, the units on such a net must between them leave room for the route
+that joins them and for the offset of their clock trees. The port budget
+gives every net between units a boundary time t at its driver, and both
+units on the net are constrained by it.
 
 .. list-table:: Terms of a budget
    :header-rows: 1
@@ -186,63 +189,64 @@ net add up to the cycle.
      - 3,125 ps.
    * - Skew S
      - 50 ps. The offset left between the reference flops of two units once
-       the tree above the units balances their leaf insertion delays.
+       the tree above the units balances their leaf insertion delays. The
+       assembled timing check applies the same figure as its clock
+       uncertainty, once per path and in place of the 50 ps setup
+       uncertainty, so the budget, which charges both, is the stricter.
    * - Wire W
-     - 100 ps. Setup allowance for the route between two units.
-   * - Driving allowance
-     - The time from the clock at the driving unit's reference flop to the
-       data at its output pin.
-   * - Receiving allowance
-     - The time from the data at the receiving unit's input pin to its
-       capture, with the setup time of the capturing flop or macro and the
-       50 ps setup uncertainty of ``syn/constraint.sdc``.
-
-For every net from a unit's output to another unit's input, the driving
-allowance, the receiving allowance, S and W add up to at most T. The 50 ps
-setup uncertainty is jitter, which S does not hold, and it is counted once,
-in the receiving allowance. The unit build of the driving unit applies the
-same uncertainty to its outputs, so its maximum output delay gives the
-50 ps back, and the driving unit can use its whole allowance.
+     - 100 ps. Setup allowance for the route between two units, which the
+       assembled timing check adds to every net arc between units.
+   * - Reserve RHO
+     - 40 ps. Room handed to the receiving unit on every crossing, for its
+       own wires and buffers after layout.
+   * - Boundary time t
+     - The time from the clock to the data at the driving pin of the net,
+       (A + R) / 2, where A and R are the block's arrival and required time
+       at that pin as defined below.
 
 ``make budget`` times the hierarchical netlist of ``make synth``
 (``build/syn/hier``), in which every unit keeps its port pins, in OpenSTA
 with ``syn/constraint.sdc``, an ideal clock and the reset synchronizer as a
-false path, as in ``make synth``. It runs twice, with the WC libraries for
-the maximum figures and with the BC libraries for the minimum figures. The
-own delay of a pin is the block's WC time on its own side, the latest
-arrival for an output, and for an input the cycle less its earliest setup
-required time, which holds the setup time and the uncertainty. The block's
-WC slack through the pin is then the cycle less both sides.
+false path, as in ``make synth``. In the WC run every net arc from a leaf
+driver in one unit to a leaf load in another gets a delay of
+C = S + W + RHO = 190 ps, rising and falling (``set_assigned_delay -net``,
+OpenSTA's form of ``set_annotated_delay``). Wires have no delay before
+placement, so the arc delay is C alone. At every driver of such a net the
+run then reads the latest arrival A and the setup required time R. R holds
+the capture's setup time, the 50 ps setup uncertainty of
+``syn/constraint.sdc`` and the C of every crossing after the driver, so
+every path through the pin is charged S, W and RHO once for each crossing
+that it makes, and not only the worst path.
 
-The spare of a pin is the cycle less the worst path through it, less S and
-W. The spare is split equally between the two units, so each side's
-allowance is its own delay plus half the spare. An equal split leaves every
-unit the same room for its own wires and buffers, which a short side (a
-flop straight at the pin) needs as much as a long one.
+The driving unit must bring its data to the pin by t, and the receiving
+unit sees its input arrive at t + S + W. The driving allowance t, the
+receiving allowance T - t - S - W, S and W therefore add up to exactly T on
+every net. The receiving allowance holds the capture's setup time and the
+setup uncertainty. The driving unit's build applies the same uncertainty
+to its outputs, so its maximum output delay gives the 50 ps back.
 
-A net with loads in several units gives its driving pin the spare of its
-worst load, and every receiving pin the rest of the cycle. Every pair of a
-driving and a receiving pin then adds up to at most T, and the step checks
-every such pair on one net. Logic of ``yd_pf`` itself between two units
-(the engine clock enables and the event sums, for example) is outside both
-units, and the worst path through each pin holds it.
+The rule is consistent along every path through a unit. Along a segment of
+delay d inside a unit, A and R both grow by at least d, and across a
+crossing both grow by C, so t at the next driver, or the required time at
+a capture, is at least t at the start of the crossing plus C + d. A through
+or capture segment therefore gets at least its own synthesized delay plus
+RHO, and a launching segment gets at least its own delay plus half the
+slack at its pin.
 
-Some paths run through a unit without a flop, for example from the
-intake's record through the spatial engine's activity count to the counter
-block. Such a path crosses two boundaries and has three parties, so the
-budget charges S and W once for each boundary on the worst path through a
-pin and gives each party an equal share of the spare. The pin's own delay
-in the table then holds the S and W of the boundaries on its own side. A
-flop or port of ``yd_pf`` at the start or end of the path counts as a
-party, and logic of ``yd_pf`` between two units does not.
+A net with loads in several units has one t, at its driver, so every
+receiving pin on the net has the same input delay. Logic of ``yd_pf``
+itself, if any, counts as an owner of its own, so its arcs to and from the
+units are charged as crossings. The netlist of the figures below holds
+none.
 
-The minimum delays come from the BC run. The driving unit promises no
-earlier arrival at its pin than the block's BC timing gives there, so its
-minimum output delay is that earliest arrival, negated, plus the 10 ps hold
-uncertainty, which its own build applies again. The receiving unit takes
-the same earliest arrival less S as its minimum input delay, so it holds
-the data for its own hold time, the hold uncertainty and the skew. The
-skew is therefore counted once, on the receiving side.
+The minimum delays come from the BC run, which charges no crossing. The
+driving unit promises no earlier arrival at its pin than the block's BC
+timing gives there, so its minimum output delay is that earliest arrival,
+negated, plus the 10 ps hold uncertainty, which its own build applies again.
+The receiving unit takes the same earliest arrival less S as its minimum
+input delay, so it holds the data for its own hold time, the hold
+uncertainty and the skew. The skew is therefore counted once, on the
+receiving side.
 
 .. list-table:: Delays of a budgeted port bit
    :header-rows: 1
@@ -252,19 +256,23 @@ skew is therefore counted once, on the receiving side.
      - Input bit
      - Output bit
    * - Maximum
-     - T less the receiving allowance
-     - T less the driving allowance less the 50 ps setup uncertainty
+     - t + S + W
+     - T - 50 ps setup uncertainty - t
    * - Minimum
      - BC earliest arrival less S
      - BC earliest arrival, negated, plus the 10 ps hold uncertainty
 
 OpenSTA keeps no timing node on a hierarchical pin, so the script reads the
-leaf pins of the same net, the driver for the arrival and the loads on the
-receiving side for the required time. Wires have no delay before placement,
-so those carry the port's own times. Each figure is the worst over the
-rising and falling edges, which can cost a few ps where the latest arrival
-and the earliest required time are on different edges. The parties of a pin
-are read from the worst setup path through it (``find_timing_paths``).
+leaf pins of the same net, the driver for A and R and the loads inside the
+receiving unit for the margin of an input bit. Each figure is the worst over
+the rising and falling edges, which can cost a few ps where the latest
+arrival and the earliest required time are on different edges.
+
+When some driver has negative slack with RHO at 40 ps, the run prints the
+tightest drivers, lowers RHO in steps of 10 ps to the largest value that
+leaves no negative slack, and uses that value for every crossing. The value
+is written at the head of every unit's file. On the netlist of this tree
+RHO stays at 40 ps.
 
 A bit in one of the classes below keeps the delays of
 ``syn/constraint.sdc`` and is listed as a comment in the unit's file.
@@ -287,17 +295,19 @@ A bit in one of the classes below keeps the delays of
      - ``rst_ni`` of a unit or ``rst_no`` of the synchronizer, untimed
        because the reset tree is a false path before placement.
 
-The step fails, names the bits and writes no file when a pin's own delays
-with S and W exceed the cycle, when a pair on one net adds up to more than
-the cycle, when a unit port bit fits none of the classes above (untimed, or
-a net with several drivers), when the two corners classify a bit
-differently, and when a unit asked for has no instance, or several, in the
-netlist.
+The step fails, names the bits and writes no file when a bit has R < A,
+which means the block cannot take S + W + RHO on some path through it, even
+at RHO = 0. It also fails when a unit port bit fits none of the classes
+above (untimed, or a net with several drivers), when an output is driven
+from outside its unit or an input from inside it, when the two corners
+classify a bit differently, and when a unit asked for has no instance, or
+several, in the netlist.
 
-You write every unit's budget with ``make budget`` after ``make synth``.
-``YD_UNITS`` picks units (every unit build by default), ``YD_BUDGET_DIR``
-moves the output from ``build/budget``, and ``YD_SYN_WORK`` names another
-synthesis folder. Each unit gets two files.
+You write the budgets of every unit build with one ``make budget`` after
+``make synth``. ``YD_UNITS`` picks units (every unit of
+``syn/unit_builds.txt`` by default), ``YD_BUDGET_DIR`` moves the output
+from ``build/budget``, and ``YD_SYN_WORK`` names another synthesis folder.
+The two OpenSTA runs take under a minute.
 
 .. list-table:: Files of ``make budget``
    :header-rows: 1
@@ -310,29 +320,36 @@ synthesis folder. Each unit gets two files.
        ``-clock clk -reference_pin $reference_pin``.
    * - ``<unit>.nets``
      - One line per port bit: the pins at the other end of its net (unit
-       port pins, or ``top:`` cells of ``yd_pf``), the parties on the own
-       and far side, the WC own and far delays, the spare, the unit's
-       allowance and the far side's, the BC earliest arrival, and the BC
-       hold spare (the block's hold slack less S, which the receiving unit
-       must make up with delay when it is negative).
+       port pins, or ``top:`` cells of ``yd_pf``), A and R at the driver
+       (WC), t, the unit's allowance and its margin over the unit's own
+       delay, the BC earliest arrival, and the BC hold spare (the block's
+       hold slack less S, which the receiving unit must make up with delay
+       when it is negative).
    * - ``pairs.nets``
-     - Every pair of a driving and a receiving unit pin on one net, with
-       both own delays and allowances, their sum with S and W, and the BC
-       earliest arrival.
+     - Every pair of a driving and a receiving unit pin on one net, with t,
+       both allowances, their sum with S and W, and the BC earliest
+       arrival.
+   * - ``netlist.txt``
+     - The netlist that the budgets were taken from.
 
-``make pnr`` of a unit always writes the unit's budget into
-``budget/<unit>.sdc`` of its work folder first and stops when it cannot. It
-passes the file in ``YD_PORT_BUDGET``, which ``syn/constraint.sdc`` sources
-after its own port delays in a unit build only. The budget step times the
-whole block, which takes about 10 minutes.
+``make pnr`` of a unit takes ``<unit>.sdc`` from ``YD_BUDGET_DIR``
+(``build/budget`` by default) and stops when the file is missing, is older
+than the hierarchical netlist, or was written from another netlist. It
+copies the file into its work folder as ``port_budget.sdc`` and passes it
+in ``YD_PORT_BUDGET``, which ``syn/constraint.sdc`` sources after its own
+port delays in a unit build only. ``make pnr-units`` (``syn/run_units.sh``)
+runs ``make budget`` once and then ``make pnr`` of every unit build, largest
+first by the standard cells that ``syn/unit_builds.py`` counts,
+``YD_PNR_PARALLEL`` at a time (4 by default) with ``NUM_CORES=2`` each. Each
+unit runs in ``build/pnr/<unit>`` with its log ``pnr.log`` there. The target
+prints one PASS or FAIL line per unit from its sign-off report, and fails
+when any unit fails.
 
 The figures below come from ``make budget`` on the hierarchical netlist of
-``make synth`` of this tree, for which OpenSTA gives a worst setup slack of
-+661.4 ps and a worst hold slack of -55.0 ps (at register file read enables
-of the allocation table) at WC with the clock ideal. That netlist flattens
-``yd_flush_ctrl``, ``yd_sample_table`` and ``yd_reset_sync`` into the top,
-so the run named the other 12 units in ``YD_UNITS``. The cells of the three
-flattened units counted as logic of the top.
+``make synth`` of this tree, which keeps all 15 unit builds. With the clock
+ideal, OpenSTA gives a worst setup slack of +697.2 ps and a worst hold slack
+of -55.0 ps at WC before the crossings are charged, and +127.2 ps of setup
+slack after.
 
 .. list-table:: Budget of the hierarchical netlist of this tree
    :header-rows: 1
@@ -340,53 +357,71 @@ flattened units counted as logic of the top.
 
    * - Figure
      - Value
-   * - Budgeted port bits (all unit instances, sample table submodules
-       included)
-     - 4,706
+   * - Net arcs between units charged with C
+     - 8,849, from 1,635 drivers
+   * - RHO used
+     - 40 ps
+   * - Budgeted port bits
+     - 3,663
    * - Pairs of a driving and a receiving unit pin on one net
-     - 2,974, of which 1,645 add up to exactly 3,125 ps and none to more
-   * - Bits whose worst path crosses two or more boundaries
-     - 2,784
-   * - Smallest spare
-     - +82.3 ps, on the loop from ``pf_ready_i`` through the queue's
-       ``drop_armed_o`` and ``invalidate_valid_o``, the sandbox and its
-       ``survivor_valid_o`` back into the queue (four parties)
-   * - Next smallest spare
-     - +235.8 ps, from the queue's ``evt_queue_drop_o[2]`` to the counter
-       block's ``events_i[19]``
+     - 2,045, every one adding up to exactly 3,125.0 ps
+   * - Tightest bits (R - A at the driver)
+     - +127.1 ps on the loop from the queue's ``drop_armed_o`` through the
+       sandbox to its ``survivor_valid_o`` and back into the queue's
+       ``push_valid_i``, and +127.2 ps on the queue's
+       ``invalidate_valid_o`` into the sandbox. The next is +339.0 ps,
+       from the queue's ``evt_queue_drop_o[3]`` to the register block's
+       ``strobes_i[28]``.
+   * - Smallest driving allowance over own delay
+     - 63.5 ps, at the queue's ``drop_armed_o`` (allowance 1,393.2 ps)
+   * - Smallest receiving allowance over own delay
+     - 103.5 ps, at the queue's ``push_valid_i`` (allowance 1,051.0 ps)
+   * - Maximum input delays
+     - 819.0 to 2,706.5 ps (minimum -27.9 to +134.7 ps)
+   * - Maximum output delays
+     - 518.5 to 2,406.0 ps (minimum -174.7 to -12.1 ps)
    * - Input bits whose BC hold slack in the block is less than S
-     - 808. Each receiving unit must add that delay in its own build.
-   * - Time of the two OpenSTA runs
-     - About 10 minutes, nearly all in the worst path search at WC
+     - 819. Each receiving unit must add that delay in its own build.
 
-On bit 0 of the intake's record into the allocation table the intake's own
-delay is 99.3 ps and the table's 69.3 ps (19.3 ps to its capture and 50 ps
-of uncertainty). The 2,806.4 ps spare gives the intake 1,502.5 ps and the
-table 1,472.5 ps, which with S and W make exactly 3,125.0 ps. The intake's
-minimum output delay is -33.7 ps, promising its BC earliest arrival of
-43.7 ps, and the table's minimum input delay is -6.3 ps.
+The own delay of a receiving pin is here the cycle less the earliest
+required time at its loads inside the unit, which already holds the C of
+any later crossing.
 
-Two units were then run with their budgets, with two threads each.
+One unit was laid out with this budget, ``YD_TOP=yd_epoch_eval
+YD_PNR_TARGET=cts NUM_CORES=2 make pnr``, to clock tree synthesis. Its
+reference pin is ``busy_q$_DFF_PN0_/CLK``, and ``4_cts.sdc`` carries the
+budget. Clock tree synthesis found no setup violation and inserted 126
+hold buffers, after which hold met the 20 ps margin (+20.06 ps at WC).
 
-.. list-table:: Unit runs with the budget of this tree
+.. list-table:: Path from ``kill_i[16]`` to ``result_next_valid_o`` in ``yd_epoch_eval``
    :header-rows: 1
-   :widths: 36 64
+   :widths: 40 30 30
 
-   * - Run
-     - Result
-   * - ``YD_TOP=yd_epoch_eval YD_PNR_TARGET=cts make pnr``
-     - Reference pin ``busy_q$_DFF_PN0_/CLK`` on ``clk_i``. 137 budgeted
-       bits, input delays 1,118.9 to 2,567.0 ps (minimum -8.8 to +40.8 ps),
-       output delays 414.8 to 2,073.9 ps (minimum -70.4 to -33.6 ps). Every
-       constraint file to ``4_cts.sdc`` carries the budget. Clock tree
-       synthesis finished with 120 hold buffers, and hold met at WC
-       (+10.5 ps against the 20 ps margin). Setup missed by 50.5 ps on the
-       path from ``kill_i[16]`` through the unit to ``result_next_valid_o``
-       (see Known issues). Flow time 121 s after the budget step.
-   * - ``YD_TOP=yd_stride_engine YD_PNR_TARGET=floorplan make pnr``
-     - Reference pin ``bypass_valid_q$_DFF_PN0_/CLK``, a flop on
-       ``engine_clk``, the output of ``u_engine_gate.u_icg``. The unit has
-       no flop on ``clk_i``. 196 budgeted bits. Flow time 68 s.
+   * - Figure
+     - Earlier split rule
+     - Boundary times
+   * - Input delay of ``kill_i[16]``
+     - 2,567.0 ps
+     - 2,016.0 ps
+   * - Driving allowance of ``result_next_valid_o``
+     - 2,660.2 ps
+     - 2,207.8 ps
+   * - Time left inside the unit
+     - 93.2 ps
+     - 191.8 ps
+   * - Path through the unit after clock tree synthesis
+     - 143.7 ps
+     - 183.3 ps, of which 29.0 ps is a hold buffer
+   * - Setup slack at WC after clock tree synthesis
+     - -50.5 ps
+     - +8.50 ps, the worst of the unit
+
+In the block the same path takes at most 133.0 ps inside the unit (the
+arrival at the driver of ``result_next_valid_o`` less that of ``kill_i[16]``
+and less C). The unit build adds an input and an output buffer and the hold buffer that keeps the
+output from arriving before its promised BC earliest arrival, so it used
+about 50 ps more than its synthesized delay, and 8.5 ps of the room is left
+before routing.
 
 Structural checks
 -----------------

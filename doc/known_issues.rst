@@ -229,34 +229,23 @@ Implementation
   ``ICGx1`` cell, whose own arcs time its enable in every step.
 - The port budgets are written by ``make budget`` and taken by every
   ``make pnr`` of a unit, but the unit-by-unit sign-off has not been run
-  with them. Only ``yd_epoch_eval`` (to clock tree synthesis) and
-  ``yd_stride_engine`` (to the floorplan) were run with a budget of the
-  current rule.
-- The budget of a path through a unit without a flop is not consistent.
-  In ``yd_epoch_eval`` the path from ``kill_i[16]`` to
-  ``result_next_valid_o`` is given 93.2 ps inside the unit (an input delay
-  of 2,567.0 ps against an output allowance of 2,660.2 ps) and takes
-  143.7 ps after clock tree synthesis, so the run missed setup by 50.5 ps.
-  Each pin's share comes from the worst path through that pin, and the two
-  pins of such a path have different worst paths. A budget that assigns
-  the arrival and required times along every path through a unit, and a
-  check of the time left inside the middle unit, are still needed.
-- The hierarchical run of ``make synth`` on this tree flattens
-  ``yd_flush_ctrl``, ``yd_sample_table`` and ``yd_reset_sync`` into the
-  top, so ``make budget`` of every unit, and ``make pnr`` of those three,
-  stop with no instance found until synthesis keeps them.
-- The budget charges S and W for the boundaries of the worst setup path
-  through each pin only. A path through the same pin that crosses more
-  boundaries with more slack can be charged too little.
-- A receiving pin whose worst path differs from its driver's is cut back to
-  the rest of the cycle after the driver's allowance, so 1,329 of the 2,974
-  pairs leave part of the cycle unused, up to 412 ps.
-- 808 input bits have a BC hold slack in the block below S, and their units
+  with them. Only ``yd_epoch_eval`` was laid out with the current rule, to
+  clock tree synthesis, where it met setup by 8.50 ps and hold.
+- The reserve of 40 ps per crossing can be too small for a unit built
+  alone. In ``yd_epoch_eval`` the path from ``kill_i[16]`` to
+  ``result_next_valid_o`` took about 50 ps more after clock tree synthesis
+  than in the block (an input and an output buffer, and a hold buffer that
+  keeps the output from arriving before its promised BC earliest arrival),
+  and only 8.5 ps of its room was left before routing. The tightest nets
+  of the block, on the loop between the queue and the sandbox, have 127 ps
+  of slack with the crossings charged, so the reserve could be raised
+  there, but the rule uses one reserve for every crossing.
+- 819 input bits have a BC hold slack in the block below S, and their units
   must add delay in their own builds. Hold repair at the flow's buffer limit
   has stopped unit builds before.
-- ``yd_reset_sync`` built alone sets a false path from ``rst_ni`` as
-  ``yd_pf`` does, but the sign-off report counts ``rst_ni`` as a data port
-  bit in every build but ``yd_pf`` and will fail it as untimed.
+- The sign-off report now lets ``yd_reset_sync`` built alone leave its
+  false-pathed ``rst_ni`` untimed. That change was checked on constructed
+  report figures only, because the unit has not been laid out alone.
 - 197 cells of glue logic (the feedback and congestion input registers
   among them) still sit directly in ``yd_pf`` and belong to no unit build,
   so the coverage check of ``make synth`` and ``make assemble`` fails on

@@ -153,7 +153,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | worst setup slack at 320 MHz, WC corner, after synthesis | not negative | +641.4 ps (an input to register path from `md_req_ready_i`), +1,128.7 ps register to register, before placement; no path from an input port to an output port | `make synth`, `make elab` |
 | place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | open: with the reference-pin port model two runs passed clock tree synthesis and global routing with no setup violation and hold repaired (second run: 1,853 and 1,502 hold buffers, worst hold +17.0 ps and worst setup +304.8 ps at WC after global routing, no overflow); the second run left 23,769 violations after its first detailed routing iteration and was stopped before it finished, so the sign-off report was not run | `make pnr` |
 | clock tree skew of the whole block | about 100 ps at WC | 207.07 ps at WC (158.00 ps at BC), best of eleven clock tree passes | `YD_PNR_TARGET=cts make pnr` with timing repair skipped |
-| place and route of single units | as above, every unit | 3 of 14 units pass (`yd_flush_ctrl`, `yd_throttle`, `yd_epoch_eval`); `yd_regs` and `yd_intake` route cleanly but miss hold at BC by 1.03 and 5.06 ps on outputs; `yd_cand_merge` stopped in clock tree synthesis at the hold buffer limit; `yd_stride_engine` was stopped in detailed routing; seven units were not run; none of these runs had a port budget, and `yd_epoch_eval` with its budget at an assumed 200 ps skew stopped in clock tree synthesis at the hold buffer limit (see `doc/implementation.rst`) | `YD_TOP=<unit> make pnr` |
+| place and route of single units | as above, every unit | 3 of 14 units pass (`yd_flush_ctrl`, `yd_throttle`, `yd_epoch_eval`); `yd_regs` and `yd_intake` route cleanly but miss hold at BC by 1.03 and 5.06 ps on outputs; `yd_cand_merge` stopped in clock tree synthesis at the hold buffer limit; `yd_stride_engine` was stopped in detailed routing; seven units were not run; none of these runs had a port budget; with the current budget `yd_epoch_eval` was run to clock tree synthesis only, where it met setup (+8.50 ps at WC) and hold (see the implementation guide) | `YD_TOP=<unit> make pnr` |
 | layout memory of the whole block | within the machine's 24 GB | 2.4 GB through global routing; 22.9 GB in detailed routing with six threads, run with a swap area | `make pnr` |
 | gate-level simulation | control outputs known after reset, one top-level test passes | control outputs X before reset and known from the first cycle after it, `gls_stride_aggressive` passes on the netlist of `make synth` (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked) | `make gls` |
 | table activity, allocated against bypass, mixed trace set | at least 35% lower | 55.2% lower (5,575.4 against 12,438.2 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
