@@ -5,9 +5,7 @@ This list holds every failing test, missed target, unbuilt feature and known
 weakness of the release candidate. Each line gives the reason. A failing test named here
 is also listed in ``dv/known_failures.txt``, so it is reported as ``KNOWN``
 and does not fail ``make test``. No entry is a data corruption, a candidate
-lost outside a counted drop, or a hang, except ``top_md_rsp_same_cycle``,
-whose metadata corruption needs an L2 that answers a request with a latency
-of zero.
+lost outside a counted drop, or a hang.
 
 Failing tests
 -------------
@@ -29,32 +27,6 @@ Failing tests
        count error.
        ``top_sample_lane_ahead`` reaches both reports in the same cycle with
        lines issued ahead, and passes.
-   * - ``top_engine_disable_gate``
-     - The test follows the rule that a disabled engine's gate stays closed
-       once its work and any flush have drained. On this tree the gate
-       enable of a disabled stream, stride or spatial engine still goes high
-       with every registered record, because the record term of the engine
-       enable does not depend on ``CTRL.ENGINE_EN`` (see Design below). In
-       seed 1 the enable was high in 2,002, 2,001 and 1,999 of the 3,023
-       watched cycles of the three engines, with ``busy_o`` low, no routed
-       training and no flush, while their table activity and ``ACTIVITY``
-       counters stayed still. The temporal rounds, with and without reads
-       in flight across an ASID flush, met the rule, and the scoreboard,
-       the temporal checker and the metadata responder found no error.
-   * - ``top_md_rsp_same_cycle``
-     - The test follows the rule that a metadata response transferred in
-       the same cycle as a request with its tag is an unexpected tag,
-       because no access with that tag is outstanding at the start of the
-       cycle. On this tree the block judges the tag in the next cycle, so it
-       takes the response as the request's answer. In seed 1 the first such
-       response (a read, tag 5, cycle 2606) gave no tag error, and
-       ``MD_TAG_ERROR`` read 0 where 1 was expected. The block then made a
-       new request with tag 5 while the responder still held the first one
-       outstanding, the request's own response counted as the tag error,
-       and the changed line taken as the read's data was later written back
-       with successors never trained. The twelve responses gave 19 failures
-       of the rule, and the temporal checker (85) and the responder (72)
-       reported errors from the cycle after the first one on.
 
 Missed targets
 --------------
@@ -315,15 +287,13 @@ Verification
   out of IA, which the specification allows. The test checks the training
   of every demand, the order of each PC's lines and the counted generation
   drops, but not that both PCs stay aggressive.
-- The metadata responder holds request ready low in the cycle in which it
-  injects a response with an unexpected tag, so that no request taken in
-  that cycle shares its tag. Only ``top_md_rsp_same_cycle`` drives a
-  response in the transfer cycle of the request with its tag (a latency of
-  zero, which the L2 must not use). The block judges a response's tag in
-  the cycle after its transfer, so it takes such a response as the
-  request's answer, and the test fails on this tree (see Failing tests).
-  The interface specification does not yet give the outcome of such a
-  response.
+- A metadata response in the transfer cycle of the request with its tag (a
+  latency of zero, which the L2 must not use) is judged against the
+  accesses outstanding at the start of that cycle and dropped as an
+  unexpected tag (interface specification, Metadata port). The
+  ``temporal_engine`` unit test and ``top_md_rsp_same_cycle`` drive it. The
+  metadata responder of the other top-level tests holds request ready low in
+  the cycle of an injected response, so they never meet the case.
 - The spatial engine's entry, recency and waiting-job gate enables pass
   through the drop decision after the pattern read, about a dozen gates
   after its flops. They come from flops, but are deeper than the few gates
