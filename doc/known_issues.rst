@@ -208,10 +208,11 @@ Implementation
   ``result_next_valid_o`` took about 50 ps more after clock tree synthesis
   than in the block (an input and an output buffer, and a hold buffer that
   keeps the output from arriving before its promised BC earliest arrival),
-  and only 8.5 ps of its room was left before routing. The tightest nets
-  of the block, on the loop between the queue and the sandbox, have 127 ps
-  of slack with the crossings charged, so the reserve could be raised
-  there, but the rule uses one reserve for every crossing.
+  and only 8.5 ps of its room was left before routing. The block would
+  take a reserve of up to 80 ps on every crossing, which a WC run of the
+  budget's timing step started at 120 ps found, as the tightest path (the
+  loop between the queue and the sandbox) makes three crossings. The reserve
+  has not been raised, and no unit was laid out with a larger one.
 - 819 input bits have a BC hold slack in the block below S, and their units
   must add delay in their own builds. Hold repair at the flow's buffer limit
   has stopped unit builds before.
