@@ -22,6 +22,9 @@ synthesized netlist is also simulated at gate level with Icarus Verilog.
    * - ``make pnr``
      - ``syn/run_pnr.sh``. The flow from synthesis to the final report in
        ``build/pnr/<top>``, then ``syn/report_pnr.py`` on its reports.
+   * - ``make pnr-units``
+     - ``syn/run_units.sh``. ``make budget`` once, then ``make pnr`` of every
+       unit build (see Port budgets of a unit build).
    * - ``make assemble``
      - ``syn/run_assemble.sh``. One OpenSTA run over the routed unit builds
        that times every path between units (see Assembled timing check).
@@ -117,9 +120,15 @@ later step.
        ``u_intake.demand_o[0]``), so the SDC finds one by its ``D`` pin on
        ``obs_i``.
    * - Reference sink of a unit built alone
-     - ``CLK`` of a flop on ``clk_i``, else of a clock gate on ``clk_i``
+     - ``CLK`` of the first flop, by full instance name, whose ``CLK`` is
+       on ``clk_i``. In a unit without one, ``CLK`` of the first flop by
+       name behind the engine gate (an ``ICG`` cell named after
+       ``u_engine_gate`` with its ``CLK`` on ``clk_i``).
      - The record register is not part of a unit build, and the stride,
-       stream and spatial engines gate every flop.
+       stream and spatial engines clock every flop from a gate. The sink is
+       always a flop, never a gate pin, so its insertion delay is that of a
+       leaf of the tree. The SDC prints the pin it takes and stops with an
+       error when it finds none.
    * - Maximum input and output delay
      - 1,000 ps
      - A third of the cycle outside the block on every data port.
@@ -130,12 +139,12 @@ later step.
    * - Minimum output delay
      - -40 ps
      - 3 ps of wire, less a 13 ps hold and the same 30 ps of skew.
-   * - False path from ``rst_ni`` (``yd_pf`` only)
+   * - False path from ``rst_ni`` (``yd_pf`` and ``yd_reset_sync``)
      -
      - It asserts asynchronously, and its release is retimed by the reset
        synchronizer. The synchronizer's output is timed to every flop by the
-       recovery and removal checks. In a unit built alone, ``rst_ni`` is the
-       synchronizer's output and is timed as a data input.
+       recovery and removal checks. In any other unit built alone,
+       ``rst_ni`` is the synchronizer's output and is timed as a data input.
    * - False path from ``test_en_i``
      -
      - The scan enable is held low in functional operation.
@@ -164,48 +173,109 @@ pins only. It sets a false path from the reset synchronizer's flops in
 Port budgets of a unit build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Most ports of a unit are nets inside ``yd_pf``. A unit built alone with
-1,000 ps outside it on each side can pass while the block misses, because
-a path through three units of one stage may then use 5,225 ps of the
-3,125 ps cycle (finding D2 in ``doc/design_review.rst``). The port budget
-gives every internal port the block's own timing of its net instead, so
-the two sides of a net add up to the cycle less the block's slack on that
-net.
+Most ports of a unit are nets inside ``yd_pf``. When every unit is laid out
+alone, the units on such a net must between them leave room for the route
+that joins them and for the offset of their clock trees. The port budget
+gives every net between units a boundary time t at its driver, and both
+units on the net are constrained by it.
 
-``syn/port_budget.tcl`` reads the hierarchical netlist of ``make synth``
-(``build/syn/hier``), in which every unit instance keeps its port pins,
-with the WC libraries and ``syn/constraint.sdc`` in OpenSTA. The clock is
-ideal and the reset synchronizer is a false path, as in ``make synth``. For
-every data port bit of a unit it writes one maximum and one minimum delay
-into ``<unit>.sdc``, with ``-clock clk -reference_pin $reference_pin`` as
-in ``syn/constraint.sdc``.
-
-.. list-table:: Delays of an internal port bit
+.. list-table:: Terms of a budget
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 22 78
+
+   * - Term
+     - Meaning
+   * - Cycle T
+     - 3,125 ps.
+   * - Skew S
+     - 50 ps. The offset left between the reference flops of two units once
+       the tree above the units balances their leaf insertion delays. The
+       assembled timing check applies the same figure as its clock
+       uncertainty, once per path and in place of the 50 ps setup
+       uncertainty, so the budget, which charges both, is the stricter.
+   * - Wire W
+     - 100 ps. Setup allowance for the route between two units, which the
+       assembled timing check adds to every net arc between units.
+   * - Reserve RHO
+     - 40 ps. Room handed to the receiving unit on every crossing, for its
+       own wires and buffers after layout.
+   * - Boundary time t
+     - The time from the clock to the data at the driving pin of the net,
+       (A + R) / 2, where A and R are the block's arrival and required time
+       at that pin as defined below.
+
+``make budget`` times the hierarchical netlist of ``make synth``
+(``build/syn/hier``), in which every unit keeps its port pins, in OpenSTA
+with ``syn/constraint.sdc``, an ideal clock and the reset synchronizer as a
+false path, as in ``make synth``. In the WC run every net arc from a leaf
+driver in one unit to a leaf load in another gets a delay of
+C = S + W + RHO = 190 ps, rising and falling (``set_assigned_delay -net``,
+OpenSTA's form of ``set_annotated_delay``). Wires have no delay before
+placement, so the arc delay is C alone. At every driver of such a net the
+run then reads the latest arrival A and the setup required time R. R holds
+the capture's setup time, the 50 ps setup uncertainty of
+``syn/constraint.sdc`` and the C of every crossing after the driver, so
+every path through the pin is charged S, W and RHO once for each crossing
+that it makes, and not only the worst path.
+
+The driving unit must bring its data to the pin by t, and the receiving
+unit sees its input arrive at t + S + W. The driving allowance t, the
+receiving allowance T - t - S - W, S and W therefore add up to exactly T on
+every net. The receiving allowance holds the capture's setup time and the
+setup uncertainty. The driving unit's build applies the same uncertainty
+to its outputs, so its maximum output delay gives the 50 ps back.
+
+The rule is consistent along every path through a unit. Along a segment of
+delay d inside a unit, A and R both grow by at least d, and across a
+crossing both grow by C, so t at the next driver, or the required time at
+a capture, is at least t at the start of the crossing plus C + d. A through
+or capture segment therefore gets at least its own synthesized delay plus
+RHO, and a launching segment gets at least its own delay plus half the
+slack at its pin.
+
+A net with loads in several units has one t, at its driver, so every
+receiving pin on the net has the same input delay. Logic of ``yd_pf``
+itself, if any, counts as an owner of its own, so its arcs to and from the
+units are charged as crossings. The netlist of the figures below holds
+none.
+
+The minimum delays come from the BC run, which charges no crossing. The
+driving unit promises no earlier arrival at its pin than the block's BC
+timing gives there, so its minimum output delay is that earliest arrival,
+negated, plus the 10 ps hold uncertainty, which its own build applies again.
+The receiving unit takes the same earliest arrival less S as its minimum
+input delay, so it holds the data for its own hold time, the hold
+uncertainty and the skew. The skew is therefore counted once, on the
+receiving side.
+
+.. list-table:: Delays of a budgeted port bit
+   :header-rows: 1
+   :widths: 16 42 42
 
    * - Delay
      - Input bit
      - Output bit
    * - Maximum
-     - Latest arrival at the pin
-     - Cycle less the earliest setup required time at the pin
+     - t + S + W
+     - T - 50 ps setup uncertainty - t
    * - Minimum
-     - Earliest arrival at the pin, less the tree skew
-     - Latest hold required time at the pin, negated, less the tree skew
+     - BC earliest arrival less S
+     - BC earliest arrival, negated, plus the 10 ps hold uncertainty
 
-OpenSTA keeps no timing node on a hierarchical pin, and its arrival there
-reads -INF. The script therefore reads the leaf pins of the same net, the
-loads inside the unit for an input and the loads outside it for an output,
-which carry the port's own times because wires have no delay before
-placement. OpenSTA gives a pin its arrival and slack per edge but no
-required time, so the script takes the arrival plus the setup slack, or
-the arrival less the hold slack, which is the figure that
-``report_required`` prints. Each delay is the worst over both edges and
-over all loads.
+OpenSTA keeps no timing node on a hierarchical pin, so the script reads the
+leaf pins of the same net, the driver for A and R and the loads inside the
+receiving unit for the margin of an input bit. Each figure is the worst over
+the rising and falling edges, which can cost a few ps where the latest
+arrival and the earliest required time are on different edges.
 
-A bit in one of the classes below is written to the file as a comment,
-counted, and keeps the delays of ``syn/constraint.sdc``.
+When some driver has negative slack with RHO at 40 ps, the run prints the
+tightest drivers, lowers RHO in steps of 10 ps to the largest value that
+leaves no negative slack, and uses that value for every crossing. The value
+is written at the head of every unit's file. On the netlist of this tree
+RHO stays at 40 ps.
+
+A bit in one of the classes below keeps the delays of
+``syn/constraint.sdc`` and is listed as a comment in the unit's file.
 
 .. list-table:: Port bits without a budget
    :header-rows: 1
@@ -214,164 +284,144 @@ counted, and keeps the delays of ``syn/constraint.sdc``.
    * - Class
      - Bit
    * - ``block_port``
-     - Its net is also a port of ``yd_pf``, so it keeps 1,000 ps and the
-       minimum delays of +5 ps and -40 ps.
+     - Its net is also a port of ``yd_pf``, so it keeps the 1,000 ps model.
    * - ``constant``
      - Its net has no driver, or OpenSTA's constant propagation finds a
-       constant on the driver (a tie cell behind a buffer, for example).
+       constant on the driver.
    * - ``unloaded``
      - An input without a load inside the unit, or an output without a load
        outside it.
-   * - ``untimed``
-     - No arrival or required time. In the netlist below that is
-       ``rst_ni`` of every unit and nothing else, because the reset tree is
-       a false path before placement.
+   * - ``reset``
+     - ``rst_ni`` of a unit or ``rst_no`` of the synchronizer, untimed
+       because the reset tree is a false path before placement.
 
-You write budgets with ``make budget`` after ``make synth``, giving the
-measured skew of the block's tree in ps. ``YD_UNITS`` picks units (every
-unit instance by default), ``YD_BUDGET_DIR`` moves the output from
-``build/budget``, and ``YD_SYN_WORK`` names another synthesis folder::
+The step fails, names the bits and writes no file when a bit has R < A,
+which means the block cannot take S + W + RHO on some path through it, even
+at RHO = 0. It also fails when a unit port bit fits none of the classes
+above (untimed, or a net with several drivers), when an output is driven
+from outside its unit or an input from inside it, when the two corners
+classify a bit differently, and when a unit asked for has no instance, or
+several, in the netlist.
 
-    YD_TREE_SKEW=200 YD_UNITS="yd_intake yd_alloc_table" make budget
+You write the budgets of every unit build with one ``make budget`` after
+``make synth``. ``YD_UNITS`` picks units (every unit of
+``syn/unit_builds.txt`` by default), ``YD_BUDGET_DIR`` moves the output
+from ``build/budget``, and ``YD_SYN_WORK`` names another synthesis folder.
+The two OpenSTA runs take under a minute.
 
-``make pnr`` of a unit with ``YD_TREE_SKEW`` set writes the unit's budget
-into ``budget/<unit>.sdc`` of its work folder, and stops when the netlist
-of ``make synth`` is missing. It passes the file in ``YD_PORT_BUDGET``,
-which ``syn/constraint.sdc`` sources after its own port delays in a unit
-build only, and records the skew and the file in ``yd_run.txt``. Without
-``YD_TREE_SKEW`` every port of the unit keeps 1,000 ps, and the log says
-so.
-
-The figures below come from ``make budget`` and ``make pnr`` with
-``YD_TREE_SKEW=200`` on the hierarchical netlist of ``make synth`` of this
-tree, for which the script reports a worst setup slack of +661.0 ps and a
-worst hold slack of -55.0 ps (at register file read enables of the
-allocation table) at WC with the clock ideal. The skew of
-200 ps is an assumed value, because no tree of the current block has been
-measured.
-
-.. list-table:: Port bits of three units (``make budget``, and the budget step of ``make pnr`` for ``yd_epoch_eval``)
+.. list-table:: Files of ``make budget``
    :header-rows: 1
-   :widths: 24 19 19 19 19
+   :widths: 26 74
 
-   * - Unit
-     - Budgeted
-     - ``block_port``
-     - ``unloaded``
-     - ``untimed``
-   * - ``yd_intake``
-     - 120 (3 in, 117 out)
-     - 119
-     - 94
-     - 1
-   * - ``yd_alloc_table``
-     - 804 (194 in, 610 out)
-     - 1
-     - 120
-     - 1
-   * - ``yd_epoch_eval``
-     - 137 (106 in, 31 out)
-     - 0
-     - 73
-     - 1
+   * - File
+     - Contents
+   * - ``<unit>.sdc``
+     - One maximum and one minimum delay for every budgeted port bit, with
+       ``-clock clk -reference_pin $reference_pin``.
+   * - ``<unit>.nets``
+     - One line per port bit: the pins at the other end of its net (unit
+       port pins, or ``top:`` cells of ``yd_pf``), A and R at the driver
+       (WC), t, the unit's allowance and its margin over the unit's own
+       delay, the BC earliest arrival, and the BC hold spare (the block's
+       hold slack less S, which the receiving unit must make up with delay
+       when it is negative).
+   * - ``pairs.nets``
+     - Every pair of a driving and a receiving unit pin on one net, with t,
+       both allowances, their sum with S and W, and the BC earliest
+       arrival.
+   * - ``netlist.txt``
+     - The netlist that the budgets were taken from.
 
-None of the three has a constant bit. The intake's record outputs
-(``demand_o``) reach the allocation table's ``demand_i`` on 113 bits. The
-table below gives four of them, with the block's worst setup slack through
-the net from ``report_checks -through`` at the intake's pin, which was run
-by hand in OpenSTA on the same netlist.
+``make pnr`` of a unit takes ``<unit>.sdc`` from ``YD_BUDGET_DIR``
+(``build/budget`` by default) and stops when the file is missing, is older
+than the hierarchical netlist, or was written from another netlist. It
+copies the file into its work folder as ``port_budget.sdc`` and passes it
+in ``YD_PORT_BUDGET``, which ``syn/constraint.sdc`` sources after its own
+port delays in a unit build only. ``make pnr-units`` (``syn/run_units.sh``)
+runs ``make budget`` once and then ``make pnr`` of every unit build, largest
+first by the standard cells that ``syn/unit_builds.py`` counts,
+``YD_PNR_PARALLEL`` at a time (4 by default) with ``NUM_CORES=2`` each. Each
+unit runs in ``build/pnr/<unit>`` with its log ``pnr.log`` there. The target
+prints one PASS or FAIL line per unit from its sign-off report, and fails
+when any unit fails.
 
-.. list-table:: Both sides of intake to allocation table nets in ps
+The figures below come from ``make budget`` on the hierarchical netlist of
+``make synth`` of this tree, which keeps all 15 unit builds. With the clock
+ideal, OpenSTA gives a worst setup slack of +697.2 ps and a worst hold slack
+of -55.0 ps at WC before the crossings are charged, and +127.2 ps of setup
+slack after.
+
+.. list-table:: Budget of the hierarchical netlist of this tree
    :header-rows: 1
-   :widths: 16 18 18 16 16 16
-
-   * - Bit
-     - ``yd_intake`` output maximum
-     - ``yd_alloc_table`` input maximum
-     - Sum
-     - Block slack
-     - Sum and slack
-   * - 0
-     - 69.3
-     - 99.3
-     - 168.6
-     - 2,956.4
-     - 3,125.0
-   * - 38
-     - 1,271.2
-     - 122.0
-     - 1,393.2
-     - 1,731.8
-     - 3,125.0
-   * - 56
-     - 1,421.1
-     - 278.1
-     - 1,699.2
-     - 1,425.7
-     - 3,124.9
-   * - 112
-     - 819.9
-     - 663.5
-     - 1,483.4
-     - 1,649.4
-     - 3,132.8
-
-Over the 113 bits the sums run from 168.6 to 1,699.2 ps. Each side takes
-its worst edge, so on bit 112, whose latest arrival is on the rising edge
-and earliest required time on the falling edge, the sum is 7.8 ps more than
-the cycle less the slack. The minimum delays of these bits were -260.0 to
--219.3 ps on the intake's side and -111.3 to +57.9 ps on the allocation
-table's.
-
-``YD_TOP=yd_epoch_eval YD_TREE_SKEW=200 make pnr`` took the budget, and
-every constraint file that the flow wrote, from ``1_synth.sdc`` to
-``3_place.sdc``, carried the budgeted delays. Inputs had
-97.5 to 1,208.9 ps as maximum and -115.2 to -15.4 ps as minimum delay,
-outputs 100.0 to 1,072.2 ps and -260.0 to +41.4 ps. The run failed in clock
-tree synthesis after 3.6 minutes of flow time, so the sign-off report was
-not written, and ``syn/report_pnr.py`` fails on the missing report.
-
-.. list-table:: ``YD_TOP=yd_epoch_eval YD_TREE_SKEW=200 make pnr``
-   :header-rows: 1
-   :widths: 40 60
+   :widths: 50 50
 
    * - Figure
      - Value
-   * - Worst setup slack after detailed placement
-     - +1,608.82 ps
-   * - Hold before repair in clock tree synthesis
-     - 131 endpoints, worst -246.48 ps (``result_next_valid_o``), total
-       -12,437.83 ps
-   * - Hold after repair
-     - worst -188.85 ps (``result_o[21]``), total -5,607.07 ps, after 320
-       buffers
-   * - Outcome
-     - Stopped at the flow's buffer limit (RSZ-0060)
+   * - Net arcs between units charged with C
+     - 8,849, from 1,635 drivers
+   * - RHO used
+     - 40 ps
+   * - Budgeted port bits
+     - 3,663
+   * - Pairs of a driving and a receiving unit pin on one net
+     - 2,045, every one adding up to exactly 3,125.0 ps
+   * - Tightest bits (R - A at the driver)
+     - +127.1 ps on the loop from the queue's ``drop_armed_o`` through the
+       sandbox to its ``survivor_valid_o`` and back into the queue's
+       ``push_valid_i``, and +127.2 ps on the queue's
+       ``invalidate_valid_o`` into the sandbox. The next is +339.0 ps,
+       from the queue's ``evt_queue_drop_o[3]`` to the register block's
+       ``strobes_i[28]``.
+   * - Smallest driving allowance over own delay
+     - 63.5 ps, at the queue's ``drop_armed_o`` (allowance 1,393.2 ps)
+   * - Smallest receiving allowance over own delay
+     - 103.5 ps, at the queue's ``push_valid_i`` (allowance 1,051.0 ps)
+   * - Maximum input delays
+     - 819.0 to 2,706.5 ps (minimum -27.9 to +134.7 ps)
+   * - Maximum output delays
+     - 518.5 to 2,406.0 ps (minimum -174.7 to -12.1 ps)
+   * - Input bits whose BC hold slack in the block is less than S
+     - 819. Each receiving unit must add that delay in its own build.
 
-The worst endpoints were outputs whose loads in the block include address
-or enable pins of the allocation table's register file macros, with a hold
-time of 50 ps and 10 ps of uncertainty. Their minimum delay of -260.0 ps asks the unit to hold them
-until 270 ps after the reference edge. Without a budget the same unit
-passed the sign-off report (see Unit runs with the current constraints).
+The own delay of a receiving pin is here the cycle less the earliest
+required time at its loads inside the unit, which already holds the C of
+any later crossing.
 
-The budget errs on the safe side in three ways and on the unsafe side in
-one.
+One unit was laid out with this budget, ``YD_TOP=yd_epoch_eval
+YD_PNR_TARGET=cts NUM_CORES=2 make pnr``, to clock tree synthesis. Its
+reference pin is ``busy_q$_DFF_PN0_/CLK``, and ``4_cts.sdc`` carries the
+budget. Clock tree synthesis found no setup violation and inserted 126
+hold buffers, after which hold met the 20 ps margin (+20.06 ps at WC).
 
-- The required time at an output already holds the clock uncertainty,
-  which the unit build takes off again, so an output loses 50 ps for setup
-  and 10 ps for hold.
-- Both sides of a net are lowered by the full skew, so each of the two
-  units is asked for the hold margin of the skew.
-- Each side takes the worst of the two edges.
-- The minimum delays come from the WC corner, but the unit's hold checks
-  at BC see faster paths. Only the skew lowers the minimum delays for that
-  corner.
+.. list-table:: Path from ``kill_i[16]`` to ``result_next_valid_o`` in ``yd_epoch_eval``
+   :header-rows: 1
+   :widths: 40 30 30
 
-``yd_flush_ctrl`` and the wrapper of ``yd_sample_table`` are flattened
-into the top in the hierarchical run, so neither has a budget, and
-``make budget`` or ``make pnr`` with ``YD_TREE_SKEW`` stops for them. The
-sample table's submodules get files of their own, which no unit build
-uses.
+   * - Figure
+     - Earlier split rule
+     - Boundary times
+   * - Input delay of ``kill_i[16]``
+     - 2,567.0 ps
+     - 2,016.0 ps
+   * - Driving allowance of ``result_next_valid_o``
+     - 2,660.2 ps
+     - 2,207.8 ps
+   * - Time left inside the unit
+     - 93.2 ps
+     - 191.8 ps
+   * - Path through the unit after clock tree synthesis
+     - 143.7 ps
+     - 183.3 ps, of which 29.0 ps is a hold buffer
+   * - Setup slack at WC after clock tree synthesis
+     - -50.5 ps
+     - +8.50 ps, the worst of the unit
+
+In the block the same path takes at most 133.0 ps inside the unit (the
+arrival at the driver of ``result_next_valid_o`` less that of ``kill_i[16]``
+and less C). The unit build adds an input and an output buffer and the hold buffer that keeps the
+output from arriving before its promised BC earliest arrival, so it used
+about 50 ps more than its synthesized delay, and 8.5 ps of the room is left
+before routing.
 
 Structural checks
 -----------------

@@ -199,23 +199,26 @@ Implementation
   net is in force only where ``syn/constraint.sdc`` is read itself (the
   flow's first step and ``make synth``). Every clock gate of the design is an
   ``ICGx1`` cell, whose own arcs time its enable in every step.
-- The port budgets of finding D2 in ``doc/design_review.rst`` are written
-  by ``make budget`` and taken by ``make pnr`` of a unit given
-  ``YD_TREE_SKEW``, but the unit-by-unit sign-off has not been run with
-  them. Only ``yd_epoch_eval`` was laid out with a budget, at an assumed
-  skew of 200 ps, and it failed in clock tree synthesis, where hold repair
-  on outputs with a minimum delay of -260 ps reached the flow's buffer
-  limit. Without ``YD_TREE_SKEW`` a unit still gets 1,000 ps on every port,
-  and a unit that passes that way is not signed off.
-- The budget lowers the minimum delays on both sides of a net by the full
-  skew, so both units are asked for the hold margin of the skew, and an
-  output budget holds the clock uncertainty that the unit build applies
-  again. Its minimum delays are WC figures, which are optimistic for the
-  unit's hold checks at BC by the difference of the two corners on the
-  neighbouring unit's path.
-- The hierarchical run of ``make synth`` now keeps every unit build,
-  ``yd_flush_ctrl`` and ``yd_sample_table`` included, but ``make budget``
-  has not been rerun on that netlist.
+- The port budgets are written by ``make budget`` and taken by every
+  ``make pnr`` of a unit, but the unit-by-unit sign-off has not been run
+  with them. Only ``yd_epoch_eval`` was laid out with the current rule, to
+  clock tree synthesis, where it met setup by 8.50 ps and hold.
+- The reserve of 40 ps per crossing can be too small for a unit built
+  alone. In ``yd_epoch_eval`` the path from ``kill_i[16]`` to
+  ``result_next_valid_o`` took about 50 ps more after clock tree synthesis
+  than in the block (an input and an output buffer, and a hold buffer that
+  keeps the output from arriving before its promised BC earliest arrival),
+  and only 8.5 ps of its room was left before routing. The block would
+  take a reserve of up to 80 ps on every crossing, which a WC run of the
+  budget's timing step started at 120 ps found, as the tightest path (the
+  loop between the queue and the sandbox) makes three crossings. The reserve
+  has not been raised, and no unit was laid out with a larger one.
+- 819 input bits have a BC hold slack in the block below S, and their units
+  must add delay in their own builds. Hold repair at the flow's buffer limit
+  has stopped unit builds before.
+- The sign-off report now lets ``yd_reset_sync`` built alone leave its
+  false-pathed ``rst_ni`` untimed. That change was checked on constructed
+  report figures only, because the unit has not been laid out alone.
 - 197 cells of glue logic (the feedback and congestion input registers
   among them) still sit directly in ``yd_pf`` and belong to no unit build,
   so the coverage check of ``make synth`` and ``make assemble`` fails on

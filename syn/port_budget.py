@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+# Port budgets of the units of yd_pf
+
+import sys
+from pathlib import Path
+
+# Rounding of the figures read from OpenSTA
+ROUND_PS = 0.2
+
+FIELDS = ["instance", "module", "port", "direction", "kind", "driver", "far",
+          "arrival_max", "arrival_min", "required_driver", "required_loads", "hold_slack"]
+KEEP_KINDS = {"block_port", "constant", "unloaded", "reset"}
+
+
+def read_raw(path, corner):
+    header = {}
+    bits = {}
+    with open(path) as text:
+        for number, line in enumerate(text, 1):
+            line = line.rstrip("\n")
+            if line.startswith("#"):
+                words = line[1:].split()
+                header.update(zip(words[0::2], words[1::2]))
+                continue
+            values = line.split("\t")
+            if len(values) != len(FIELDS):
+                sys.exit(f"budget: {path}:{number} does not parse")
+            bit = dict(zip(FIELDS, values))
+            bits[(bit["instance"], bit["port"])] = bit
+    if header.get("corner") != corner or not bits:
+        sys.exit(f"budget: {path} holds no {corner} figures")
+    return header, bits
+
+
+def main():
+    wc_path, bc_path, out_dir, units = sys.argv[1], sys.argv[2], Path(sys.argv[3]), sys.argv[4:]
+    wc_header, wc = read_raw(wc_path, "WC")
+    bc_header, bc = read_raw(bc_path, "BC")
+    period = float(wc_header["period"])
+    setup_margin = float(wc_header["setup_uncertainty"])
+    hold_margin = float(wc_header["hold_uncertainty"])
+    skew = float(wc_header["skew"])
+    wire = float(wc_header["wire"])
+    reserve = float(wc_header["reserve"])
+    if set(wc) != set(bc):
+        sys.exit("budget: the WC and BC runs list different port bits")
+
+    # Check the units asked for
+    modules = {}
+    for bit in wc.values():
+        modules.setdefault(bit["module"], set()).add(bit["instance"])
+    for module in units:
+        if module not in modules:
+            sys.exit(f"budget: no instance of {module} in the netlist")
+        if len(modules[module]) > 1:
+            sys.exit(f"budget: {module} has several instances, which one budget cannot serve")
+
+    # Place the boundary time of every net between units halfway between
+    # its arrival and required time at the driver
+    failures = []
+    budgets = {}
+    for key, bit in sorted(wc.items()):
+        corner_bit = bc[key]
+        kind = bit["kind"]
+        name = f"{bit['instance']}/{bit['port']}"
+        if kind != corner_bit["kind"]:
+            failures.append(f"{name}: {kind} at WC but {corner_bit['kind']} at BC")
+            continue
+        if kind in KEEP_KINDS:
+            budgets[key] = {"kind": kind}
+            continue
+        if kind != "timed":
+            failures.append(f"{name}: cannot be classified ({kind})")
+            continue
+        inside = bit["driver"].split("/", 1)[0] == bit["instance"]
+        if inside != (bit["direction"] == "output"):
+            failures.append(f"{name}: {bit['direction']} driven by {bit['driver']}")
+            continue
+        arrival = float(bit["arrival_max"])
+        required = float(bit["required_driver"])
+        boundary = (arrival + required) / 2
+        budget = {"kind": kind, "arrival": arrival, "required": required, "boundary": boundary,
+                  "earliest": float(corner_bit["arrival_min"]),
+                  "hold_spare": float(corner_bit["hold_slack"]) - skew}
+        if bit["direction"] == "output":
+            budget["allowance"] = boundary
+            budget["margin"] = boundary - arrival
+        else:
+            budget["allowance"] = period - boundary - skew - wire
+            budget["margin"] = float(bit["required_loads"]) - boundary - skew - wire
+        budgets[key] = budget
+        if required < arrival - ROUND_PS:
+            failures.append(f"{name}: required {required:.1f} ps before arrival {arrival:.1f} ps"
+                            f" at {bit['driver']}")
+
+    # Pair every receiving bit with the driving bit on its net
+    pairs = []
+    for key, bit in sorted(wc.items()):
+        if bit["direction"] != "input" or budgets.get(key, {}).get("kind") != "timed":
+            continue
+        for far in bit["far"].split(","):
+            if far.startswith("top:") or far == "-":
+                continue
+            driver = budgets.get(tuple(far.split("/", 1)))
+            if driver is None or driver["kind"] != "timed":
+                failures.append(f"{bit['instance']}/{bit['port']}: driven by {far}, which has "
+                                f"no budget")
+                continue
+            pairs.append((far, f"{bit['instance']}/{bit['port']}", driver, budgets[key]))
+
+    if failures:
+        for failure in failures:
+            print(f"budget: FAIL {failure}", file=sys.stderr)
+        sys.exit(f"budget: {len(failures)} port bits fail")
+
+    # Write the constraints and the table of every unit asked for
+    out_dir.mkdir(parents=True, exist_ok=True)
+    for module in units:
+        instance = next(iter(modules[module]))
+        keys = sorted(key for key in wc if key[0] == instance)
+        counts = {}
+        lines = [f"# Port budgets of {module} from the block's timing of instance {instance}",
+                 f"# Cycle {period:.0f} ps, skew {skew:.0f} ps, wire {wire:.0f} ps, reserve"
+                 f" {reserve:.0f} ps, setup uncertainty {setup_margin:.0f} ps, hold uncertainty"
+                 f" {hold_margin:.0f} ps"]
+        table = [f"# Nets of {module} (ps; WC figures at the driver, earliest from BC)",
+                 "\t".join(["port", "direction", "kind", "far_pins", "arrival_wc", "required_wc",
+                            "boundary", "allowance", "margin", "earliest_bc",
+                            "hold_spare_bc"])]
+        for key in keys:
+            bit = wc[key]
+            budget = budgets[key]
+            kind = budget["kind"]
+            counts[kind] = counts.get(kind, 0) + 1
+            port = bit["port"]
+            if kind != "timed":
+                lines.append(f"# {bit['direction']} {port}: {kind}, keeps the delays of the"
+                             f" block's ports")
+                table.append("\t".join([port, bit["direction"], kind, bit["far"]] + ["-"] * 7))
+                continue
+            if bit["direction"] == "input":
+                command = "set_input_delay"
+                maximum = budget["boundary"] + skew + wire
+                minimum = budget["earliest"] - skew
+            else:
+                command = "set_output_delay"
+                maximum = period - setup_margin - budget["boundary"]
+                minimum = hold_margin - budget["earliest"]
+            for bound, value in (("max", maximum), ("min", minimum)):
+                lines.append(f"{command} -clock clk -reference_pin $reference_pin -{bound} "
+                             f"{value:.1f} [get_ports {{{port}}}]")
+            table.append("\t".join([port, bit["direction"], kind, bit["far"]] + [
+                f"{budget[name]:.1f}" for name in ("arrival", "required", "boundary",
+                                                   "allowance", "margin", "earliest",
+                                                   "hold_spare")]))
+        summary = ", ".join(f"{kind} {count}" for kind, count in sorted(counts.items()))
+        lines.append(f"# Port bits: {summary}")
+        (out_dir / f"{module}.sdc").write_text("\n".join(lines) + "\n")
+        (out_dir / f"{module}.nets").write_text("\n".join(table) + "\n")
+        print(f"budget: {module}, {summary}, written to {out_dir / (module + '.sdc')}")
+
+    # Write the pairs of the block
+    pair_lines = ["\t".join(["driver_pin", "receiver_pin", "boundary", "driver_allowance",
+                             "receiver_allowance", "total", "earliest_bc"])]
+    for driver_pin, receiver_pin, driver, receiver in pairs:
+        total = driver["allowance"] + receiver["allowance"] + skew + wire
+        pair_lines.append("\t".join([driver_pin, receiver_pin] + [
+            f"{value:.1f}" for value in (driver["boundary"], driver["allowance"],
+                                         receiver["allowance"], total, driver["earliest"])]))
+    (out_dir / "pairs.nets").write_text("\n".join(pair_lines) + "\n")
+
+    # Print the tightest bits and the smallest margins
+    timed = {key: budget for key, budget in budgets.items() if budget["kind"] == "timed"}
+    print(f"budget: {len(timed)} timed port bits, {len(pairs)} unit-to-unit pairs, reserve"
+          f" {reserve:.0f} ps per crossing")
+    tightest = sorted((budget["required"] - budget["arrival"], f"{key[0]}/{key[1]}")
+                      for key, budget in timed.items())
+    for slack, name in tightest[:10]:
+        print(f"budget: slack {slack:8.1f} ps at {name}")
+    for direction, label in (("output", "driving"), ("input", "receiving")):
+        margins = sorted((budget["margin"], budget["allowance"], f"{key[0]}/{key[1]}")
+                         for key, budget in timed.items() if wc[key]["direction"] == direction)
+        for margin, allowance, name in margins[:3]:
+            print(f"budget: {label} allowance {allowance:.1f} ps, {margin:.1f} ps over own"
+                  f" delay, at {name}")
+    short = sorted((budget["hold_spare"], f"{key[0]}/{key[1]}") for key, budget in
+                   timed.items() if wc[key]["direction"] == "input" and budget["hold_spare"] < 0)
+    print(f"budget: {len(short)} input bits need hold delay in their unit for the skew")
+
+
+if __name__ == "__main__":
+    main()
