@@ -51,8 +51,9 @@ proc yd_reference_pin {whole_block} {
 
   # Take the first flop by name behind the engine gate. The stride, stream
   # and spatial engines clock every flop from a gate, and the engine gate is
-  # the one that the gates of their groups follow in the tree.
-  set gates [lmap cell [get_cells -quiet -hierarchical *u_engine_gate*] {
+  # the one whose enable is the engine's own. The spatial engine names it
+  # u_plain_gate, after the flops without a group enable.
+  set gates [lmap cell [get_cells -quiet -hierarchical {*u_engine_gate* *u_plain_gate*}] {
     list [get_full_name $cell] $cell}]
   foreach gate [lsort -index 0 $gates] {
     set cell [lindex $gate 1]
