@@ -14,7 +14,10 @@ plan (register-file collisions, stride training at full rate and
 simulation-only values) found H1 to H3. A review of the port model in
 the architecture plan's section "Port timing and the clock tree after the
 second layout", which times every port from one sink of the block's own
-tree in place of the virtual clock of C3, found D1 to D4.
+tree in place of the virtual clock of C3, found D1 to D4. Reading the
+budget script against the plan for the unit-by-unit sign-off found E1, and a
+review of that sign-off plan and of the plan for parity on the register-file
+tables found P1 to P5.
 
 Each row gives the failing case, its severity, the fix as built or the
 reason for none, and the test or run that covers it. Unit tests carry the
@@ -536,3 +539,75 @@ finding O4 asks for.
        checks that no input port reaches an output port without a flop, so
        every port path that the report counts starts or ends at a flop,
        macro or gate pin of the block
+   * - E1
+     - The unit budgets gave each side of a net the whole slack of that
+       net. On bit 0 of the intake's record into the allocation table the
+       intake could take 3,055.7 ps to its pin and the allocation table
+       3,025.7 ps from it, of a 3,125 ps cycle, so both units passed alone
+       while the block missed.
+     - High
+     - The driving allowance, the receiving allowance, S and W of every net
+       between two units add up to the cycle, and the budget is consistent
+       along paths that pass through a unit (Port budgets of a unit build in
+       ``doc/implementation.rst``). The hold figures come from the BC
+       timing, and the skew is counted once.
+     - ``make budget``, which fails on a net that cannot take S and W, the
+       ``make pnr`` report of every unit, and ``make assemble``, which times
+       every path between the routed units at WC and BC
+   * - P1
+     - A parity error on a word never written. After reset the first read
+       of an unwritten counter, sandbox set or stride entry fails parity
+       about half the time, so status, the count and ``err_irq_o`` report
+       errors that did not happen, and the gate-level run goes X.
+     - High
+     - A parity flag acts only on a word that its table holds as valid or
+       written, and a table with no such state is swept with good parity
+       after reset (``doc/units/parity.rst``).
+     - None yet. Parity is the first feature after release 1.0 and is not
+       built in this tree.
+   * - P2
+     - A failing sandbox word lets a queued line pass again. Line L waits
+       in the queue, pinned in way 1, another engine's copy of L reaches the
+       filter and way 1 fails parity, so L misses, takes way 2 and is queued
+       twice. A failing replacement tree that picks a pinned way overwrites
+       L's entry the same way.
+     - Medium
+     - On the filter port a failing valid way counts as a hit and drops the
+       candidate, and on the confirmation port it is a miss. After a failing
+       tree the victim is the first invalid way, then the first unpinned
+       way, else the candidate is dropped.
+     - None yet. Parity is not built in this tree.
+   * - P3
+     - A queue location under parity can pin a way for good. The queue is
+       full, the oldest entry is dropped, and its stored sandbox location
+       fails parity, so no way is released, and four such events close a
+       set until reset.
+     - Medium
+     - Each queue slot's sandbox bank, set and way stay in flops, so a
+       failed or dropped entry always releases its way.
+     - None yet. Parity is not built in this tree. The release locations
+       sit in a register file today.
+   * - P4
+     - Lines waiting in the queue could be confirmed ahead of issue. Under
+       long backpressure, demands meet lines still queued, and if those
+       counted, confirmed could exceed issued and keep a useless engine
+       aggressive.
+     - Medium
+     - Already in the design. A confirmation counts only on an unpinned
+       entry, and a hit on a pinned entry marks it used without a count.
+     - ``top_l3_pinning_backpressure`` and ``top_late_confirm``, with the
+       scoreboard's check that confirmed never exceeds issued per PC and
+       engine at each epoch close
+   * - P5
+     - A gate pin as reference sink hides a skew that the tree above the
+       units cannot remove. The stride, stream and spatial engines took the
+       engine gate's ``CLK`` pin, some 100 ps ahead of their flops, while
+       other units took leaf flops, so an assembled check that lines the
+       references up passes whatever the offset.
+     - Medium
+     - Every unit build takes a flop as its reference sink, behind the
+       engine gate where every flop is gated, and the sign-off report prints
+       that flop's insertion delay at each corner. The insertion delays and
+       the clock-input latencies that line the reference flops up are
+       stated in ``doc/implementation.rst``.
+     - The ``make pnr`` report of every unit and ``make assemble``
