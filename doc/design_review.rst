@@ -595,9 +595,10 @@ finding O4 asks for.
      - Medium
      - Already in the design. A confirmation counts only on an unpinned
        entry, and a hit on a pinned entry marks it used without a count.
-     - ``top_l3_pinning_backpressure`` and ``top_late_confirm``, with the
-       scoreboard's check that confirmed never exceeds issued per PC and
-       engine at each epoch close
+     - ``top_late_confirm`` (pinned confirmations do not count) and
+       ``top_l3_pinning_backpressure``, where the scoreboard compares the
+       issued and confirmed counts of every epoch snapshot with the
+       reference model
    * - P5
      - A gate pin as reference sink hides a skew that the tree above the
        units cannot remove. The stride, stream and spatial engines took the
