@@ -1568,14 +1568,17 @@ source on the RTL with Verilator (``YD_GATE`` undefined) and on the netlist.
      - PASS
      - 59 prefetches in order at their cycles, ISSUED1 59, CONFIRMED1 53,
        every transfer with its wait states
-   * - Netlist of the flat ``make synth`` run of this tree, 57,746
+   * - Netlist of the flat ``make synth`` run of this tree, 58,026
        standard cells and 46 macros, Icarus Verilog 13
-     - PASS
-     - The same figures. The control outputs were X before reset and known
+     - FAIL at the ISSUED1 read
+     - 59 prefetches in order at their cycles, every transfer with its wait
+       states, ISSUED1 read with bit 11 at X (see Gate-level test in the
+       verification plan). The control outputs were X before reset and known
        from the first cycle after it.
 
-The same test also passed on the netlist of the tree before the sandbox
-order change (58,461 cells). Earlier versions of the test, with zero wait
+Earlier runs compared the two counters with ``!=``, which an X count passes,
+so their counter figures are not confirmed. The same test also passed on the
+netlist of the tree before the sandbox order change (58,461 cells). Earlier versions of the test, with zero wait
 states, passed on the netlist of release 1.0 (55,839 cells) and on the
 85,052-cell design before the area work. The netlist simulated is the one
 of ``make synth``, not a routed one, because no whole-block layout has been

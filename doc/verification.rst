@@ -1509,6 +1509,50 @@ Reset in mid-traffic is exercised in every unit testbench except
 ``top_tp_reset_record_map`` and ``top_md_reset_midtraffic``. After such a
 reset the models are cleared with the design and every check continues.
 
+Gate-level test
+---------------
+
+``make gls`` runs ``gls_stride_aggressive`` on the RTL and on the netlist of
+``make synth`` (see Gate-level simulation in the implementation guide). In the
+netlist run every flop and every register file word starts at X, so the run
+shows logic that depends on state that reset does not set. Note that the cell
+models are pessimistic: a gate that receives one X on two paths gives X even
+where its function does not depend on it. Synthesis merges a mask such as an
+occupied bit into the logic behind it, so an X that the RTL masks can still
+reach the outputs of the netlist. A check of a value read from the netlist
+must therefore use ``!==``, because ``!=`` with an X operand is never true.
+
+.. list-table:: Findings of the gate-level test
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Finding
+     - Cause
+     - Status
+   * - The second prefetch (line 0x100004 of demand 3) left ``pf_o`` as X in
+       cycle 73
+     - The order positions of ``yd_pf_queue`` had no reset. In the cycle after
+       the first push, the pick logic combined the level and slot fields of
+       the 31 free positions, still X, with the occupied mask in reconvergent
+       cells, so ``next_slot``, ``push_next`` and ``ram_rd_en`` went X and the
+       register files read an unknown slot. The queue's RTL is unchanged
+       since the last netlist run that passed, so only the synthesized logic
+       changed.
+     - Fixed. The order positions are reset with the occupied and slot masks
+       (256 flops, 133 more standard cells in the flat run, 63 in the queue's
+       unit build). Every prefetch now issues in order at its cycle.
+   * - The compares of ISSUED1 and CONFIRMED1 used ``!=``, so an X count
+       passed
+     - Testbench
+     - Fixed, the compares use ``!==``
+   * - ISSUED1 reads back with bit 11 at X
+     - Bit 11 of counter word 17 is written X by the first sweep after reset.
+       The word has not been written, so the register file returns X, which
+       the zero flag masks in the RTL. In the netlist, bit 11 of
+       ``counter_sum`` comes from an AOI22 and an AOI21 that both take that
+       read data bit, so the masked X passes.
+     - Open, see the known issues
+
 Cover points
 ------------
 

@@ -23,7 +23,7 @@ in the cycle of the push while the other two are busy reading the next pick.
      - Content
    * - Order
      - 32 x 8 flops
-     - Level and slot of each position, oldest first
+     - Level and slot of each position, oldest first, cleared at reset
    * - Occupied, slots in use
      - 2 x 32 flops
      - Positions and slots that hold an entry, cleared at reset
@@ -147,8 +147,11 @@ The order positions keep their hold multiplexers. A position is written by a
 shift or by the push, and both depend on ``push_valid_i``, which the sandbox
 forms from its filter compare in the same cycle (a push into a full queue
 drops the oldest entry and shifts every position). That enable would settle
-too late for a gate. The staging register loads in every cycle, and the
-occupied and slot masks are reset control state.
+too late for a gate. The staging register loads in every cycle. The order
+positions and the occupied and slot masks are reset control state. A free
+position is never read in the RTL, but the pick logic of the netlist reads
+the level and slot of every position, so without the reset a position never
+written since reset spreads X in the gate-level run.
 
 Cost
 ~~~~

@@ -476,10 +476,10 @@ module tb_gls;
     // Read two event counters
     read_counter(CounterIssuedStride, counter_value);
     $display("gls: ISSUED1 %0d, expected %0d", counter_value, expect_count);
-    if (counter_value != 48'(expect_count)) fail("ISSUED1 differs from the specification");
+    if (counter_value !== 48'(expect_count)) fail("ISSUED1 differs from the specification");
     read_counter(CounterConfirmedStride, counter_value);
     $display("gls: CONFIRMED1 %0d, expected %0d", counter_value, confirm_count);
-    if (counter_value != 48'(confirm_count)) fail("CONFIRMED1 differs from the specification");
+    if (counter_value !== 48'(confirm_count)) fail("CONFIRMED1 differs from the specification");
 
     $display("PASS gls_stride_aggressive");
     $finish;

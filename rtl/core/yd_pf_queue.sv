@@ -292,22 +292,23 @@ module yd_pf_queue
     order_d[DEPTH-1] = push_position[DEPTH-1] ? push_order : order_q[DEPTH-1];
   end
 
+  // Reset the order positions as well. The pick logic reads the level and
+  // slot of every position, and the netlist does not keep the occupied mask
+  // in front of them, so a free position that was never written spreads X.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      order_q       <= '{default: '0};
       occupied_q    <= '0;
       used_q        <= '0;
       staged_push_q <= 1'b0;
       oldest_push_q <= 1'b0;
     end else begin
+      order_q       <= order_d;
       occupied_q    <= occupied_d;
       used_q        <= used_d;
       staged_push_q <= push_next;
       oldest_push_q <= push_valid_i && !occupied_kept[0];
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    order_q <= order_d;
   end
 
   // Stage the push every cycle. It is used only when it is the next pick.
