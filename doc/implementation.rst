@@ -1570,16 +1570,16 @@ source on the RTL with Verilator (``YD_GATE`` undefined) and on the netlist.
        every transfer with its wait states
    * - Netlist of the flat ``make synth`` run of this tree, 58,026
        standard cells and 46 macros, Icarus Verilog 13
-     - FAIL at the ISSUED1 read
+     - PASS
      - 59 prefetches in order at their cycles, every transfer with its wait
-       states, ISSUED1 read with bit 11 at X (see Gate-level test in the
+       states, ISSUED1 59, CONFIRMED1 53 (see Gate-level test in the
        verification plan). The control outputs were X before reset and known
        from the first cycle after it.
 
 Earlier runs compared the two counters with ``!=``, which an X count passes,
 so their counter figures are not confirmed. The same test also passed on the
 netlist of the tree before the sandbox order change (58,461 cells). Earlier versions of the test, with zero wait
-states, passed on the netlist of release 1.0 (55,839 cells) and on the
+states, passed on the netlist of an earlier tree (55,839 cells) and on the
 85,052-cell design before the area work. The netlist simulated is the one
 of ``make synth``, not a routed one, because no whole-block layout has been
 routed yet.

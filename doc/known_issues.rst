@@ -276,15 +276,14 @@ Verification
 - ``make gls`` runs one directed stride test with zero-delay cells (100 ps on
   flop outputs) and no timing checks. No unit netlist is simulated at gate
   level.
-- The netlist run of ``make gls`` fails at the ISSUED1 read, which returns
-  bit 11 at X. The first sweep after reset writes counter word 17 from a read
-  of the never-written word, which the zero flag masks in the RTL, and the
-  netlist forms bit 11 of ``counter_sum`` from two cells that both take the
-  read data bit, so the cell models pass the X. It depends on how synthesis
-  builds the adder: the netlist before the order reset of the queue, run
-  with its order flops forced to zero during reset, read 59 and 53. No RTL structure keeps synthesis from merging the mask into the
-  adder, and a register behind the mask would add a cycle to the counter
-  reads, so it stays open.
+- In the netlist run of ``make gls`` the register file test models hold
+  random data, not X, in every word that the design has not written (at
+  power-on and wherever a write before the first reset is unknown). With X
+  words the cell models pass an X that the RTL masks, because synthesis
+  merges the counter block's zero-flag mask into the adder behind it. The
+  netlist run therefore does not show a use of an unwritten register file
+  word as X. It shows it only as a wrong value, as the RTL tests with random
+  register file contents do.
 - At power-on the testbench holds ``rst_ni`` low from 1 ns and gives the
   first clock edge at 5 ns. Verilator starts the reset synchronizer's flops
   at random values, so when they start low no falling edge reaches the

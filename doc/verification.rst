@@ -1514,8 +1514,12 @@ Gate-level test
 
 ``make gls`` runs ``gls_stride_aggressive`` on the RTL and on the netlist of
 ``make synth`` (see Gate-level simulation in the implementation guide). In the
-netlist run every flop and every register file word starts at X, so the run
-shows logic that depends on state that reset does not set. Note that the cell
+netlist run every flop starts at X, so the run shows logic that depends on
+state that reset does not set. The register file test models start every
+word and their read data at random data, and store random data wherever a
+write is unknown (before the first reset, while the flops hold X) or writes
+an unknown bit, because a macro holds arbitrary words that the design has
+not written and masks. Note that the cell
 models are pessimistic: a gate that receives one X on two paths gives X even
 where its function does not depend on it. Synthesis merges a mask such as an
 occupied bit into the logic behind it, so an X that the RTL masks can still
@@ -1546,12 +1550,14 @@ must therefore use ``!==``, because ``!=`` with an X operand is never true.
      - Testbench
      - Fixed, the compares use ``!==``
    * - ISSUED1 reads back with bit 11 at X
-     - Bit 11 of counter word 17 is written X by the first sweep after reset.
-       The word has not been written, so the register file returns X, which
-       the zero flag masks in the RTL. In the netlist, bit 11 of
-       ``counter_sum`` comes from an AOI22 and an AOI21 that both take that
-       read data bit, so the masked X passes.
-     - Open, see the known issues
+     - Before the first reset the flops hold X, so the counter sweep writes
+       unknown words into the counter register file, which the test models
+       then held as X. After reset the zero flag masks such a word in the
+       RTL, but in the netlist bit 11 of ``counter_sum`` comes from an AOI22
+       and an AOI21 that both take that read data bit, so the masked X passed
+       and was written back.
+     - Fixed in the test models, which hold random data where a write is
+       unknown. ISSUED1 and CONFIRMED1 read 59 and 53.
 
 Cover points
 ------------

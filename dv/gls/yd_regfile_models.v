@@ -31,22 +31,63 @@ module yd_regfile_model #(
   reg [BITS-1:0] mem[0:WORDS-1];
   integer word;
 
-  // Write the masked bits, and lose every word on an unknown write
+  // Start every word and the read data at random data. A register file holds
+  // arbitrary data at power-on, and the design masks a word it has not
+  // written. Starting them at X instead would let the cell models turn a
+  // masked word into X where a mask and its read bit meet again in the
+  // netlist. The flops still start at X.
+  function [BITS-1:0] random_word(input integer unused);
+    integer part;
+    begin
+      random_word = {BITS{1'b0}};
+      for (part = 0; part < BITS; part = part + 32) begin
+        random_word = (random_word << 32) | $urandom;
+      end
+    end
+  endfunction
+
+  // Replace each unknown bit of a word by a random bit
+  function [BITS-1:0] known(input [BITS-1:0] data);
+    reg [BITS-1:0] noise;
+    integer bit_index;
+    begin
+      noise = random_word(0);
+      for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
+        known[bit_index] = (data[bit_index] === 1'b0 || data[bit_index] === 1'b1) ?
+            data[bit_index] : noise[bit_index];
+      end
+    end
+  endfunction
+
+  initial begin
+    rdata_out = random_word(0);
+    for (word = 0; word < WORDS; word = word + 1) begin
+      mem[word] = random_word(0);
+    end
+  end
+
+  // Write the masked bits. An unknown write leaves every word at random data,
+  // and an unknown data bit is stored as a random bit. Unknown writes happen
+  // while the flops still hold X before the first reset, and a macro then
+  // holds some word that the design has not written, which it masks.
   always @(posedge wclk) begin
     if (wen_in !== 1'b0 && wen_in !== 1'b1 || wen_in === 1'b1 && ^waddr_in === 1'bx) begin
       for (word = 0; word < WORDS; word = word + 1) begin
-        mem[word] <= {BITS{1'bx}};
+        mem[word] <= random_word(0);
       end
     end else if (wen_in === 1'b1) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+      mem[waddr_in] <= known((mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in));
     end
   end
 
   // Register the word on a read and hold it otherwise. A read of the address
   // written on the same edge gives X, because the macro views state no result.
+  // A read with an unknown enable or address gives random data. That happens
+  // only at the first edge, while the unreset APB input flops still hold X,
+  // and the macro then holds some word that the design has not written.
   always @(posedge rclk) begin
     if (ren_in !== 1'b0 && ren_in !== 1'b1 || ren_in === 1'b1 && ^raddr_in === 1'bx) begin
-      rdata_out <= #(OUT_DELAY) {BITS{1'bx}};
+      rdata_out <= #(OUT_DELAY) random_word(0);
     end else if (ren_in === 1'b1 && wen_in !== 1'b0 && raddr_in === waddr_in) begin
       rdata_out <= #(OUT_DELAY) {BITS{1'bx}};
     end else if (ren_in === 1'b1) begin
