@@ -276,6 +276,14 @@ Verification
 - ``make gls`` runs one directed stride test with zero-delay cells (100 ps on
   flop outputs) and no timing checks. No unit netlist is simulated at gate
   level.
+- In the netlist run of ``make gls`` the register file test models hold
+  random data, not X, in every word that the design has not written (at
+  power-on and wherever a write before the first reset is unknown). With X
+  words the cell models pass an X that the RTL masks, because synthesis
+  merges the counter block's zero-flag mask into the adder behind it. The
+  netlist run therefore does not show a use of an unwritten register file
+  word as X. It shows it only as a wrong value, as the RTL tests with random
+  register file contents do.
 - At power-on the testbench holds ``rst_ni`` low from 1 ns and gives the
   first clock edge at 5 ns. Verilator starts the reset synchronizer's flops
   at random values, so when they start low no falling edge reaches the
