@@ -1377,13 +1377,13 @@ paths.
        fails when a pin did not move by its latency to within 0.05 ps, or
        when its arrival before differs from the unit's report, or its
        arrival after from the target, by more than 2 ps.
-   * - Clock uncertainty S
-     - 50 ps
+   * - Clock uncertainty
+     - S
      - ``set_clock_uncertainty`` for setup and for hold
-   * - Setup allowance W for a net between units
-     - 100 ps
+   * - Setup allowance for a net between units
+     - W
      - Every net arc whose driver and load lie in different units gets its
-       routed delay plus 100 ps as its maximum delay at both corners, also
+       routed delay plus W as its maximum delay at both corners, also
        with ``set_assigned_delay -net``. Its minimum delay is left alone, so
        W does not help hold. A path through a unit from one net to another
        collects W twice.
