@@ -132,6 +132,18 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def has_logic(name):
+    """Say whether a file holds procedural code, which must have coverage data.
+
+    A top that holds only instances, wires and assertions gives Verilator no
+    line or branch to count.
+    """
+    text = re.sub(r"//.*", "", (ROOT / name).read_text())
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    return re.search(r"\b(always|always_ff|always_comb|always_latch|initial|function|task)\b",
+                     text) is not None
+
+
 def main():
     manifest_path = DATA / "manifest.json"
     if not manifest_path.exists():
@@ -173,7 +185,8 @@ def main():
     points = read_points(merged)
     lines, branches = read_code(points)
     shipped = shipped_files()
-    absent = [name for name in shipped if name not in lines and not name.startswith("rtl/pkg/")]
+    absent = [name for name in shipped if name not in lines and not name.startswith("rtl/pkg/")
+              and has_logic(name)]
     uncovered = []
 
     # Count lines and branches of the shipped RTL, with and without exclusions
