@@ -38,8 +38,17 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
+# Give the two smallest unit builds a fixed die. Sized from utilization,
+# the 37 cells of the flush controller leave too short an edge for its 246
+# pins four tracks apart (PPL-0024), and the 7 cells of the reset
+# synchronizer leave no room to place (DPL-0036).
+ifneq ($(filter yd_flush_ctrl yd_reset_sync,$(YD_TOP)),)
+export DIE_AREA = 0 0 40.5 40.5
+export CORE_AREA = 2.16 2.16 38.34 38.34
+else
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
+endif
 # Keep 3 um around each macro. At 2 um the macro placement of this netlist
 # left a channel of 1.8 um on M2 that the power grid could not repair
 # (PDN-0179).

@@ -84,7 +84,12 @@ in full in `doc/known_issues.rst`.
   bits read through APB4 with one wait state, two for a counter.
 - One level of clock gates on the flop groups that share a write enable,
   with every enable taken from flops, each engine's enable ANDed into its
-  groups' enables (`doc/units/clock_gating.rst`).
+  groups' enables (`doc/units/clock_gating.rst`). The gate of an engine
+  disabled in `CTRL.ENGINE_EN` closes once its pending work and any flush
+  have drained.
+- A metadata response transferred in the cycle of a request with its tag is
+  judged against the accesses outstanding at the start of that cycle, so it
+  is an unexpected tag, counted and dropped.
 - Registered boundary: the APB, feedback and metadata response inputs are
   registered on entry, and every output comes from a flop.
 - No unit uses the word of a register-file read whose address is written in
@@ -172,24 +177,24 @@ exactly the unit builds (the shares are a guide; the flat total binds):
 
 | unit build | standard cells | macros | share |
 |---|---|---|---|
-| `yd_temporal_engine` | 8,953 | 12 | 5,500 |
-| `yd_spatial_engine` | 7,597 | 5 | 4,500 |
-| `yd_sample_table` | 7,280 | 8 | 6,000 |
-| `yd_alloc_table` | 6,705 | 4 | 12,000 |
-| `yd_sandbox` | 6,174 | 9 | 7,000 |
-| `yd_pf_queue` | 4,719 | 3 | 5,000 |
-| `yd_stream_engine` | 4,537 | 1 | 4,500 |
-| `yd_cand_merge` | 3,480 | 0 | 3,000 |
-| `yd_stride_engine` | 3,381 | 3 | 3,500 |
-| `yd_regs`, `yd_throttle`, `yd_flush_ctrl`, `yd_reset_sync` | 3,303, 1,449, 28, 7 | 1 | 4,000 together |
-| `yd_intake` | 2,380 | 0 | 3,500 |
-| `yd_epoch_eval` | 1,293 | 0 | 1,500 |
-| in no build (directly in `yd_pf`) | 197 | 0 | |
-| hierarchical total | 61,483 | 46 | 60,000 |
+| `yd_temporal_engine` | 9,087 | 12 | 5,500 |
+| `yd_sample_table` | 7,442 | 8 | 6,000 |
+| `yd_spatial_engine` | 7,414 | 5 | 4,500 |
+| `yd_alloc_table` | 6,741 | 4 | 12,000 |
+| `yd_sandbox` | 6,349 | 9 | 7,000 |
+| `yd_pf_queue` | 4,674 | 3 | 5,000 |
+| `yd_stream_engine` | 4,527 | 1 | 4,500 |
+| `yd_cand_merge` | 3,603 | 0 | 3,000 |
+| `yd_stride_engine` | 3,512 | 3 | 3,500 |
+| `yd_regs`, `yd_throttle`, `yd_flush_ctrl`, `yd_reset_sync` | 3,333, 1,460, 37, 7 | 1 | 4,000 together |
+| `yd_intake` | 2,329 | 0 | 3,500 |
+| `yd_epoch_eval` | 1,252 | 0 | 1,500 |
+| in no build (directly in `yd_pf`) | 0 | 0 | |
+| hierarchical total | 61,767 | 46 | 60,000 |
 
-The hierarchical run optimizes each unit build alone and ends 1,483 cells
-above the budget, while the flat netlist that is laid out is 57,746. The 197
-cells still in `yd_pf` make the coverage check of `make synth` fail.
+The hierarchical run optimizes each unit build alone and ends 1,767 cells
+above the budget, while the flat netlist is 58,026. Every cell of the
+hierarchical netlist is in exactly one unit build.
 
 The figures of `make test` come from seed 1 of each test.
 
