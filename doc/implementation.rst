@@ -547,63 +547,62 @@ line of the netlist that it does not parse. ``make synth`` runs it last, and
      - Standard cells
      - Macros
    * - ``yd_temporal_engine``
-     - 8,953
+     - 9,087
      - 12
-   * - ``yd_spatial_engine``
-     - 7,597
-     - 5
    * - ``yd_sample_table``
-     - 7,280
+     - 7,442
      - 8
+   * - ``yd_spatial_engine``
+     - 7,414
+     - 5
    * - ``yd_alloc_table``
-     - 6,705
+     - 6,741
      - 4
    * - ``yd_sandbox``
-     - 6,174
+     - 6,349
      - 9
    * - ``yd_pf_queue``
-     - 4,719
+     - 4,674
      - 3
    * - ``yd_stream_engine``
-     - 4,537
+     - 4,527
      - 1
    * - ``yd_cand_merge``
-     - 3,480
+     - 3,603
      - 0
    * - ``yd_stride_engine``
-     - 3,381
+     - 3,512
      - 3
    * - ``yd_regs``
-     - 3,303
+     - 3,333
      - 1
    * - ``yd_intake``
-     - 2,380
+     - 2,329
      - 0
    * - ``yd_throttle``
-     - 1,449
+     - 1,460
      - 0
    * - ``yd_epoch_eval``
-     - 1,293
+     - 1,252
      - 0
    * - ``yd_flush_ctrl``
-     - 28
+     - 37
      - 0
    * - ``yd_reset_sync``
      - 7
      - 0
    * - In the builds
-     - 61,286
+     - 61,767
      - 46
    * - Directly in ``yd_pf``, in no build
-     - 197
+     - 0
      - 0
 
 Each figure equals the module's count in the flow's ``synth_stat.txt`` of
-the same run, less its macros. The check fails on this tree, as it must,
-because 197 cells of glue logic (the feedback and congestion registers and
-their decode, among others) still sit in ``yd_pf``. Each build is optimized
-alone, so the 61,483 cells of the hierarchical run are 3,737 more than the
-flat netlist, whose count binds.
+the same run, less its macros. Every cell is in exactly one build, so the
+check passes. Each build is optimized alone, so the 61,767 cells of the
+hierarchical run are 3,741 more than the flat netlist of 58,026, whose count
+binds.
 
 The ``BUFx2`` cells are the fanout trees that ABC builds in the ``buffer``
 steps of the flow's mapping script (``abc_speed.script``). In the 85,052-cell
@@ -1571,11 +1570,11 @@ marked as not a sign-off. The release run sets no ``YD_ASSEMBLE_UNITS``.
 ``YD_SYN_WORK``, ``YD_PNR_ROOT`` and ``YD_ASSEMBLE_WORK`` move the synthesis,
 layout and output folders.
 
-Runs on this tree
-~~~~~~~~~~~~~~~~~
+Development runs on an earlier tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two unit builds were laid out with the current constraints and no port
-budget, ``YD_TOP=yd_throttle NUM_CORES=2 make pnr`` and
+Before the logic of ``yd_pf`` moved into the units and before the current
+budget, two unit builds were laid out with no port budget, ``YD_TOP=yd_throttle NUM_CORES=2 make pnr`` and
 ``YD_TOP=yd_flush_ctrl NUM_CORES=2 make pnr``, side by side on a shared
 machine. Both passed the sign-off report and wrote their reference figures.
 
