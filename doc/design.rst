@@ -206,7 +206,8 @@ A ``yd_ram_1r1w`` read returns its word at the next edge. A read of the
 address that is written in the same cycle returns no defined word (X in
 simulation), and no unit uses the word of such a read. Each unit either
 forwards the wanted word from its own write port or never makes the
-colliding read, as its section gives in detail.
+colliding read, as its section gives in detail. The wrapper can also store
+and check parity on its words (see Register file parity).
 
 .. list-table:: Read collisions by unit
    :header-rows: 1
@@ -973,6 +974,8 @@ sends ``issue_report_o`` (PC hash, engine) and ``evt_issued_o``, all in *t*.
 .. include:: units/clock_gating.rst
 
 .. include:: units/event_counters.rst
+
+.. include:: units/parity.rst
 
 Observation points
 ------------------

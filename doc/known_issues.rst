@@ -175,6 +175,11 @@ Design
   map sit in register files with no reset. The trees are written in full
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
+- ``yd_ram_1r1w`` stores and checks parity, but no table enables it yet,
+  so no register file error is detected in the block. Until each unit
+  connects ``rd_error_o``, slang reports the 22 open error outputs in both
+  lint reads, and the Verilator lint waives the missing port by name, which
+  would also hide a forgotten connection on a table with parity.
 - The APB input flops have no reset and load during reset, so that a setup
   phase in the last cycle of reset or an access held through reset is taken
   in the first cycle after it. A master that drops such a transfer at reset

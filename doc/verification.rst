@@ -361,7 +361,15 @@ cases, and then random traffic.
        functional and scan mode, and the clock gate's enable timing. A read
        that meets a write of its word has no defined result, so the test
        checks only that it never returns the old word as a defined value and
-       that the write lands.
+       that the write lands. Two parity instances (32 x 46 with two 23-bit
+       entries, 8 x 130 with three groups) are checked against the test's
+       own parity of every stored word: clean words read without a flag, the
+       flag follows and holds with the read data, an injected write flags
+       exactly its own entry once in a sweep of all words until a clean
+       rewrite, every single stored bit flip is seen, and two flips are seen
+       exactly when they fall in different groups, at every entry and group
+       edge and at random. Random traffic with injection is compared with
+       the reference.
    * - ``ref_model``
      - ``yd_model_pkg`` (no RTL)
      - The top-level reference model against values worked out by hand from

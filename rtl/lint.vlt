@@ -3,3 +3,6 @@
 // identifier. Verilator renames it in the generated model, so the warning is
 // harmless.
 lint_off -rule SYMRSVDWORD -file "*" -match "*'huge'*"
+// Tables take parity one at a time, and a table without it leaves the RAM's
+// error output open.
+lint_off -rule PINMISSING -file "*" -match "*'rd_error_o'*"

@@ -1,0 +1,412 @@
+Register file parity
+--------------------
+
+Every word held in a ``yd_ram_1r1w`` can carry even parity. The wrapper
+generates the parity bits on write, stores them beside the data and checks
+them when the word is read. The check result comes out as one error flag per
+entry of the word, registered with the read data, so you see a failing word in
+the same cycle as its data and can cancel its use in that stage.
+
+Parity is enabled per instance with ``PARITY``. It defaults to off, and an
+instance without it behaves exactly as before, with ``rd_error_o`` tied low
+and ``wr_inject_i`` ignored. The tables take parity one at a time, so the
+table below gives the plan for each of them and today no table in
+``yd_pf`` sets ``PARITY``.
+
+.. list-table:: Parity parameters and ports of ``yd_ram_1r1w``
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Name
+     - Kind
+     - Meaning
+   * - ``PARITY``
+     - Parameter
+     - Stores and checks parity when set (default 0).
+   * - ``ENTRY_WIDTH``
+     - Parameter
+     - Width of one entry of the word (default ``WIDTH``). It must divide
+       ``WIDTH``, and the wrapper stops elaboration when it does not.
+   * - ``rd_error_o[WIDTH/ENTRY_WIDTH-1:0]``
+     - Output
+     - One flag per entry, set when any parity group of that entry fails.
+       Valid and held exactly like ``rd_data_o``.
+   * - ``wr_inject_i[WIDTH/ENTRY_WIDTH-1:0]``
+     - Input
+     - Flips the stored parity of the first group of each selected entry in
+       the write of this cycle. Defaults to zero when left open.
+
+Parity groups
+~~~~~~~~~~~~~
+
+Each entry is covered on its own, so a group never spans two entries that
+share a word. An entry of at most 64 bits has one group. A wider entry is
+split into the fewest groups of at most 64 bits, all of nearly equal width
+and taken from the least significant bit upwards. An 85-bit entry has groups
+of 43 and 42 bits, and a 130-bit entry groups of 44, 44 and 42 bits. Group
+*g* of entry *e* is stored in bit ``WIDTH + e * G + g``, where *G* is the
+number of groups per entry.
+
+A group's stored bit makes the XOR of the group and its parity bit zero. A
+read whose group XOR is one raises the flag of its entry. An error of one bit
+in a group is always seen. Two errors in one group cancel, and two errors in
+different groups are seen.
+
+A unit that rewrites a whole word from a read of it must act on the flags of
+every entry of that read. It would otherwise write a corrupt entry back with
+good parity and lose the error.
+
+Timing
+~~~~~~
+
+The write computes the parity from ``wr_data_i`` in the write cycle. The
+check is a group XOR on the register file's output, so the flag appears at the
+next edge after ``rd_en_i`` together with the data and holds while no read is
+made. The same-address rule of the wrapper is unchanged. A read of the address
+written in the same cycle gives no defined word, and its flag is also
+undefined (X in simulation), so the unit must not use either. The wrapper
+does not forward write data. A unit that forwards a word from its own write
+port gives that word no error.
+
+After reset the register files hold random data and random parity, so the
+flag of a word that was never written is meaningless. A flag may only act on
+a word that its table holds as valid and written. A table with no such state
+must write every word with good parity after reset, before its first read.
+
+Storage in the register files
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The parity bits take the columns above the data. The wrapper chooses its
+macro as before from ``DEPTH`` and then places as many macros side by side as
+``WIDTH`` plus the parity bits need. When the data leaves spare columns in its
+last macro, the parity bits go there at no cost. When the data fills the
+macro, one more macro is added for the parity column, and its other columns
+are written as zero. A table whose word is padded with unused bits should
+narrow ``WIDTH`` to the bits it uses, so that its parity fits in the freed
+columns.
+
+The generation and check trees are about two cells per data bit. A check of
+the wrapper alone with Yosys and ABC on the ASAP7 RVT libraries gave these
+counts.
+
+.. list-table:: Wrapper cells with parity
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Geometry, entry width
+     - Cells
+     - Macros
+     - Note
+   * - 32 x 46, 46 or 23
+     - 94
+     - 2 x 32x46
+     - Data fills the macro
+   * - 64 x 46, 46
+     - 93
+     - 1 x 64x64
+     - Parity in a spare column
+   * - 64 x 12, 12
+     - 25
+     - 1 x 64x64
+     -
+   * - 64 x 64, 64, 32 or 16
+     - 130
+     - 2 x 64x64
+     - Data fills the macro
+   * - 128 x 64, 64 or 16
+     - 130
+     - 2 x 128x64
+     - Data fills the macro
+   * - 16 x 80, 20
+     - 162
+     - 2 x 32x46
+     - Four entries in spare columns
+   * - 8 x 85, 85
+     - 172
+     - 2 x 32x46
+     - Two groups in spare columns
+
+Without parity the wrapper has no cells besides its macros.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+``wr_inject_i`` flips the parity bit of the first group of each selected
+entry in the word written in its cycle. It must only be set together with
+``wr_en_i`` on an instance with parity, which an assertion checks. The word
+then fails on every read until it is written again without injection. The
+unit's inject register decides which write carries the flip, so the wrapper
+has no state for it.
+
+In simulation the plusarg ``+ram_upset_rate=N`` flips one random stored bit,
+data or parity, in about one write in *N* of every instance with parity, and
+prints the instance, address and flipped bit. It is off by default, and
+without it the model makes no random draw.
+
+Tables
+~~~~~~
+
+The design holds 46 macros in the 20 tables below. The widths are those of
+the RTL, and the used width is given where a word carries unused bits. An
+added macro is needed where the used width fills the macro.
+
+.. list-table:: Register file tables and their parity bits
+   :header-rows: 1
+   :widths: 24 18 12 9 9 28
+
+   * - Instance
+     - Table
+     - Depth x width
+     - Entries per word
+     - Parity bits
+     - Parity placement
+   * - ``yd_alloc_table`` ``u_state_lookup``, ``u_state_update``
+     - Engine states of a set, two copies
+     - 16 x 80
+     - 4 (20 bits)
+     - 4
+     - Spare columns of the two 32x46 macros (92 columns)
+   * - ``yd_sample_counts`` ``u_counts``, three readers x two banks
+     - Issued and confirmed counts
+     - 64 x 64
+     - 1
+     - 1
+     - Added 64x64 macro for each of the six
+   * - ``yd_sample_epoch`` ``u_demand_state``
+     - Demand and dead counters
+     - 64 x 64, 16 used
+     - 1
+     - 1
+     - Spare columns once ``WIDTH`` is 16
+   * - ``yd_sample_queue`` ``u_slot_counts``
+     - Counts waiting for evaluation
+     - 64 x 64
+     - 1
+     - 1
+     - Added 64x64 macro
+   * - ``yd_sandbox`` ``u_filter_ram``, ``u_confirm_ram``, four ways each
+     - Tag, PC hash and engine of a way
+     - 64 x 46
+     - 1
+     - 1
+     - Spare columns of each 64x64 macro
+   * - ``yd_sandbox`` ``u_plru_ram``
+     - Replacement trees
+     - 64 x 3
+     - 1
+     - 1
+     - Spare columns
+   * - ``yd_spatial_pattern`` ``u_pattern``, four banks
+     - Pattern history rows
+     - 128 x 64
+     - 1
+     - 1
+     - Added 128x64 macro for each of the four
+   * - ``yd_spatial_engine`` ``u_words``
+     - Region training words
+     - 32 x 46
+     - 1
+     - 1
+     - Added 32x46 macro
+   * - ``yd_stream_engine`` ``u_words``
+     - Tracker words
+     - 32 x 46, 22 used
+     - 1
+     - 1
+     - Spare columns once ``WIDTH`` is 22
+   * - ``yd_stride_engine`` ``u_table``
+     - Stride training entries
+     - 128 x 64, 61 used
+     - 1
+     - 1
+     - Spare columns once ``WIDTH`` is 61
+   * - ``yd_stride_engine`` ``u_wait``
+     - Waiting generation jobs
+     - 8 x 85
+     - 1
+     - 2
+     - Spare columns of the two 32x46 macros
+   * - ``yd_temporal_cache`` ``u_lines``
+     - Metadata cache line states
+     - 64 x 12
+     - 1
+     - 1
+     - Spare columns
+   * - ``yd_temporal_cache`` ``u_slot``, eight slots
+     - Metadata cache pairs
+     - 64 x 64
+     - 1
+     - 1
+     - Added 64x64 macro for each of the eight
+   * - ``yd_temporal_cache`` ``u_map``
+     - Written-line map
+     - 64 x 64
+     - 1
+     - 1
+     - Added 64x64 macro
+   * - ``yd_temporal_engine`` ``u_prev_table``
+     - Previous key of each training entry
+     - 64 x 64
+     - 1
+     - 1
+     - Added 64x64 macro
+   * - ``yd_temporal_engine`` ``u_walk_table``
+     - Walk word of each training entry
+     - 64 x 64, 61 used
+     - 1
+     - 1
+     - Spare columns once ``WIDTH`` is 61
+   * - ``yd_pf_queue`` ``u_payload_low``
+     - Queue payload, bits 45:0
+     - 32 x 46
+     - 1
+     - 1
+     - Spare columns once one payload bit moves to the high word
+   * - ``yd_pf_queue`` ``u_payload_high``
+     - Queue payload, bits 69:46
+     - 32 x 46, 24 used
+     - 1
+     - 1
+     - Spare columns once ``WIDTH`` is the used width
+   * - ``yd_pf_queue`` ``u_release``
+     - Engine and sandbox location of each slot
+     - 32 x 46, 10 used
+     - 1
+     - 1
+     - Spare columns, or none once the location moves to flops
+   * - ``yd_event_counters`` ``u_counter_ram``
+     - Event counters
+     - 64 x 64, 32 x 48 used
+     - 1
+     - 1
+     - Spare columns once ``WIDTH`` is 48
+
+The map word holds one bit per metadata line, but every map write rewrites
+its row from the read of that row, so the row is one entry. The two copies of
+the allocation states, the sandbox ports and the three sample count readers
+each store their own parity, because each copy is a register file of its own.
+
+Written words and outcomes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flag acts only where the state in the second column says the word is held.
+Outside that state the word is ignored as it is today. A failing word is
+never used, and it is rewritten through the table's normal write port with
+the value the outcome gives.
+
+.. list-table:: Valid state and outcome on a parity error
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Table
+     - Word is held while
+     - Outcome on an error
+   * - Allocation states
+     - The way is valid (``valid_q``) and its ``ui_q`` bit is clear, because
+       an allocation writes no word
+     - The entry is routed and rewritten as a miss allocation, and its sample
+       entry is cleared.
+   * - Sample counts
+     - No clear is pending for the entry (``clear_pending_q``)
+     - The PC's counts and epoch restart, and no verdict is taken from them.
+   * - Demand and dead counters
+     - No clear is pending for the entry (``state_clear_q``)
+     - As for the sample counts.
+   * - Counts waiting for evaluation
+     - The queue slot is valid (``slot_valid_q``)
+     - No verdict is taken from the slot, and the PC's counts and epoch
+       restart.
+   * - Sandbox ways
+     - The way is valid (``valid_q``)
+     - On the filter port a failing valid way counts as a hit, so the
+       candidate is dropped and counted. On the confirmation port it is a
+       miss. An unpinned failing way is invalidated, and a pinned one stays
+       valid until its queue entry leaves.
+   * - Replacement trees
+     - All four ways of the set are valid, because the inserts that filled
+       them wrote every tree bit
+     - The victim is the first invalid way, else the first unpinned way, else
+       the candidate is dropped, and the tree is rewritten.
+   * - Pattern history rows
+     - The row is valid (``row_valid_q``)
+     - The row reads as zero.
+   * - Spatial, stream and stride training words
+     - The entry is valid (``entry_valid_q``, ``valid_q``)
+     - The entry is invalid and no candidate comes from it.
+   * - Waiting stride jobs
+     - The slot lies between the wait head and tail
+     - Not named by the architecture rules. The proposed outcome is that the
+       job is dropped and no candidate comes from it.
+   * - Metadata cache line states
+     - Every line, after the sweep that writes all 64 states after reset.
+       The sweep must end before the first read whose flag acts.
+     - The line is dropped without write-back.
+   * - Metadata cache pairs
+     - The line's state is valid
+     - The line is dropped without write-back, so a corrupt successor never
+       reaches the L2.
+   * - Written-line map
+     - Every row, after the same sweep, which also clears the map rows
+     - Not named by the architecture rules. The proposed outcome is that the
+       row reads as zero, so none of its lines counts as written, and the
+       row is rewritten.
+   * - Temporal training words
+     - The entry is valid (``entry_valid_q``)
+     - The entry is invalid and no candidate comes from it.
+   * - Queue payload
+     - The slot is occupied
+     - The entry is not issued, and is dropped and counted. Its sandbox
+       bank, set and way stay in flops, so the way is always released.
+   * - Event counters
+     - The counter has no pending clear (``zero_q``, set by reset and by a
+       clear)
+     - The counter restarts at zero, and an APB read of it answers with
+       PSLVERR.
+
+Cost
+~~~~
+
+Where a table's used width leaves spare columns, parity costs only the
+generation and check trees. The tables whose data fills their macros need
+these added macros:
+
+.. list-table:: Added macros
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Table
+     - Added
+     - Reason
+   * - Sample counts
+     - 6 x 64x64
+     - Four pairs of 8-bit counts fill all 64 columns of each copy.
+   * - Counts waiting for evaluation
+     - 1 x 64x64
+     - Same word as the sample counts.
+   * - Pattern history rows
+     - 4 x 128x64
+     - 32 two-bit counters fill all 64 columns.
+   * - Spatial training words
+     - 1 x 32x46
+     - PC hash, trigger and footprint fill all 46 columns.
+   * - Metadata cache pairs
+     - 8 x 64x64
+     - A pair fills all 64 columns.
+   * - Written-line map
+     - 1 x 64x64
+     - One bit per line fills all 64 columns.
+   * - Previous keys
+     - 1 x 64x64
+     - PC tag and key fill all 64 columns.
+
+This is 22 added macros on top of the 46 of today. The eight slot files of
+the metadata cache share their read and write addresses, so one 64x64 macro
+written under a per-slot column mask could hold all eight parity columns and
+save seven macros. The wrapper does not offer that arrangement today.
+
+The generation and check trees of all tables, at the used widths above, come
+to about 4,600 cells, taken as two cells per stored data bit from the wrapper
+figures. Copies written with the same word (the allocation states, the two
+sandbox ports and the sample count readers) can share one generation tree,
+which saves about 500 of these cells. The unit logic that acts on the flags,
+the status and inject registers and ``err_irq_o`` are not in this figure.
