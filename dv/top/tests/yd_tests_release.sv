@@ -37,9 +37,8 @@ function automatic int unsigned gate_activity(int engine);
       return int'(u_dut.u_stream_engine.activity_o);
     end
     YD_ENG_STRIDE: begin
-      if ($isunknown(u_dut.u_stride_engine.table_read_o) ||
-          $isunknown(u_dut.u_stride_engine.table_write_o)) return 1;
-      return int'(u_dut.u_stride_engine.table_read_o) + int'(u_dut.u_stride_engine.table_write_o);
+      if ($isunknown(u_dut.u_stride_engine.activity_o)) return 1;
+      return int'(u_dut.u_stride_engine.activity_o);
     end
     YD_ENG_SPATIAL: begin
       if ($isunknown(u_dut.u_spatial_engine.activity_o)) return 1;
