@@ -45,7 +45,10 @@ module yd_pf
     input  logic [ 2:0] pprot_i,
     output logic        pready_o,
     output logic [31:0] prdata_o,
-    output logic        pslverr_o
+    output logic        pslverr_o,
+
+    // Parity error interrupt
+    output logic        err_irq_o
 );
 
   // The synchronized reset clears the flops and also drives the ready
@@ -133,6 +136,13 @@ module yd_pf
   logic                                                            dead_fire;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Parity reports and injection requests, one entry per table. Only the
+  // event counters, inside the register block, have parity so far, so every
+  // unit entry is tied off here and the requests go nowhere.
+  /* verilator lint_off UNUSEDSIGNAL */
+  yd_par_inject_t                                                  par_inject;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Synchronize reset deassertion
   yd_reset_sync u_reset_sync (
       .clk_i    (clk_i),
@@ -144,24 +154,28 @@ module yd_pf
 
   // Register block
   yd_regs u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .psel_i        (psel_i),
-      .penable_i     (penable_i),
-      .pwrite_i      (pwrite_i),
-      .paddr_i       (paddr_i),
-      .pwdata_i      (pwdata_i),
-      .pstrb_i       (pstrb_i),
-      .pprot_i       (pprot_i),
-      .pready_o      (pready_o),
-      .prdata_o      (prdata_o),
-      .pslverr_o     (pslverr_o),
-      .md_tag_error_i(md_tag_error),
-      .flush_active_i(flush_active),
-      .strobes_i     (event_strobes),
-      .throttle_i    (throttle_status),
-      .cfg_o         (cfg)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .pready_o          (pready_o),
+      .prdata_o          (prdata_o),
+      .pslverr_o         (pslverr_o),
+      .md_tag_error_i    (md_tag_error),
+      .flush_active_i    (flush_active),
+      .strobes_i         (event_strobes),
+      .throttle_i        (throttle_status),
+      .par_error_i       ('0),
+      .par_inject_taken_i('0),
+      .par_inject_o      (par_inject),
+      .err_irq_o         (err_irq_o),
+      .cfg_o             (cfg)
   );
 
   // Congestion and feedback entry registers and the feedback throttle
@@ -446,6 +460,7 @@ module yd_pf
              rst_n)
   `YD_ASSERT_KNOWN(pf_valid_known, pf_valid_o, clk_i, rst_n)
   `YD_ASSERT_KNOWN(pready_known, pready_o, clk_i, rst_n)
+  `YD_ASSERT_KNOWN(err_irq_known, err_irq_o, clk_i, rst_n)
   `YD_ASSERT(md_req_payload_stable,
              md_req_valid_o && !md_req_ready_i |=> md_req_valid_o && $stable(md_req_o), clk_i,
              rst_n)
