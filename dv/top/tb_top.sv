@@ -55,6 +55,7 @@ module tb_top;
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
+  logic err_irq;
 
   // Merge the L2 model's bits into the record
   always_comb begin
@@ -89,7 +90,8 @@ module tb_top;
       .pprot_i       (pprot),
       .pready_o      (pready),
       .prdata_o      (prdata),
-      .pslverr_o     (pslverr)
+      .pslverr_o     (pslverr),
+      .err_irq_o     (err_irq)
   );
 
   yd_scoreboard u_scoreboard (
@@ -357,6 +359,7 @@ module tb_top;
                    pslverr
                    ));
       end
+      if (clock_started && err_irq !== 1'b0) port_error($sformatf("err_irq_o %b during reset", err_irq));
       congestion_seen[2'(cycle)] = '0;
       pf_waiting = 1'b0;
     end else begin
@@ -364,6 +367,13 @@ module tb_top;
 
       // Port rules that hold in every cycle outside reset
       if (md_rsp_ready !== 1'b1) port_error("md_rsp_ready_o low outside reset");
+
+      // No test injects a parity error, and a word never written must not
+      // report one, so the interrupt and every status bit stay low
+      if (err_irq !== 1'b0 || u_dut.u_regs.status_q !== '0) begin
+        port_error($sformatf("parity error without injection: err_irq_o %b, status %h", err_irq,
+                             u_dut.u_regs.status_q));
+      end
       if ($isunknown(md_req_valid)) port_error("md_req_valid_o unknown");
       if ($isunknown(pf_valid) || (pf_valid && $isunknown(pf))) port_error("issue port unknown");
       if (pslverr === 1'b1 && !(psel && penable))
