@@ -203,11 +203,17 @@ Design
   map sit in register files with no reset. The trees are written in full
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
-- ``yd_ram_1r1w`` stores and checks parity, but no table enables it yet,
-  so no register file error is detected in the block. Until each unit
-  connects ``rd_error_o``, slang reports the 22 open error outputs in both
-  lint reads, and the Verilator lint waives the missing port by name, which
-  would also hide a forgotten connection on a table with parity.
+- ``yd_ram_1r1w`` stores and checks parity, but only the event counters
+  enable it, so no register file error of the other 18 tables is detected
+  in the block. Their report, take and inject entries are tied off in
+  ``yd_pf`` (Register file parity, Reporting and injection), and a flip armed
+  for one of them stays armed. Until each unit connects ``rd_error_o``,
+  slang reports the 21 open error outputs in both lint reads, and the
+  Verilator lint waives the missing port by name, which would also hide a
+  forgotten connection on a table with parity.
+- ``PARITY_ERROR.INDEX`` holds the word address only, so an error in one of
+  several copies of a table (a sandbox way, a pattern bank, a metadata slot)
+  does not say which copy failed.
 - The APB input flops have no reset and load during reset, so that a setup
   phase in the last cycle of reset or an access held through reset is taken
   in the first cycle after it. A master that drops such a transfer at reset
@@ -305,7 +311,13 @@ Verification
   their coverage is not measured.
 - ``make gls`` runs one directed stride test with zero-delay cells (100 ps on
   flop outputs) and no timing checks. No unit netlist is simulated at gate
-  level.
+  level. Its check that ``err_irq_o`` is known and low out of reset has not
+  been run, because the block netlist was not rebuilt after the parity
+  registers were added.
+- The counter parity tests reach a failing word only through the inject
+  register. The flip of one counter word is observed at the register file's
+  write port by ``tb_regs``, whose model then follows the restart. No test
+  flips a stored bit with ``+ram_upset_rate``.
 - At power-on the testbench holds ``rst_ni`` low from 1 ns and gives the
   first clock edge at 5 ns. Verilator starts the reset synchronizer's flops
   at random values, so when they start low no falling edge reaches the

@@ -10,8 +10,8 @@ the same cycle as its data and can cancel its use in that stage.
 Parity is enabled per instance with ``PARITY``. It defaults to off, and an
 instance without it behaves exactly as before, with ``rd_error_o`` tied low
 and ``wr_inject_i`` ignored. The tables take parity one at a time, so the
-table below gives the plan for each of them and today no table in
-``yd_pf`` sets ``PARITY``.
+table below gives the plan for each of them. The event counters are the
+first table with ``PARITY`` set, and every other table is still without it.
 
 .. list-table:: Parity parameters and ports of ``yd_ram_1r1w``
    :header-rows: 1
@@ -276,10 +276,10 @@ added macro is needed where the used width fills the macro.
      - Spare columns, or none once the location moves to flops
    * - ``yd_event_counters`` ``u_counter_ram``
      - Event counters
-     - 64 x 64, 32 x 48 used
+     - 64 x 48, 32 words used
      - 1
      - 1
-     - Spare columns once ``WIDTH`` is 48
+     - Spare columns of the 64x64 macro (parity enabled)
 
 The map word holds one bit per metadata line, but every map write rewrites
 its row from the read of that row, so the row is one entry. The two copies of
@@ -362,6 +362,171 @@ the value the outcome gives.
        clear)
      - The counter restarts at zero, and an APB read of it answers with
        PSLVERR.
+
+
+Reporting and injection
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every table that software must tell apart has one value of
+``yd_par_table_e`` in ``yd_pkg``. Copies of one table share the value: the
+two allocation state files, the three sample count readers and their two
+banks, the filter and confirmation files of the four sandbox ways, the four
+pattern banks and the eight metadata cache slots. The two queue payload
+files also share one value, because a failure of either has one outcome.
+The values of one unit are consecutive.
+
+.. list-table:: Parity tables (``yd_par_table_e``)
+   :header-rows: 1
+   :widths: 8 30 28 34
+
+   * - Value
+     - Name
+     - Table
+     - Owning unit
+   * - 0
+     - ``YD_PAR_ALLOC_STATE``
+     - Allocation states
+     - ``yd_alloc_table``
+   * - 1
+     - ``YD_PAR_SAMPLE_COUNTS``
+     - Sample counts
+     - ``yd_sample_table``
+   * - 2
+     - ``YD_PAR_DEMAND_STATE``
+     - Demand and dead counters
+     - ``yd_sample_table``
+   * - 3
+     - ``YD_PAR_SAMPLE_QUEUE``
+     - Counts waiting for evaluation
+     - ``yd_sample_table``
+   * - 4
+     - ``YD_PAR_SANDBOX_WAYS``
+     - Sandbox ways
+     - ``yd_sandbox``
+   * - 5
+     - ``YD_PAR_SANDBOX_PLRU``
+     - Replacement trees
+     - ``yd_sandbox``
+   * - 6
+     - ``YD_PAR_SPATIAL_WORDS``
+     - Spatial training words
+     - ``yd_spatial_engine``
+   * - 7
+     - ``YD_PAR_SPATIAL_PATTERN``
+     - Pattern history rows
+     - ``yd_spatial_engine``
+   * - 8
+     - ``YD_PAR_STREAM_WORDS``
+     - Stream tracker words
+     - ``yd_stream_engine``
+   * - 9
+     - ``YD_PAR_STRIDE_TABLE``
+     - Stride training entries
+     - ``yd_stride_engine``
+   * - 10
+     - ``YD_PAR_STRIDE_WAIT``
+     - Waiting stride jobs
+     - ``yd_stride_engine``
+   * - 11
+     - ``YD_PAR_TEMPORAL_PREV``
+     - Previous keys
+     - ``yd_temporal_engine``
+   * - 12
+     - ``YD_PAR_TEMPORAL_WALK``
+     - Walk words
+     - ``yd_temporal_engine``
+   * - 13
+     - ``YD_PAR_MD_LINES``
+     - Metadata cache line states
+     - ``yd_temporal_engine``
+   * - 14
+     - ``YD_PAR_MD_SLOTS``
+     - Metadata cache pairs
+     - ``yd_temporal_engine``
+   * - 15
+     - ``YD_PAR_MD_MAP``
+     - Written-line map
+     - ``yd_temporal_engine``
+   * - 16
+     - ``YD_PAR_QUEUE_PAYLOAD``
+     - Queue payload, both files
+     - ``yd_pf_queue``
+   * - 17
+     - ``YD_PAR_QUEUE_RELEASE``
+     - Engine and sandbox location of each slot
+     - ``yd_pf_queue``
+   * - 18
+     - ``YD_PAR_EVENT_COUNTERS``
+     - Event counters
+     - ``yd_event_counters`` in ``yd_regs``
+
+The shared types are these.
+
+.. list-table:: Parity types of ``yd_pkg``
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Type
+     - Meaning
+   * - ``yd_par_table_e``
+     - Table number, ``YD_PAR_TABLE_W`` (5) bits, ``YD_PAR_TABLES`` (19)
+       values.
+   * - ``yd_par_error_t``
+     - One report: ``valid``, ``table_id`` (``yd_par_table_e``) and
+       ``index`` (``YD_PAR_INDEX_W``, 8 bits), the address of the failing word
+       in its register file. A copy, way or bank number is not carried.
+   * - ``yd_par_inject_t``
+     - One bit per table, bit index = table number.
+   * - ``yd_par_errors_t``
+     - One ``yd_par_error_t`` per table, entry index = table number.
+
+Each unit that owns tables gets these ports, with one entry or bit for each
+table value it owns, in the order of the values.
+
+.. list-table:: Parity ports of a unit that owns tables
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``par_error_o``
+     - out
+     - One ``yd_par_error_t`` per table, so errors of several tables in one
+       cycle are all reported. An entry is valid for one cycle per failing
+       word that the unit acts on, with ``table_id`` set to its own table
+       and the word address in ``index``. A unit must report a failure once,
+       in the cycle in which it rewrites the word through the outcome of the
+       table, so a word read several times before its rewrite counts once.
+   * - ``par_inject_i``
+     - in
+     - One bit per table. High while a flip of that table is armed. The unit
+       flips the parity of its next write of the table (every copy that the
+       write touches) and takes the request with it.
+   * - ``par_inject_taken_o``
+     - out
+     - One bit per table, high in the cycle of the write that carries the
+       flip. It may only be high while the table's ``par_inject_i`` bit is,
+       and ``yd_regs`` drops the request at the next edge.
+
+``yd_regs`` takes ``par_error_i`` (``yd_par_errors_t``) and
+``par_inject_taken_i`` (``yd_par_inject_t``) for every table and drives
+``par_inject_o`` (``yd_par_inject_t``). ``yd_pf`` connects each unit's
+entries to the slices of its own values. The entries of the event counters
+are formed inside ``yd_regs``, which ignores those slices of its inputs.
+An entry valid in slot *t* must name table *t*, which an assertion checks.
+
+``yd_regs`` sets the status bit of every valid entry of a cycle and adds
+their number to the error count. When the status is all clear after the
+clears of that cycle, the first-error record takes the valid entry with the
+lowest table number. The status, the record, the count and ``err_irq_o``
+are described in the interface specification (Parity errors).
+
+The units other than the event counters are not yet connected. ``yd_pf``
+ties their ``par_error_i`` and ``par_inject_taken_i`` slices to zero and
+leaves their ``par_inject_o`` bits open. A flip armed for one of these
+tables therefore stays armed. The designer who enables parity in a unit
+adds its three ports and connects them to its slices in ``yd_pf``.
 
 Cost
 ~~~~
