@@ -121,6 +121,7 @@ module tb_regs;
   int unsigned                checked_par_cycles;
   int unsigned                par_reports;
   int unsigned                counter_restarts;
+  int unsigned                failing_reads_checked;
 
   // Counter model: counts up to two cycles back, and the steps of last cycle
   longint unsigned            model_count           [NumCounters];
@@ -586,6 +587,9 @@ module tb_regs;
         end
         if (model_counter_space(paddr)) begin
           checked_counter_reads++;
+          if (model_fail[paddr[7:3]]) begin
+            failing_reads_checked++;
+          end
           if (!paddr[2] && mon_error) begin
             model_latch_valid = 1'b0;
           end else if (!paddr[2]) begin
@@ -1941,6 +1945,21 @@ module tb_regs;
     expect_read(AddrParError, error_word(1, TableCounters, 8'(word)));
     apb_write(AddrParStatus, TablesMask);
 
+    // With every event firing, a failing read still returns zero, and the
+    // restart keeps the events not yet in the word
+    event_mode = 2;
+    apb_write(AddrParInject, InjectArm | 32'(TableCounters));
+    wait_counter_flip(word);
+    if (word < 0) return;
+    apb_read(AddrCounterFirst + 12'(8 * word), data, err);
+    check(err && data == 0, $sformatf(
+          "failing counter %0d read under events: PSLVERR %b data %h", word, err, data));
+    step(3 * NumCounters);
+    read_all_counters();
+    event_mode = 0;
+    expect_read(AddrParError, error_word(1, TableCounters, 8'(word)));
+    apb_write(AddrParStatus, TablesMask);
+
     // A clear before the restart leaves the word unheld, so it never reports
     event_mode = 2;
     step(50);
@@ -2094,6 +2113,7 @@ module tb_regs;
     checked_par_cycles = 0;
     par_reports = 0;
     counter_restarts = 0;
+    failing_reads_checked = 0;
     throttle_status = '0;
     for (int e = 0; e < 4; e++) begin
       throttle_status.cap[e] = 4'd9;
@@ -2143,6 +2163,7 @@ module tb_regs;
              checked_counter_reads, held_write_reads);
     $display("[tb_regs] parity model checked in %0d cycles, %0d reports, %0d counter restarts",
              checked_par_cycles, par_reports, counter_restarts);
+    $display("[tb_regs] %0d counter reads of a failing word checked", failing_reads_checked);
     check(par_reports > 1000 && counter_restarts >= 20, "too few parity reports reached the model");
     check(
         checked_reads > 1000 && checked_writes > 1000 && checked_errors > 100 &&
