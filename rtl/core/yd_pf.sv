@@ -136,12 +136,18 @@ module yd_pf
   logic                                                            dead_fire;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Parity reports and injection requests, one entry per table. Only the
-  // event counters, inside the register block, have parity so far, so every
-  // unit entry is tied off here and the requests go nowhere.
+  // Parity reports and injection requests, one entry per table. A table
+  // without parity yet keeps its entries at zero, and its requests go
+  // nowhere.
   /* verilator lint_off UNUSEDSIGNAL */
   yd_par_inject_t                                                  par_inject;
   /* verilator lint_on UNUSEDSIGNAL */
+  yd_par_errors_t                                                  par_error;
+  yd_par_inject_t                                                  par_inject_taken;
+  yd_par_error_t        [               1:0]                      sandbox_par_error;
+  logic                 [               1:0]                      sandbox_inject_taken;
+  yd_par_error_t        [               1:0]                      queue_par_error;
+  logic                 [               1:0]                      queue_inject_taken;
 
   // Synchronize reset deassertion
   yd_reset_sync u_reset_sync (
@@ -171,8 +177,8 @@ module yd_pf
       .flush_active_i    (flush_active),
       .strobes_i         (event_strobes),
       .throttle_i        (throttle_status),
-      .par_error_i       ('0),
-      .par_inject_taken_i('0),
+      .par_error_i       (par_error),
+      .par_inject_taken_i(par_inject_taken),
       .par_inject_o      (par_inject),
       .err_irq_o         (err_irq_o),
       .cfg_o             (cfg)
@@ -409,7 +415,10 @@ module yd_pf
       .survivor_valid_o   (survivor_valid),
       .survivor_o         (survivor),
       .evt_filter_dup_o   (evt_filter_dup),
-      .evt_filter_pinned_o(evt_filter_pinned)
+      .evt_filter_pinned_o(evt_filter_pinned),
+      .par_inject_i       (par_inject[YD_PAR_SANDBOX_PLRU:YD_PAR_SANDBOX_WAYS]),
+      .par_inject_taken_o (sandbox_inject_taken),
+      .par_error_o        (sandbox_par_error)
   );
 
   // Prefetch queue
@@ -431,8 +440,21 @@ module yd_pf
       .drop_armed_o      (drop_armed),
       .issue_report_o    (issue_report),
       .evt_queue_drop_o  (evt_queue_drop),
-      .evt_issued_o      (evt_issued)
+      .evt_issued_o      (evt_issued),
+      .par_inject_i      (par_inject[YD_PAR_QUEUE_RELEASE:YD_PAR_QUEUE_PAYLOAD]),
+      .par_inject_taken_o(queue_inject_taken),
+      .par_error_o       (queue_par_error)
   );
+
+  // Gather the parity reports and taken flips of the units
+  always_comb begin
+    par_error = '0;
+    par_inject_taken = '0;
+    par_error[YD_PAR_SANDBOX_PLRU:YD_PAR_SANDBOX_WAYS] = sandbox_par_error;
+    par_inject_taken[YD_PAR_SANDBOX_PLRU:YD_PAR_SANDBOX_WAYS] = sandbox_inject_taken;
+    par_error[YD_PAR_QUEUE_RELEASE:YD_PAR_QUEUE_PAYLOAD] = queue_par_error;
+    par_inject_taken[YD_PAR_QUEUE_RELEASE:YD_PAR_QUEUE_PAYLOAD] = queue_inject_taken;
+  end
 
   // Gather the event strobes for the counter block
   assign event_strobes.demand          = demand.valid;
