@@ -144,10 +144,10 @@ module yd_pf
   /* verilator lint_on UNUSEDSIGNAL */
   yd_par_errors_t                                                  par_error;
   yd_par_inject_t                                                  par_inject_taken;
-  yd_par_error_t        [               1:0]                      sandbox_par_error;
-  logic                 [               1:0]                      sandbox_inject_taken;
-  yd_par_error_t        [               1:0]                      queue_par_error;
-  logic                 [               1:0]                      queue_inject_taken;
+  yd_par_error_t        [                 1:0]                     sandbox_par_error;
+  logic                 [                 1:0]                     sandbox_inject_taken;
+  yd_par_error_t        [                 1:0]                     queue_par_error;
+  logic                 [                 1:0]                     queue_inject_taken;
 
   // Synchronize reset deassertion
   yd_reset_sync u_reset_sync (

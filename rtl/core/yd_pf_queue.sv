@@ -38,10 +38,10 @@ module yd_pf_queue
     // Parity of the payload (entry 0) and of the release copy (entry 1). The
     // release copy is held in flops, so its inject bit is never taken.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                 [               1:0] par_inject_i,
+    input  logic          [1:0] par_inject_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                 [               1:0] par_inject_taken_o,
-    output yd_par_error_t        [               1:0] par_error_o
+    output logic          [1:0] par_inject_taken_o,
+    output yd_par_error_t [1:0] par_error_o
 );
 
   localparam int unsigned ParPayload = 0;
