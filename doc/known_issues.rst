@@ -203,14 +203,37 @@ Design
   map sit in register files with no reset. The trees are written in full
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
-- ``yd_ram_1r1w`` stores and checks parity, but only the event counters
-  enable it, so no register file error of the other 18 tables is detected
-  in the block. Their report, take and inject entries are tied off in
-  ``yd_pf`` (Register file parity, Reporting and injection), and a flip armed
-  for one of them stays armed. Until each unit connects ``rd_error_o``,
-  slang reports the 21 open error outputs in both lint reads, and the
-  Verilator lint waives the missing port by name, which would also hide a
-  forgotten connection on a table with parity.
+- ``yd_ram_1r1w`` stores and checks parity, but only the event counters,
+  the sandbox ways and trees and the queue payload enable it, so no register
+  file error of the other tables is detected in the block. Their report,
+  take and inject entries are tied off in ``yd_pf`` (Register file parity,
+  Reporting and injection), and a flip armed for one of them stays armed.
+  Until each unit connects ``rd_error_o``, slang reports the 15 open error
+  outputs in both lint reads, and the Verilator lint waives the missing port
+  by name, which would also hide a forgotten connection on a table with
+  parity.
+- ``YD_PAR_QUEUE_RELEASE`` names the engine and location of each queue slot,
+  which are now held in flops with no register file. The table never
+  reports, and a flip armed for it is never taken and stays armed until it
+  is cancelled.
+- A sandbox way whose filter copy fails while it is pinned is reported only
+  when a filter compare of its set finds it unpinned. If the queue drops its
+  entry, or releases it after a failed payload, before such a compare, the
+  way is invalidated by the queue and the failure is never reported. While
+  it is pinned, every candidate of its set, of any line, is dropped and
+  counted in FILTER_DUP.
+- The filter and confirmation copies of a way are separate words, so one
+  armed way flip, which goes into both copies, can give two reports and add
+  two to PARITY_ERROR.COUNT.
+- A failing queue payload word costs one cycle of the issue port, and its
+  line is not prefetched. The candidate of that line can pass again once
+  its way is invalidated.
+- The parity work on the sandbox and the queue, including the release flops
+  that replace the queue's third register file, has not been synthesized.
+  Their cell count against the block budget of 66,000 cells and the timing
+  of the new paths (the read checks into the filter hit and the survivor
+  push, and the payload check into the output register load) are not
+  measured. No top-level test arms a flip for these tables.
 - ``PARITY_ERROR.INDEX`` holds the word address only, so an error in one of
   several copies of a table (a sandbox way, a pattern bank, a metadata slot)
   does not say which copy failed.

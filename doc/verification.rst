@@ -319,8 +319,14 @@ cases, and then random traffic.
        then filtered by the new copy), candidates of other lines beside an
        armed drop, one of them taking the lowest invalid way, and a demand in
        the cycle that a drop invalidates its line (nothing is confirmed, and
-       the line then passes as new). Random traffic with resets (``+CYCLES``
-       sets its length).
+       the line then passes as new). Parity flips are armed on
+       ``par_inject_i`` as the register block arms them, and the model
+       follows each flipped way copy and tree, so the outcomes, reports and
+       taken flips are checked in every cycle. Directed cases for a failing
+       way while pinned and after its unpin, a failing confirmation copy,
+       and a failing tree of a set with two pinned ways. Random traffic with
+       resets and a flip armed in about one cycle in 200 (``+CYCLES`` sets
+       its length).
    * - ``pf_queue``
      - ``yd_pf_queue``, ``yd_ram_1r1w``
      - Queue model of ``yd_sbq_model_pkg``. Every pushed entry carries a
@@ -330,15 +336,22 @@ cases, and then random traffic.
        push), an equal level that does not overtake, a push staged behind a
        waiting output register, one issue per ready cycle with a backlog, and
        the drop of an entry that is also the next pick. The armed drop and
-       the oldest location are checked in every cycle. Random traffic with
-       resets (``+CYCLES`` sets its length).
+       the oldest location are checked in every cycle. The model follows the
+       payload flip of each push and the slot rule, so a failing pick, its
+       report with the slot, its release in the next cycle and its drop
+       count are checked against the model. A directed case shows a flipped
+       push that is forwarded and issues, and one read back behind a stalled
+       port that fails. Random traffic with resets and a flip armed in
+       about one cycle in 100 (``+CYCLES`` sets its length).
    * - ``sandbox_queue``
      - ``yd_sandbox``, ``yd_pf_queue``, ``yd_ram_1r1w``
      - The two units connected as in the top, against both models and the
        invariant that every pinned entry belongs to exactly one queued or
        issuing line. Directed cases for the corner cases of both units, the
        same-cycle orders of the issue handshake and the queue drop, long
-       backpressure, reset, and random phases.
+       backpressure, reset, and random phases. The random phases arm way,
+       tree and payload flips, and the run fails unless each outcome was
+       reached.
    * - ``throttle``
      - ``yd_throttle``
      - Model of the per-engine window, with the unused share compared as a

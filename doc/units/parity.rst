@@ -10,8 +10,9 @@ the same cycle as its data and can cancel its use in that stage.
 Parity is enabled per instance with ``PARITY``. It defaults to off, and an
 instance without it behaves exactly as before, with ``rd_error_o`` tied low
 and ``wr_inject_i`` ignored. The tables take parity one at a time, so the
-table below gives the plan for each of them. The event counters are the
-first table with ``PARITY`` set, and every other table is still without it.
+table below gives the plan for each of them. The event counters, the
+sandbox ways and replacement trees and the queue payload have ``PARITY``
+set, and every other table is still without it.
 
 .. list-table:: Parity parameters and ports of ``yd_ram_1r1w``
    :header-rows: 1
@@ -146,9 +147,10 @@ without it the model makes no random draw.
 Tables
 ~~~~~~
 
-The design holds 46 macros in the 20 tables below. The widths are those of
-the RTL, and the used width is given where a word carries unused bits. An
-added macro is needed where the used width fills the macro.
+The design holds 45 macros in the tables below. The widths are those of the
+RTL, and the used width is given where a word carries unused bits. An added
+macro is needed where the used width fills the macro. The release copy of
+the queue had a 32 x 46 register file of its own and is now held in flops.
 
 .. list-table:: Register file tables and their parity bits
    :header-rows: 1
@@ -189,13 +191,13 @@ added macro is needed where the used width fills the macro.
      - 64 x 46
      - 1
      - 1
-     - Spare columns of each 64x64 macro
+     - Spare columns of each 64x64 macro (parity enabled)
    * - ``yd_sandbox`` ``u_plru_ram``
      - Replacement trees
      - 64 x 3
      - 1
      - 1
-     - Spare columns
+     - Spare columns (parity enabled)
    * - ``yd_spatial_pattern`` ``u_pattern``, four banks
      - Pattern history rows
      - 128 x 64
@@ -257,23 +259,23 @@ added macro is needed where the used width fills the macro.
      - 1
      - Spare columns once ``WIDTH`` is 61
    * - ``yd_pf_queue`` ``u_payload_low``
-     - Queue payload, bits 45:0
-     - 32 x 46
+     - Queue payload, bits 44:0 of line and PC hash
+     - 32 x 45
      - 1
      - 1
-     - Spare columns once one payload bit moves to the high word
+     - Spare column of the 32x46 macro (parity enabled)
    * - ``yd_pf_queue`` ``u_payload_high``
-     - Queue payload, bits 69:46
-     - 32 x 46, 24 used
+     - Queue payload, bits 59:45 of line and PC hash
+     - 32 x 15
      - 1
      - 1
-     - Spare columns once ``WIDTH`` is the used width
-   * - ``yd_pf_queue`` ``u_release``
+     - Spare columns (parity enabled)
+   * - ``yd_pf_queue`` ``release_q``
      - Engine and sandbox location of each slot
-     - 32 x 46, 10 used
+     - 32 x 10 flops
      - 1
-     - 1
-     - Spare columns, or none once the location moves to flops
+     - 0
+     - No register file
    * - ``yd_event_counters`` ``u_counter_ram``
      - Event counters
      - 64 x 48, 32 words used
@@ -317,16 +319,20 @@ the value the outcome gives.
      - No verdict is taken from the slot, and the PC's counts and epoch
        restart.
    * - Sandbox ways
-     - The way is valid (``valid_q``)
+     - The way is valid (``valid_q``) for the filter copy, and fresh
+       (``fresh_q``) for the confirmation copy
      - On the filter port a failing valid way counts as a hit, so the
-       candidate is dropped and counted. On the confirmation port it is a
-       miss. An unpinned failing way is invalidated, and a pinned one stays
-       valid until its queue entry leaves.
+       candidate is dropped and counted in FILTER_DUP. An unpinned failing
+       way is invalidated, and a pinned one stays valid until its queue
+       entry leaves, after which the next compare of its set invalidates it.
+       On the confirmation port a failing fresh way is a miss and is marked
+       used, so it is never confirmed.
    * - Replacement trees
      - All four ways of the set are valid, because the inserts that filled
        them wrote every tree bit
      - The victim is the first invalid way, else the first unpinned way, else
-       the candidate is dropped, and the tree is rewritten.
+       the candidate is dropped, and the insert rewrites the tree. A tree of
+       a dropped candidate is left as it is and acts again at its next read.
    * - Pattern history rows
      - The row is valid (``row_valid_q``)
      - The row reads as zero.
@@ -355,8 +361,12 @@ the value the outcome gives.
      - The entry is invalid and no candidate comes from it.
    * - Queue payload
      - The slot is occupied
-     - The entry is not issued, and is dropped and counted. Its sandbox
-       bank, set and way stay in flops, so the way is always released.
+     - The entry is not issued, and is dropped and counted in QUEUE_DROP
+       for its engine. Its sandbox bank, set and way stay in flops, and its
+       way is invalidated in the next cycle, so the way is always released.
+   * - Release copy
+     - No register file
+     - The engine and sandbox location are held in flops and cannot fail.
    * - Event counters
      - The counter has no pending clear (``zero_q``, set by reset and by a
        clear)
@@ -522,11 +532,37 @@ clears of that cycle, the first-error record takes the valid entry with the
 lowest table number. The status, the record, the count and ``err_irq_o``
 are described in the interface specification (Parity errors).
 
-The units other than the event counters are not yet connected. ``yd_pf``
-ties their ``par_error_i`` and ``par_inject_taken_i`` slices to zero and
-leaves their ``par_inject_o`` bits open. A flip armed for one of these
-tables therefore stays armed. The designer who enables parity in a unit
-adds its three ports and connects them to its slices in ``yd_pf``.
+The units are connected one at a time. ``yd_pf`` ties the ``par_error_i``
+and ``par_inject_taken_i`` slices of a unit that is not yet connected to
+zero and leaves its ``par_inject_o`` bits open, so a flip armed for one of
+its tables stays armed. The designer who enables parity in a unit adds its
+three ports and connects them to its slices in ``yd_pf``.
+
+.. list-table:: Connection to ``yd_regs``
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - Table
+     - Unit
+     - Status
+   * - ``YD_PAR_SANDBOX_WAYS``
+     - ``yd_sandbox``
+     - Connected
+   * - ``YD_PAR_SANDBOX_PLRU``
+     - ``yd_sandbox``
+     - Connected
+   * - ``YD_PAR_QUEUE_PAYLOAD``
+     - ``yd_pf_queue``
+     - Connected
+   * - ``YD_PAR_QUEUE_RELEASE``
+     - ``yd_pf_queue``
+     - Connected. The table has no register file, so it never reports and
+       a flip armed for it is never taken.
+   * - ``YD_PAR_EVENT_COUNTERS``
+     - ``yd_event_counters``
+     - Connected inside ``yd_regs``
+
+The other tables are not yet connected.
 
 Cost
 ~~~~
@@ -564,7 +600,8 @@ these added macros:
      - 1 x 64x64
      - PC tag and key fill all 64 columns.
 
-This is 22 added macros on top of the 46 of today. The eight slot files of
+This is 22 added macros on top of the 45 of today. The sandbox and queue
+tables need none, because their parity bits fit spare columns. The eight slot files of
 the metadata cache share their read and write addresses, so one 64x64 macro
 written under a per-slot column mask could hold all eight parity columns and
 save seven macros. The wrapper does not offer that arrangement today.
