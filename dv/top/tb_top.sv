@@ -167,9 +167,12 @@ module tb_top;
   longint test_start_cycle;
   logic [YD_ASID_W-1:0] asid_now;
 
+  bit par_watch;
+
   initial begin
     test_start_cycle = 0;
     asid_now = 16'h0001;
+    par_watch = 1'b0;
   end
 
   // Every call site inlines this, so it stays short; port-rule violations print when seen
@@ -368,9 +371,10 @@ module tb_top;
       // Port rules that hold in every cycle outside reset
       if (md_rsp_ready !== 1'b1) port_error("md_rsp_ready_o low outside reset");
 
-      // No test injects a parity error, and a word never written must not
-      // report one, so the interrupt and every status bit stay low
-      if (err_irq !== 1'b0 || u_dut.u_regs.status_q !== '0) begin
+      // Outside the parity tests nothing injects a parity error, and a word
+      // never written must not report one, so the interrupt and every status
+      // bit stay low. The parity tests check both against their own model.
+      if (!par_watch && (err_irq !== 1'b0 || u_dut.u_regs.status_q !== '0)) begin
         port_error($sformatf("parity error without injection: err_irq_o %b, status %h", err_irq,
                              u_dut.u_regs.status_q));
       end
@@ -871,6 +875,7 @@ module tb_top;
   `include "yd_tests_traces.sv"
   `include "yd_tests_apb.sv"
   `include "yd_tests_release.sv"
+  `include "yd_tests_parity.sv"
 
   // Read the plusargs, seed the generator and apply power-on reset; each test then runs in
   // its own process, which keeps the generated code of one test apart from the others
