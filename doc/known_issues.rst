@@ -56,6 +56,43 @@ Failing tests
        of the rule, and the temporal checker (85) and the responder (72)
        reported errors from the cycle after the first one on.
 
+   * - ``top_par_sandbox_ways``
+     - Table not yet connected to parity on this tree. The flip of the
+       sandbox ways armed before the insert of the target line behind a closed port is taken by the reference
+       model, but the design never takes it, and PARITY_INJECT still reads
+       0x8000_0004 when the test stops waiting. Nothing after that check has run
+       against the design.
+   * - ``top_par_sandbox_tree``
+     - Table not yet connected to parity on this tree. The flip of the
+       replacement trees armed before the insert into the full set is taken by the reference
+       model, but the design never takes it, and PARITY_INJECT still reads
+       0x8000_0005 when the test stops waiting. Nothing after that check has run
+       against the design.
+   * - ``top_par_queue_payload``
+     - Table not yet connected to parity on this tree. The flip of the
+       queue payload armed before the push into the full queue is taken by the reference
+       model, but the design never takes it, and PARITY_INJECT still reads
+       0x8000_0010 when the test stops waiting. Nothing after that check has run
+       against the design.
+   * - ``top_par_alloc_state``
+     - Table not yet connected to parity on this tree. The flip of the
+       allocation states armed before the epoch result that trains the PC is taken by the reference
+       model, but the design never takes it, and PARITY_INJECT still reads
+       0x8000_0000 when the test stops waiting. Nothing after that check has run
+       against the design.
+   * - ``top_par_stride_table``
+     - Table not yet connected to parity on this tree. The flip of the
+       stride training entries armed before the training write of the confident entry is taken by the reference
+       model, but the design never takes it, and PARITY_INJECT still reads
+       0x8000_0009 when the test stops waiting. Nothing after that check has run
+       against the design.
+   * - ``top_par_stride_wait``
+     - Table not yet connected to parity on this tree. The flip of the
+       waiting stride jobs armed before the push of the job that waits behind a running one is taken by the reference
+       model, but the design never takes it, and PARITY_INJECT still reads
+       0x8000_000A when the test stops waiting. Nothing after that check has run
+       against the design.
+
 Missed targets
 --------------
 
@@ -314,6 +351,26 @@ Verification
   level. Its check that ``err_irq_o`` is known and low out of reset has not
   been run, because the block netlist was not rebuilt after the parity
   registers were added.
+- The parity tests of the allocation states, sandbox ways and trees, queue
+  payload, stride entries and stride jobs have run on this tree only up to
+  the take of the flip. Their outcome checks and the model rules behind
+  them (Parity checks in the verification plan) are untried against a
+  design, and the rules rest on choices the specification leaves open: the
+  cycle in which an outcome acts, the slot of a push that meets a load, a
+  first job passing through a wait slot, and no report for a pinned failing
+  way that leaves through a queue drop.
+- The reference model has no parity rule for the sample counts, the demand
+  and dead counters, the counts waiting for evaluation, the spatial and
+  stream training words, the pattern history rows and the five temporal
+  tables, and no top-level test injects into them. The specification gives
+  no outcome for the queue release locations, which has no test either.
+- The model cannot tell which of several close writes of a table carries a
+  flip, so every parity test causes exactly one write after arming. No test
+  arms a flip under random traffic for a table other than the event
+  counters.
+- ``top_par_counters`` finds the failing counter word by reading ten
+  counters after each take, so a round meets it only by chance. Seed 1
+  needed 30 rounds for the four hits the test asks for.
 - The counter parity tests reach a failing word only through the inject
   register. The flip of one counter word is observed at the register file's
   write port by ``tb_regs``, whose model then follows the restart. No test

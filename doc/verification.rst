@@ -580,6 +580,88 @@ The scoreboard and the counter models take a feedback event on
 because the block registers both ports on entry. The temporal checker
 expects the tag error of a response taken in cycle *t* in cycle *t*\+1.
 
+Parity checks
+~~~~~~~~~~~~~
+
+Outside the parity tests, a run fails if ``err_irq_o`` or any bit of
+PARITY_STATUS is ever set. The parity tests instead step a model of the
+parity registers once a cycle, following Parity errors in the interface
+specification. The model takes the reports and takes at the parity ports
+(``par_error_i`` and ``par_inject_taken_i`` of ``yd_regs``, and
+``par_error_o`` and ``par_inject_taken_o`` of ``yd_event_counters`` for the
+counters) and every APB write in its first access cycle. In every cycle it
+checks ``err_irq_o`` against the status and enables it holds, and
+``par_inject_o`` of ``yd_regs`` against the armed flip. A read of
+PARITY_STATUS, PARITY_ERROR, PARITY_IRQ_EN or PARITY_INJECT must return the
+state the model held in the read's first access cycle. A report of a table
+that the test does not expect, a take without a request, and an unknown
+report or take are port-rule violations. The expected status, first error
+and count come from each test's own count of the errors it caused.
+
+The reference model applies the outcome of each table as Register file
+parity (Written words and outcomes) gives it, so the scoreboard keeps all its
+checks on in the parity tests. A PARITY_INJECT write with PSTRB[3] arms the
+model in its first access cycle, and the model's next write of the table
+carries the flip. Each outcome adds one report of its table and word
+address, and the tests compare these in order with the design's reports.
+
+.. list-table:: Parity rules of the reference model
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Table
+     - Write that carries the flip
+     - Read and outcome (report index)
+   * - Allocation states
+     - An epoch result or dead reset that the state monitor reports. A word
+       written all UI sets the UI bit, so its flip never acts.
+     - The next lookup that hits the entry allocates it again in place,
+       with UI states, and its sample entry is cleared (set).
+   * - Sandbox ways
+     - An insert, in both port copies
+     - A filter compare of the set with a failing valid way drops the
+       candidate as a duplicate. On the confirmation compare the failing
+       way is a miss. Either compare invalidates an unpinned failing way. A
+       pinned one stays valid, and a queue drop of its line invalidates it
+       without a report (bank x 32 + set).
+   * - Replacement trees
+     - Every insert
+     - A victim choice in a set with four valid ways takes the first
+       unpinned way, or drops the candidate as pinned, and the tree is
+       rewritten from its stored bits with the normal update (bank x 32 +
+       set).
+   * - Queue payload
+     - A survivor push, into the lowest slot free after the load and drop
+       of its cycle
+     - The load into the output register. The failing entry is dropped and
+       counted, its way is invalidated, and the output register stays empty
+       in that cycle. An entry dropped by overflow is never read (slot).
+   * - Stride training entries
+     - A training that writes the entry
+     - The next training of the entry takes it as invalid and claims it,
+       with no candidate (entry).
+   * - Waiting stride jobs
+     - The push of a job with candidates, into a ring of eight slots that
+       starts at 0 after reset
+     - The job is dropped with all its candidates when it comes to the head
+       of the buffer (slot).
+
+The model does not follow the RTL's write timing, so it cannot tell which of
+several writes close together carries the flip. Every parity test therefore
+arms the flip while its table is idle and then causes exactly one write of
+it, for example one insert, one push or one training, and checks that the
+design and the model both took the flip. Where the specification leaves a
+detail open, the model takes the choice named in the table above: the cycle
+in which an outcome acts, the slot of a push that meets a load, that the
+first job into an idle generation buffer also passes through a wait slot,
+and that a pinned failing way that leaves through a queue drop reports
+nothing. A failing tree met by a candidate that is a duplicate is not
+modelled, and no test reaches it. The model has no rule yet for the sample
+counts, the demand and dead counters, the counts waiting for evaluation, the
+spatial and stream training words, the pattern history rows, the five
+temporal tables and the queue release locations, and no test injects into
+them. The specification gives no outcome for the queue release locations.
+
 Top-level tests
 ---------------
 
@@ -1217,6 +1299,69 @@ follows the ports cycle by cycle (``RECORD``, ``DEMAND``, ``SUPPRESSED``,
    * - ``top_trace_quality``
      - The mixed trace set, prefetch accuracy and coverage. See the
        measurements below.
+
+The parity tests run with the parity checks above. Only the event counters
+have parity on this tree, so the tests of the other tables fail at their
+first check, the take of the flip (see the known issues).
+
+.. list-table:: Parity tests (``dv/top/tests_parity.txt``)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it drives and checks
+   * - ``top_par_counters``
+     - A record in most cycles under the scoreboard. Up to 40 rounds each
+       arm the counter flip, wait for its take and read ten counters from a
+       rotating start. A read of the reported word between the take and the
+       restart must answer PSLVERR with zero data, and every other read its
+       count. A restarted counter must hold the events from within four
+       cycles of the take. The restart comes at most 65 cycles after the
+       take. Rounds clear the status or not, with the interrupt enabled or
+       not, and one round clears the counters between the take and the
+       restart, which must report nothing. The test needs four reads that
+       meet a failing word. Then the interrupt enable and W1C with and
+       without the byte strobe, a flip for table 25 that is never taken, and
+       32 counter reads without PSLVERR.
+   * - ``top_par_clean``
+     - Three passes of random traffic with backpressure and counter reads,
+       from the random register-file contents and then across two resets.
+       No report, no PSLVERR, the parity registers at zero and ``err_irq_o``
+       low throughout.
+   * - ``top_par_sandbox_ways`` (``+ENGINES=2``)
+     - Degree 1. Behind a closed port one insert takes the flip. A
+       candidate of the same line and one of another line of its set are
+       dropped as hits while the way is pinned, and a demand of the line
+       finds no confirmation. The line issues once. The next candidate of
+       the set after the issue reports the way (bank and set) and is
+       dropped, and two later lines of the set are taken and issued.
+   * - ``top_par_sandbox_tree`` (``+ENGINES=2``)
+     - Four lines of one set are issued, and with the port closed a fifth
+       line takes the tree's victim and writes the flipped tree. The sixth
+       line reads it, reports the set and takes the first unpinned way
+       (the model's tree choice differs). The first four lines are then
+       sent again, and the issue stream follows the model.
+   * - ``top_par_queue_payload`` (``+ENGINES=2``)
+     - A full queue behind a closed port. A push takes the flip and ages out
+       through 34 overflow drops unread and unreported, and its line is
+       taken and issued again. A second flipped push is read for issue: it
+       is dropped, counted and reported with its slot, and its line is taken
+       again.
+   * - ``top_par_alloc_state`` (``+ENGINES=2``)
+     - The epoch result that makes a PC IA takes the flip. The next demand
+       is routed as a miss allocation with UI states, the set is reported,
+       and the PC qualifies again.
+   * - ``top_par_stride_table`` (``+ENGINES=2``)
+     - A training write of a confident entry takes the flip. The next
+       demand gives no candidate and reports the entry, and candidates come
+       back as confidence builds. The candidates match the training replay.
+   * - ``top_par_stride_wait`` (``+ENGINES=2``)
+     - At degree 9, a job that waits behind a running one takes the flip and
+       is dropped at the head, with its slot reported. Later jobs generate
+       in full.
+
+Every parity test also checks ``err_irq_o`` with the table's enable on and
+off, and W1C of its status bit with and without its byte strobe.
 
 Trace set and target measurements
 ---------------------------------
@@ -1971,6 +2116,28 @@ expected from random traffic and nothing counts it.
    * - Top
      - Work on every port in the first cycle after reset.
      - ``top_first_cycle``
+     - directed
+   * - Event counters
+     - A counter read that meets its failing word between the flip and the
+       restart, four times.
+     - ``top_par_counters``
+     - counted
+   * - Event counters
+     - A counter clear between a flip and the restart of its word.
+     - ``top_par_counters``
+     - directed
+   * - Sandbox
+     - A failing pinned way under backpressure meets a candidate of its
+       line, of another line of its set, and a demand of its line.
+     - ``top_par_sandbox_ways``
+     - directed
+   * - Sandbox
+     - A failing tree in a full set with some ways pinned.
+     - ``top_par_sandbox_tree``
+     - directed
+   * - Prefetch queue
+     - A failing payload dropped by overflow, and one read for issue.
+     - ``top_par_queue_payload``
      - directed
    * - Top
      - Two engines qualifying in one epoch: temporal with stride, and stride
