@@ -371,6 +371,9 @@ Verification
 - ``top_par_counters`` finds the failing counter word by reading ten
   counters after each take, so a round meets it only by chance. Seed 1
   needed 30 rounds for the four hits the test asks for.
+- ``top_par_clean`` starts from one set of random register-file contents,
+  because ``make test`` passes no ``+verilator+seed``, and only the event
+  counters check parity on this tree.
 - The counter parity tests reach a failing word only through the inject
   register. The flip of one counter word is observed at the register file's
   write port by ``tb_regs``, whose model then follows the restart. No test

@@ -1360,8 +1360,8 @@ first check, the take of the flip (see the known issues).
        is dropped at the head, with its slot reported. Later jobs generate
        in full.
 
-Every parity test also checks ``err_irq_o`` with the table's enable on and
-off, and W1C of its status bit with and without its byte strobe.
+Every test that injects also checks ``err_irq_o`` with the table's enable
+on and off, and W1C of its status bit with and without its byte strobe.
 
 Trace set and target measurements
 ---------------------------------
