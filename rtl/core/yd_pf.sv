@@ -4,6 +4,7 @@
 
 module yd_pf
   import yd_pkg::*;
+  import yd_temporal_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -50,6 +51,10 @@ module yd_pf
     // Parity error interrupt
     output logic        err_irq_o
 );
+
+  // Parity table range of each unit with parity
+  localparam int unsigned TemporalParFirst = int'(YD_PAR_TEMPORAL_PREV);
+  localparam int unsigned TemporalParLast = int'(YD_PAR_MD_MAP);
 
   // The synchronized reset clears the flops and also drives the ready
   // outputs and the assertions' disable condition.
@@ -136,12 +141,16 @@ module yd_pf
   logic                                                            dead_fire;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Parity reports and injection requests, one entry per table. Only the
-  // event counters, inside the register block, have parity so far, so every
-  // unit entry is tied off here and the requests go nowhere.
+  // Parity reports and injection requests, one entry per table. The
+  // entries of the units without parity are tied off, and their requests go
+  // nowhere.
   /* verilator lint_off UNUSEDSIGNAL */
   yd_par_inject_t                                                  par_inject;
   /* verilator lint_on UNUSEDSIGNAL */
+  yd_par_errors_t                                                  par_errors;
+  yd_par_inject_t                                                  par_taken;
+  yd_tp_par_errors_t                                               temporal_par_errors;
+  yd_tp_par_inject_t                                               temporal_par_taken;
 
   // Synchronize reset deassertion
   yd_reset_sync u_reset_sync (
@@ -171,8 +180,8 @@ module yd_pf
       .flush_active_i    (flush_active),
       .strobes_i         (event_strobes),
       .throttle_i        (throttle_status),
-      .par_error_i       ('0),
-      .par_inject_taken_i('0),
+      .par_error_i       (par_errors),
+      .par_inject_taken_i(par_taken),
       .par_inject_o      (par_inject),
       .err_irq_o         (err_irq_o),
       .cfg_o             (cfg)
@@ -369,8 +378,19 @@ module yd_pf
       .md_req_o      (md_req_o),
       .md_rsp_valid_i(md_rsp_valid_i),
       .md_rsp_i      (md_rsp_i),
-      .md_tag_error_o(md_tag_error)
+      .md_tag_error_o(md_tag_error),
+      .par_inject_i  (par_inject[TemporalParLast:TemporalParFirst]),
+      .par_inject_taken_o(temporal_par_taken),
+      .par_error_o   (temporal_par_errors)
   );
+
+  // Place each unit's parity reports and takes in the slices of its tables
+  always_comb begin
+    par_errors = '0;
+    par_taken = '0;
+    par_errors[TemporalParLast:TemporalParFirst] = temporal_par_errors;
+    par_taken[TemporalParLast:TemporalParFirst] = temporal_par_taken;
+  end
 
   // Every metadata response has a reserved line, so the ready is the
   // synchronizer's output flop and rises in the first cycle out of reset.

@@ -51,6 +51,9 @@ module tb_temporal_engine;
   logic         md_rsp_valid_i;
   yd_md_rsp_t   md_rsp_i;
   logic         md_tag_error_o;
+  yd_temporal_pkg::yd_tp_par_inject_t par_inject_i;
+  yd_temporal_pkg::yd_tp_par_inject_t par_inject_taken_o;
+  yd_temporal_pkg::yd_tp_par_errors_t par_error_o;
 
   yd_temporal_engine u_dut (
       .clk_i         (clk_i),
@@ -70,7 +73,10 @@ module tb_temporal_engine;
       .md_req_o      (md_req_o),
       .md_rsp_valid_i(md_rsp_valid_i),
       .md_rsp_i      (md_rsp_i),
-      .md_tag_error_o(md_tag_error_o)
+      .md_tag_error_o(md_tag_error_o),
+      .par_inject_i  (par_inject_i),
+      .par_inject_taken_o(par_inject_taken_o),
+      .par_error_o   (par_error_o)
   );
 
   // L2 model of the reserved ways
@@ -1610,6 +1616,7 @@ module tb_temporal_engine;
     gated_cycles = 0;
     clocked_cycles = 0;
     routed_i = '0;
+    par_inject_i = '0;
     md_rsp_valid_i = 1'b0;
     md_rsp_i = '0;
     md_req_ready_i = 1'b1;
