@@ -356,6 +356,8 @@ module yd_temporal_cache
   `YD_ASSERT(map_error_on_write, map_error_o |-> map_wr_en && !map_clear_i)
   `YD_ASSERT(map_error_row, map_error_o |-> map_error_row_o == map_wr_row)
 
+  `YD_COVER(cover_map_fix_write, map_fix_write)
+
   // The macros are enabled only while the engine is clocked
   `YD_ASSERT_NEVER(macro_while_gated, !clk_en_i && (line_rd_en_i || line_wr_en_i || map_rd_en_i ||
                    map_wr_en || (|slot_rd_en) || (|slot_wr_en)))

@@ -1021,6 +1021,11 @@ module yd_temporal_engine
                                    par_error_o[4].valid, par_inject_taken_o})
   `YD_ASSERT(line_report_on_write, par_error_o[YD_TP_PAR_LINES].valid |-> line_rewrite)
 
+  `YD_COVER(cover_entry_fail, entry_fail)
+  `YD_COVER(cover_line_fail, line_fail)
+  `YD_COVER(cover_line_drop_written, fix_done && !fix_pair_q)
+  `YD_COVER(cover_pair_drop_written, fix_done && fix_pair_q)
+  `YD_COVER(cover_write_back_fail, wb_fail)
   `YD_COVER(cover_mask_insert, rec_mask)
   `YD_COVER(cover_take_back_to_back, take && $past(take))
   `YD_COVER(cover_walk_forward, init_now && fwd_walk_q)

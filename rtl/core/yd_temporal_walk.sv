@@ -617,6 +617,7 @@ module yd_temporal_walk
   `YD_ASSERT(ahead_in_range, wr_en_o |-> wr_word_o.ahead <= YD_TP_AHEAD_W'(YD_MAX_DEGREE))
   `YD_ASSERT(degree_in_range, take_i |-> take_degree_i <= yd_degree_t'(YD_MAX_DEGREE))
 
+  `YD_COVER(cover_pair_fail, pair_fail_o)
   `YD_COVER(cover_resume, state_q == WalkRead && step0_q && !spec_miss && base_resume)
   `YD_COVER(cover_spec_miss, state_q == WalkRead && spec_miss)
   `YD_COVER(cover_cut_at_first_read, take_i && state_q == WalkRead && step0_q)
