@@ -1024,7 +1024,8 @@ Parity errors
 Every register-file table of the block that has parity reports a failing
 word that it holds as written. The tables are numbered as below, and copies
 of one table (for example the four sandbox ways) share one number. Only the
-event counters have parity in this release, so only bit 18 can be set.
+temporal engine's tables and the event counters have parity in this
+release, so only bits 11 to 15 and 18 can be set.
 A word that was never written since reset never reports an error, so a block
 that comes out of reset with random register-file contents reports none.
 

@@ -204,13 +204,31 @@ Design
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
 - ``yd_ram_1r1w`` stores and checks parity, but only the event counters
-  enable it, so no register file error of the other 18 tables is detected
-  in the block. Their report, take and inject entries are tied off in
-  ``yd_pf`` (Register file parity, Reporting and injection), and a flip armed
-  for one of them stays armed. Until each unit connects ``rd_error_o``,
-  slang reports the 21 open error outputs in both lint reads, and the
-  Verilator lint waives the missing port by name, which would also hide a
-  forgotten connection on a table with parity.
+  and the five temporal tables enable it, so no register file error of the
+  other 13 tables is detected in the block. Their report, take and inject
+  entries are tied off in ``yd_pf`` (Register file parity, Reporting and
+  injection), and a flip armed for one of them stays armed. Until each unit
+  connects ``rd_error_o``, slang reports the 16 open error outputs in both
+  lint reads, and the Verilator lint waives the missing port by name, which
+  would also hide a forgotten connection on a table with parity.
+- A temporal line dropped for a parity error is not written back, even when
+  it is dirty. If its index was filled empty and never written to the L2,
+  its map bit stays set, so a later miss on the index reads a metadata line
+  that was never written, against the rule of the metadata format. This
+  follows from the outcome "dropped without write-back", and for a failing
+  line state the index is not known anyway. Clearing the map bit would need
+  a map read and write of its own. No test reaches this case.
+- A temporal victim whose write-back read fails its parity check is written
+  to the L2 as an empty line, not left out as the outcome "dropped without
+  write-back" reads. The empty write keeps the metadata format's rule that
+  an index is written before it is read, and no pair of the victim reaches
+  the L2.
+- The temporal engine holds one failing line and one failing map row for
+  their rewrite at a time. A second failing line or row found meanwhile is
+  used as dropped or as zero but not held. It is reported when it is read
+  again after the first rewrite. If an allocation or a fill rewrites that
+  line's state first, its error is never reported. With one flip armed at a
+  time this needs two failing words in flight at once.
 - ``PARITY_ERROR.INDEX`` holds the word address only, so an error in one of
   several copies of a table (a sandbox way, a pattern bank, a metadata slot)
   does not say which copy failed.
@@ -252,6 +270,10 @@ Implementation
   again. Its minimum delays are WC figures, which are optimistic for the
   unit's hold checks at BC by the difference of the two corners on the
   neighbouring unit's path.
+- The block has not been synthesized with the temporal parity, so its
+  cell count against the 66,000-cell limit is not measured. The estimate in
+  Temporal engine (Cost) adds about 1,400 cells of parity trees and a few
+  hundred of drop logic to the 57,900 of today, and ten 64 x 64 macros.
 - The hierarchical run of ``make synth`` now keeps every unit build,
   ``yd_flush_ctrl`` and ``yd_sample_table`` included, but ``make budget``
   has not been rerun on that netlist.
@@ -314,6 +336,14 @@ Verification
   level. Its check that ``err_irq_o`` is known and low out of reset has not
   been run, because the block netlist was not rebuilt after the parity
   registers were added.
+- The temporal parity outcomes are tested in the engine's unit testbench
+  only, with one directed flip of each table through ``par_inject_i``: a
+  prev word, a walk word, line state 1 and map row 1 as the sweep writes
+  them, the pairs of a line filled by a read response and read by a walk,
+  and a recorded pair found in a write-back read. No top-level test arms a
+  temporal table through ``PARITY_INJECT``, no run injects flips into
+  random traffic or uses ``+ram_upset_rate``, and no test reaches a failing
+  pending line or a failing map row with bits set.
 - The counter parity tests reach a failing word only through the inject
   register. The flip of one counter word is observed at the register file's
   write port by ``tb_regs``, whose model then follows the restart. No test

@@ -10,8 +10,9 @@ the same cycle as its data and can cancel its use in that stage.
 Parity is enabled per instance with ``PARITY``. It defaults to off, and an
 instance without it behaves exactly as before, with ``rd_error_o`` tied low
 and ``wr_inject_i`` ignored. The tables take parity one at a time, so the
-table below gives the plan for each of them. The event counters are the
-first table with ``PARITY`` set, and every other table is still without it.
+table below gives the plan for each of them. The event counters and the five
+tables of the temporal engine have ``PARITY`` set and are connected to
+``yd_regs``, and every other table is still without it.
 
 .. list-table:: Parity parameters and ports of ``yd_ram_1r1w``
    :header-rows: 1
@@ -231,31 +232,31 @@ added macro is needed where the used width fills the macro.
      - 64 x 12
      - 1
      - 1
-     - Spare columns
+     - Spare columns (parity enabled)
    * - ``yd_temporal_cache`` ``u_slot``, eight slots
      - Metadata cache pairs
      - 64 x 64
      - 1
      - 1
-     - Added 64x64 macro for each of the eight
+     - Added 64x64 macro for each of the eight (parity enabled)
    * - ``yd_temporal_cache`` ``u_map``
      - Written-line map
      - 64 x 64
      - 1
      - 1
-     - Added 64x64 macro
+     - Added 64x64 macro (parity enabled)
    * - ``yd_temporal_engine`` ``u_prev_table``
      - Previous key of each training entry
      - 64 x 64
      - 1
      - 1
-     - Added 64x64 macro
+     - Added 64x64 macro (parity enabled)
    * - ``yd_temporal_engine`` ``u_walk_table``
      - Walk word of each training entry
-     - 64 x 64, 61 used
+     - 64 x 61
      - 1
      - 1
-     - Spare columns once ``WIDTH`` is 61
+     - Spare columns, ``WIDTH`` narrowed to 61 (parity enabled)
    * - ``yd_pf_queue`` ``u_payload_low``
      - Queue payload, bits 45:0
      - 32 x 46
@@ -338,21 +339,25 @@ the value the outcome gives.
      - Not named by the architecture rules. The proposed outcome is that the
        job is dropped and no candidate comes from it.
    * - Metadata cache line states
-     - Every line, after the sweep that writes all 64 states after reset.
-       The sweep must end before the first read whose flag acts.
-     - The line is dropped without write-back.
+     - Every line the sweep after reset has written. A read made in the
+       sweep acts only for a line below the sweep's current line.
+     - The line is dropped without write-back. A pending line keeps its
+       reservation, because its state is rebuilt from the tracker slot that
+       holds its index.
    * - Metadata cache pairs
-     - The line's state is valid
+     - The line's state is valid, or the line is the victim of a write-back
+       read
      - The line is dropped without write-back, so a corrupt successor never
-       reaches the L2.
+       reaches the L2. A victim whose write-back read fails is sent as an
+       empty line (see Temporal engine, Parity).
    * - Written-line map
      - Every row, after the same sweep, which also clears the map rows
-     - Not named by the architecture rules. The proposed outcome is that the
-       row reads as zero, so none of its lines counts as written, and the
+     - The row reads as zero, so none of its lines counts as written, and the
        row is rewritten.
    * - Temporal training words
      - The entry is valid (``entry_valid_q``)
-     - The entry is invalid and no candidate comes from it.
+     - The entry counts as a miss, so no pair, no resumed walk and no
+       candidate come from it, and both words are rewritten in *n*\+3.
    * - Queue payload
      - The slot is occupied
      - The entry is not issued, and is dropped and counted. Its sandbox
@@ -522,11 +527,26 @@ clears of that cycle, the first-error record takes the valid entry with the
 lowest table number. The status, the record, the count and ``err_irq_o``
 are described in the interface specification (Parity errors).
 
-The units other than the event counters are not yet connected. ``yd_pf``
-ties their ``par_error_i`` and ``par_inject_taken_i`` slices to zero and
-leaves their ``par_inject_o`` bits open. A flip armed for one of these
-tables therefore stays armed. The designer who enables parity in a unit
-adds its three ports and connects them to its slices in ``yd_pf``.
+The table below gives the state of each unit's connection.
+
+.. list-table:: Connection status
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Tables
+     - Status
+   * - 11 to 15, temporal engine
+     - Connected
+   * - 18, event counters
+     - Connected, inside ``yd_regs``
+   * - 0 to 10, 16 and 17
+     - Not connected
+
+For a table that is not connected ``yd_pf`` ties the ``par_error_i`` and
+``par_inject_taken_i`` slices to zero and leaves the ``par_inject_o`` bit
+open, so a flip armed for it stays armed. The designer who enables parity
+in a unit adds its three ports and connects them to its slices in
+``yd_pf``.
 
 Cost
 ~~~~
