@@ -361,27 +361,27 @@ module yd_pf
 
   // Temporal engine and metadata port
   yd_temporal_engine u_temporal_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_TEMPORAL]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .routed_i      (routed),
-      .flush_active_i(flush_active),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_TEMPORAL]),
-      .cand_o        (cand[YD_ENG_TEMPORAL]),
-      .train_drop_o  (engine_train_drop[YD_ENG_TEMPORAL]),
-      .activity_o    (engine_activity[YD_ENG_TEMPORAL]),
-      .busy_o        (engine_busy[YD_ENG_TEMPORAL]),
-      .md_req_valid_o(md_req_valid_o),
-      .md_req_ready_i(md_req_ready_i),
-      .md_req_o      (md_req_o),
-      .md_rsp_valid_i(md_rsp_valid_i),
-      .md_rsp_i      (md_rsp_i),
-      .md_tag_error_o(md_tag_error),
-      .par_inject_i  (par_inject[TemporalParLast:TemporalParFirst]),
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_TEMPORAL]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .routed_i          (routed),
+      .flush_active_i    (flush_active),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_TEMPORAL]),
+      .cand_o            (cand[YD_ENG_TEMPORAL]),
+      .train_drop_o      (engine_train_drop[YD_ENG_TEMPORAL]),
+      .activity_o        (engine_activity[YD_ENG_TEMPORAL]),
+      .busy_o            (engine_busy[YD_ENG_TEMPORAL]),
+      .md_req_valid_o    (md_req_valid_o),
+      .md_req_ready_i    (md_req_ready_i),
+      .md_req_o          (md_req_o),
+      .md_rsp_valid_i    (md_rsp_valid_i),
+      .md_rsp_i          (md_rsp_i),
+      .md_tag_error_o    (md_tag_error),
+      .par_inject_i      (par_inject[TemporalParLast:TemporalParFirst]),
       .par_inject_taken_o(temporal_par_taken),
-      .par_error_o   (temporal_par_errors)
+      .par_error_o       (temporal_par_errors)
   );
 
   // Place each unit's parity reports and takes in the slices of its tables

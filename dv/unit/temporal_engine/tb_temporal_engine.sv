@@ -56,27 +56,27 @@ module tb_temporal_engine;
   yd_temporal_pkg::yd_tp_par_errors_t par_error_o;
 
   yd_temporal_engine u_dut (
-      .clk_i         (clk_i),
-      .clk_en_i      (clk_en_i),
-      .rst_ni        (rst_ni),
-      .test_en_i     (1'b0),
-      .routed_i      (routed_i),
-      .flush_active_i(flush_active_i),
-      .flush_i       (flush_i),
-      .cand_valid_o  (cand_valid_o),
-      .cand_o        (cand_o),
-      .train_drop_o  (train_drop_o),
-      .activity_o    (activity_o),
-      .busy_o        (busy_o),
-      .md_req_valid_o(md_req_valid_o),
-      .md_req_ready_i(md_req_ready_i),
-      .md_req_o      (md_req_o),
-      .md_rsp_valid_i(md_rsp_valid_i),
-      .md_rsp_i      (md_rsp_i),
-      .md_tag_error_o(md_tag_error_o),
-      .par_inject_i  (par_inject_i),
+      .clk_i             (clk_i),
+      .clk_en_i          (clk_en_i),
+      .rst_ni            (rst_ni),
+      .test_en_i         (1'b0),
+      .routed_i          (routed_i),
+      .flush_active_i    (flush_active_i),
+      .flush_i           (flush_i),
+      .cand_valid_o      (cand_valid_o),
+      .cand_o            (cand_o),
+      .train_drop_o      (train_drop_o),
+      .activity_o        (activity_o),
+      .busy_o            (busy_o),
+      .md_req_valid_o    (md_req_valid_o),
+      .md_req_ready_i    (md_req_ready_i),
+      .md_req_o          (md_req_o),
+      .md_rsp_valid_i    (md_rsp_valid_i),
+      .md_rsp_i          (md_rsp_i),
+      .md_tag_error_o    (md_tag_error_o),
+      .par_inject_i      (par_inject_i),
       .par_inject_taken_o(par_inject_taken_o),
-      .par_error_o   (par_error_o)
+      .par_error_o       (par_error_o)
   );
 
   // L2 model of the reserved ways
