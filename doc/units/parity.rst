@@ -11,8 +11,9 @@ Parity is enabled per instance with ``PARITY``. It defaults to off, and an
 instance without it behaves exactly as before, with ``rd_error_o`` tied low
 and ``wr_inject_i`` ignored. The tables take parity one at a time, so the
 table below gives the plan for each of them. The event counters, the
-sandbox ways and replacement trees and the queue payload have ``PARITY``
-set, and every other table is still without it.
+sandbox ways and replacement trees, the queue payload and the five tables of
+the temporal engine have ``PARITY`` set, and every other table is still
+without it.
 
 .. list-table:: Parity parameters and ports of ``yd_ram_1r1w``
    :header-rows: 1
@@ -233,31 +234,31 @@ the queue had a 32 x 46 register file of its own and is now held in flops.
      - 64 x 12
      - 1
      - 1
-     - Spare columns
+     - Spare columns (parity enabled)
    * - ``yd_temporal_cache`` ``u_slot``, eight slots
      - Metadata cache pairs
      - 64 x 64
      - 1
      - 1
-     - Added 64x64 macro for each of the eight
+     - Added 64x64 macro for each of the eight (parity enabled)
    * - ``yd_temporal_cache`` ``u_map``
      - Written-line map
      - 64 x 64
      - 1
      - 1
-     - Added 64x64 macro
+     - Added 64x64 macro (parity enabled)
    * - ``yd_temporal_engine`` ``u_prev_table``
      - Previous key of each training entry
      - 64 x 64
      - 1
      - 1
-     - Added 64x64 macro
+     - Added 64x64 macro (parity enabled)
    * - ``yd_temporal_engine`` ``u_walk_table``
      - Walk word of each training entry
-     - 64 x 64, 61 used
+     - 64 x 61
      - 1
      - 1
-     - Spare columns once ``WIDTH`` is 61
+     - Spare columns, ``WIDTH`` narrowed to 61 (parity enabled)
    * - ``yd_pf_queue`` ``u_payload_low``
      - Queue payload, bits 44:0 of line and PC hash
      - 32 x 45
@@ -344,21 +345,25 @@ the value the outcome gives.
      - Not named by the architecture rules. The proposed outcome is that the
        job is dropped and no candidate comes from it.
    * - Metadata cache line states
-     - Every line, after the sweep that writes all 64 states after reset.
-       The sweep must end before the first read whose flag acts.
-     - The line is dropped without write-back.
+     - Every line the sweep after reset has written. A read made in the
+       sweep acts only for a line below the sweep's current line.
+     - The line is dropped without write-back. A pending line keeps its
+       reservation, because its state is rebuilt from the tracker slot that
+       holds its index.
    * - Metadata cache pairs
-     - The line's state is valid
+     - The line's state is valid, or the line is the victim of a write-back
+       read
      - The line is dropped without write-back, so a corrupt successor never
-       reaches the L2.
+       reaches the L2. A victim whose write-back read fails is sent as an
+       empty line (see Temporal engine, Parity).
    * - Written-line map
      - Every row, after the same sweep, which also clears the map rows
-     - Not named by the architecture rules. The proposed outcome is that the
-       row reads as zero, so none of its lines counts as written, and the
+     - The row reads as zero, so none of its lines counts as written, and the
        row is rewritten.
    * - Temporal training words
      - The entry is valid (``entry_valid_q``)
-     - The entry is invalid and no candidate comes from it.
+     - The entry counts as a miss, so no pair, no resumed walk and no
+       candidate come from it, and both words are rewritten in *n*\+3.
    * - Queue payload
      - The slot is occupied
      - The entry is not issued, and is dropped and counted in QUEUE_DROP
@@ -545,6 +550,21 @@ three ports and connects them to its slices in ``yd_pf``.
    * - Table
      - Unit
      - Status
+   * - ``YD_PAR_TEMPORAL_PREV``
+     - ``yd_temporal_engine``
+     - Connected
+   * - ``YD_PAR_TEMPORAL_WALK``
+     - ``yd_temporal_engine``
+     - Connected
+   * - ``YD_PAR_MD_LINES``
+     - ``yd_temporal_engine``
+     - Connected
+   * - ``YD_PAR_MD_SLOTS``
+     - ``yd_temporal_engine``
+     - Connected
+   * - ``YD_PAR_MD_MAP``
+     - ``yd_temporal_engine``
+     - Connected
    * - ``YD_PAR_SANDBOX_WAYS``
      - ``yd_sandbox``
      - Connected

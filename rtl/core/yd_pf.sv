@@ -4,6 +4,7 @@
 
 module yd_pf
   import yd_pkg::*;
+  import yd_temporal_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -50,6 +51,10 @@ module yd_pf
     // Parity error interrupt
     output logic        err_irq_o
 );
+
+  // Parity table range of each unit with parity
+  localparam int unsigned TemporalParFirst = int'(YD_PAR_TEMPORAL_PREV);
+  localparam int unsigned TemporalParLast = int'(YD_PAR_MD_MAP);
 
   // The synchronized reset clears the flops and also drives the ready
   // outputs and the assertions' disable condition.
@@ -136,18 +141,22 @@ module yd_pf
   logic                                                            dead_fire;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Parity reports and injection requests, one entry per table. A table
-  // without parity yet keeps its entries at zero, and its requests go
+  // Parity reports and injection requests, one entry per table. The
+  // entries of the tables without parity are tied off, and their requests go
   // nowhere.
   /* verilator lint_off UNUSEDSIGNAL */
   yd_par_inject_t                                                  par_inject;
   /* verilator lint_on UNUSEDSIGNAL */
   yd_par_errors_t                                                  par_error;
   yd_par_inject_t                                                  par_inject_taken;
-  yd_par_error_t        [                 1:0]                     sandbox_par_error;
-  logic                 [                 1:0]                     sandbox_inject_taken;
-  yd_par_error_t        [                 1:0]                     queue_par_error;
-  logic                 [                 1:0]                     queue_inject_taken;
+
+  // Tie off the tables without parity and the counters' own entry
+  assign par_error[YD_PAR_SAMPLE_QUEUE:YD_PAR_ALLOC_STATE] = '0;
+  assign par_inject_taken[YD_PAR_SAMPLE_QUEUE:YD_PAR_ALLOC_STATE] = '0;
+  assign par_error[YD_PAR_STRIDE_WAIT:YD_PAR_SPATIAL_WORDS] = '0;
+  assign par_inject_taken[YD_PAR_STRIDE_WAIT:YD_PAR_SPATIAL_WORDS] = '0;
+  assign par_error[YD_PAR_EVENT_COUNTERS] = '0;
+  assign par_inject_taken[YD_PAR_EVENT_COUNTERS] = 1'b0;
 
   // Synchronize reset deassertion
   yd_reset_sync u_reset_sync (
@@ -358,24 +367,27 @@ module yd_pf
 
   // Temporal engine and metadata port
   yd_temporal_engine u_temporal_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_TEMPORAL]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .routed_i      (routed),
-      .flush_active_i(flush_active),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_TEMPORAL]),
-      .cand_o        (cand[YD_ENG_TEMPORAL]),
-      .train_drop_o  (engine_train_drop[YD_ENG_TEMPORAL]),
-      .activity_o    (engine_activity[YD_ENG_TEMPORAL]),
-      .busy_o        (engine_busy[YD_ENG_TEMPORAL]),
-      .md_req_valid_o(md_req_valid_o),
-      .md_req_ready_i(md_req_ready_i),
-      .md_req_o      (md_req_o),
-      .md_rsp_valid_i(md_rsp_valid_i),
-      .md_rsp_i      (md_rsp_i),
-      .md_tag_error_o(md_tag_error)
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_TEMPORAL]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .routed_i          (routed),
+      .flush_active_i    (flush_active),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_TEMPORAL]),
+      .cand_o            (cand[YD_ENG_TEMPORAL]),
+      .train_drop_o      (engine_train_drop[YD_ENG_TEMPORAL]),
+      .activity_o        (engine_activity[YD_ENG_TEMPORAL]),
+      .busy_o            (engine_busy[YD_ENG_TEMPORAL]),
+      .md_req_valid_o    (md_req_valid_o),
+      .md_req_ready_i    (md_req_ready_i),
+      .md_req_o          (md_req_o),
+      .md_rsp_valid_i    (md_rsp_valid_i),
+      .md_rsp_i          (md_rsp_i),
+      .md_tag_error_o    (md_tag_error),
+      .par_inject_i      (par_inject[TemporalParLast:TemporalParFirst]),
+      .par_inject_taken_o(par_inject_taken[TemporalParLast:TemporalParFirst]),
+      .par_error_o       (par_error[TemporalParLast:TemporalParFirst])
   );
 
   // Every metadata response has a reserved line, so the ready is the
@@ -417,8 +429,8 @@ module yd_pf
       .evt_filter_dup_o   (evt_filter_dup),
       .evt_filter_pinned_o(evt_filter_pinned),
       .par_inject_i       (par_inject[YD_PAR_SANDBOX_PLRU:YD_PAR_SANDBOX_WAYS]),
-      .par_inject_taken_o (sandbox_inject_taken),
-      .par_error_o        (sandbox_par_error)
+      .par_inject_taken_o (par_inject_taken[YD_PAR_SANDBOX_PLRU:YD_PAR_SANDBOX_WAYS]),
+      .par_error_o        (par_error[YD_PAR_SANDBOX_PLRU:YD_PAR_SANDBOX_WAYS])
   );
 
   // Prefetch queue
@@ -442,19 +454,9 @@ module yd_pf
       .evt_queue_drop_o  (evt_queue_drop),
       .evt_issued_o      (evt_issued),
       .par_inject_i      (par_inject[YD_PAR_QUEUE_RELEASE:YD_PAR_QUEUE_PAYLOAD]),
-      .par_inject_taken_o(queue_inject_taken),
-      .par_error_o       (queue_par_error)
+      .par_inject_taken_o(par_inject_taken[YD_PAR_QUEUE_RELEASE:YD_PAR_QUEUE_PAYLOAD]),
+      .par_error_o       (par_error[YD_PAR_QUEUE_RELEASE:YD_PAR_QUEUE_PAYLOAD])
   );
-
-  // Gather the parity reports and taken flips of the units
-  always_comb begin
-    par_error = '0;
-    par_inject_taken = '0;
-    par_error[YD_PAR_SANDBOX_PLRU:YD_PAR_SANDBOX_WAYS] = sandbox_par_error;
-    par_inject_taken[YD_PAR_SANDBOX_PLRU:YD_PAR_SANDBOX_WAYS] = sandbox_inject_taken;
-    par_error[YD_PAR_QUEUE_RELEASE:YD_PAR_QUEUE_PAYLOAD] = queue_par_error;
-    par_inject_taken[YD_PAR_QUEUE_RELEASE:YD_PAR_QUEUE_PAYLOAD] = queue_inject_taken;
-  end
 
   // Gather the event strobes for the counter block
   assign event_strobes.demand          = demand.valid;
