@@ -136,12 +136,20 @@ module yd_pf
   logic                                                            dead_fire;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Parity reports and injection requests, one entry per table. Only the
-  // event counters, inside the register block, have parity so far, so every
-  // unit entry is tied off here and the requests go nowhere.
+  // Parity reports and injection requests, one entry per table. The event
+  // counters report inside the register block. The entries of the tables
+  // without parity are tied off here, and their requests go nowhere.
   /* verilator lint_off UNUSEDSIGNAL */
   yd_par_inject_t                                                  par_inject;
   /* verilator lint_on UNUSEDSIGNAL */
+  yd_par_errors_t                                                  par_errors;
+  yd_par_inject_t                                                  par_taken;
+  yd_par_error_t        [                 1:0]                     spatial_par_error;
+  logic                 [                 1:0]                     spatial_par_taken;
+  yd_par_error_t                                                   stream_par_error;
+  logic                                                            stream_par_taken;
+  yd_par_error_t        [                 1:0]                     stride_par_error;
+  logic                 [                 1:0]                     stride_par_taken;
 
   // Synchronize reset deassertion
   yd_reset_sync u_reset_sync (
@@ -151,6 +159,18 @@ module yd_pf
       .rst_no   (rst_n),
       .ready_o  (rst_ready)
   );
+
+  // Gather the parity reports and takes of the engines into the table slots
+  always_comb begin
+    par_errors = '0;
+    par_taken = '0;
+    par_errors[YD_PAR_SPATIAL_PATTERN:YD_PAR_SPATIAL_WORDS] = spatial_par_error;
+    par_taken[YD_PAR_SPATIAL_PATTERN:YD_PAR_SPATIAL_WORDS] = spatial_par_taken;
+    par_errors[YD_PAR_STREAM_WORDS] = stream_par_error;
+    par_taken[YD_PAR_STREAM_WORDS] = stream_par_taken;
+    par_errors[YD_PAR_STRIDE_WAIT:YD_PAR_STRIDE_TABLE] = stride_par_error;
+    par_taken[YD_PAR_STRIDE_WAIT:YD_PAR_STRIDE_TABLE] = stride_par_taken;
+  end
 
   // Register block
   yd_regs u_regs (
@@ -171,8 +191,8 @@ module yd_pf
       .flush_active_i    (flush_active),
       .strobes_i         (event_strobes),
       .throttle_i        (throttle_status),
-      .par_error_i       ('0),
-      .par_inject_taken_i('0),
+      .par_error_i       (par_errors),
+      .par_inject_taken_i(par_taken),
       .par_inject_o      (par_inject),
       .err_irq_o         (err_irq_o),
       .cfg_o             (cfg)
@@ -298,56 +318,65 @@ module yd_pf
 
   // Stream engine
   yd_stream_engine u_stream_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_STREAM]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .demand_i      (demand),
-      .lookup_train_i(lookup_route.eng[YD_ENG_STREAM].train),
-      .routed_i      (routed),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_STREAM]),
-      .cand_o        (cand[YD_ENG_STREAM]),
-      .train_drop_o  (engine_train_drop[YD_ENG_STREAM]),
-      .page_cut_o    (stream_page_cut),
-      .activity_o    (engine_activity[YD_ENG_STREAM]),
-      .busy_o        (engine_busy[YD_ENG_STREAM])
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_STREAM]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .demand_i          (demand),
+      .lookup_train_i    (lookup_route.eng[YD_ENG_STREAM].train),
+      .routed_i          (routed),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_STREAM]),
+      .cand_o            (cand[YD_ENG_STREAM]),
+      .train_drop_o      (engine_train_drop[YD_ENG_STREAM]),
+      .page_cut_o        (stream_page_cut),
+      .activity_o        (engine_activity[YD_ENG_STREAM]),
+      .busy_o            (engine_busy[YD_ENG_STREAM]),
+      .par_inject_i      (par_inject[YD_PAR_STREAM_WORDS]),
+      .par_inject_taken_o(stream_par_taken),
+      .par_error_o       (stream_par_error)
   );
 
   // Stride engine
   yd_stride_engine u_stride_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_STRIDE]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .demand_i      (demand),
-      .lookup_train_i(lookup_route.eng[YD_ENG_STRIDE].train),
-      .routed_i      (routed),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_STRIDE]),
-      .cand_o        (cand[YD_ENG_STRIDE]),
-      .train_drop_o  (engine_train_drop[YD_ENG_STRIDE]),
-      .page_cut_o    (stride_page_cut),
-      .activity_o    (engine_activity[YD_ENG_STRIDE]),
-      .busy_o        (engine_busy[YD_ENG_STRIDE])
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_STRIDE]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .demand_i          (demand),
+      .lookup_train_i    (lookup_route.eng[YD_ENG_STRIDE].train),
+      .routed_i          (routed),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_STRIDE]),
+      .cand_o            (cand[YD_ENG_STRIDE]),
+      .train_drop_o      (engine_train_drop[YD_ENG_STRIDE]),
+      .page_cut_o        (stride_page_cut),
+      .activity_o        (engine_activity[YD_ENG_STRIDE]),
+      .busy_o            (engine_busy[YD_ENG_STRIDE]),
+      .par_inject_i      (par_inject[YD_PAR_STRIDE_WAIT:YD_PAR_STRIDE_TABLE]),
+      .par_inject_taken_o(stride_par_taken),
+      .par_error_o       (stride_par_error)
   );
 
   // Spatial pattern engine
   yd_spatial_engine u_spatial_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_SPATIAL]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .demand_i      (demand),
-      .lookup_train_i(lookup_route.eng[YD_ENG_SPATIAL].train),
-      .routed_i      (routed),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_SPATIAL]),
-      .cand_o        (cand[YD_ENG_SPATIAL]),
-      .train_drop_o  (engine_train_drop[YD_ENG_SPATIAL]),
-      .update_drop_o (spatial_update_drop),
-      .activity_o    (engine_activity[YD_ENG_SPATIAL]),
-      .busy_o        (engine_busy[YD_ENG_SPATIAL])
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_SPATIAL]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .demand_i          (demand),
+      .lookup_train_i    (lookup_route.eng[YD_ENG_SPATIAL].train),
+      .routed_i          (routed),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_SPATIAL]),
+      .cand_o            (cand[YD_ENG_SPATIAL]),
+      .train_drop_o      (engine_train_drop[YD_ENG_SPATIAL]),
+      .update_drop_o     (spatial_update_drop),
+      .activity_o        (engine_activity[YD_ENG_SPATIAL]),
+      .busy_o            (engine_busy[YD_ENG_SPATIAL]),
+      .par_inject_i      (par_inject[YD_PAR_SPATIAL_PATTERN:YD_PAR_SPATIAL_WORDS]),
+      .par_inject_taken_o(spatial_par_taken),
+      .par_error_o       (spatial_par_error)
   );
 
   // Temporal engine and metadata port
