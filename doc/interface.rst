@@ -938,7 +938,8 @@ feedback counts are in THROTTLE_STATE\ *e* for the current window.
      - TRAIN_DROP\ *e*
      - A routed training that engine *e* drops. For the stride engine
        (*k* = 13) it is a demand whose generation job is dropped, because
-       every routed demand still trains its entry. For the spatial engine
+       every routed demand still trains its entry, or a waiting job dropped
+       because its word fails its parity check. For the spatial engine
        (*k* = 14) a dropped pattern-history update also counts.
      - the drop
    * - 16 + *e*
@@ -1024,7 +1025,8 @@ Parity errors
 Every register-file table of the block that has parity reports a failing
 word that it holds as written. The tables are numbered as below, and copies
 of one table (for example the four sandbox ways) share one number. Only the
-event counters have parity in this release, so only bit 18 can be set.
+tables of the spatial, stream and stride engines (6 to 10) and the event
+counters (18) have parity in this release, so only those bits can be set.
 A word that was never written since reset never reports an error, so a block
 that comes out of reset with random register-file contents reports none.
 
@@ -1095,7 +1097,10 @@ ARMED. The flipped word fails when it is next read, and its unit handles it
 with the outcome of that table (for the event counters, see Event counters).
 A flip of a table without parity in this release stays armed until you
 cancel it. The event counters are written by their sweep in nearly every
-cycle, so their flip is taken within a few cycles of the write.
+cycle, so their flip is taken within a few cycles of the write. A flip of an
+engine table waits for a write of that table, which only that engine's
+training traffic makes, and the engine outcomes are given in the design
+specification (Register file parity).
 
 Reset
 -----

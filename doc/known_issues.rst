@@ -203,14 +203,24 @@ Design
   map sit in register files with no reset. The trees are written in full
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
-- ``yd_ram_1r1w`` stores and checks parity, but only the event counters
-  enable it, so no register file error of the other 18 tables is detected
-  in the block. Their report, take and inject entries are tied off in
-  ``yd_pf`` (Register file parity, Reporting and injection), and a flip armed
-  for one of them stays armed. Until each unit connects ``rd_error_o``,
-  slang reports the 21 open error outputs in both lint reads, and the
-  Verilator lint waives the missing port by name, which would also hide a
-  forgotten connection on a table with parity.
+- ``yd_ram_1r1w`` stores and checks parity, but only the event counters and
+  the five tables of the spatial, stream and stride engines enable it, so
+  no register file error of the other 13 tables is detected in the block.
+  Their report, take and inject entries are tied off in ``yd_pf`` (Register
+  file parity, Reporting and injection), and a flip armed for one of them
+  stays armed. Until each unit connects ``rd_error_o``, slang reports the 16
+  open error outputs in both lint reads, and the Verilator lint waives the
+  missing port by name, which would also hide a forgotten connection on a
+  table with parity.
+- A pattern row of the spatial engine that fails only on prediction reads
+  is not reported, because the report leaves with the rewrite and only an
+  update rewrites a row. Such a row reads as zero on every prediction until
+  an eviction of its PC and offset updates it, and a row that is never
+  updated again is never reported.
+- A waiting stride job that fails its parity check is dropped in the cycle
+  in which it would start, and the engine then pushes no candidate for one
+  cycle before the next waiting job starts. Without a parity error the
+  output has no such gap.
 - ``PARITY_ERROR.INDEX`` holds the word address only, so an error in one of
   several copies of a table (a sandbox way, a pattern bank, a metadata slot)
   does not say which copy failed.
@@ -233,6 +243,23 @@ Design
 Implementation
 ~~~~~~~~~~~~~~
 
+- ``make synth`` of the block has not been run with parity on the stride,
+  stream and spatial engine tables, so the block cell count against its
+  limit of 66,000 is not measured. The wrapper figures of Register file
+  parity give about 950 cells for their generation and check trees, and the
+  added macros are the five listed there (one 32x46 and four 128x64). Unit
+  synthesis with parity gave 3,659 standard cells for ``yd_stride_engine``
+  (share 3,500), 4,677 for ``yd_stream_engine`` (share 4,500) and 8,139 with
+  10 macros for ``yd_spatial_engine``, with worst register to register
+  slacks of 1,721, 1,717 and 1,599 ps at the slow corner before placement.
+- In the same unit synthesis of ``yd_stride_engine`` the path from
+  ``routed_i`` to ``par_inject_taken_o[1]`` (a push into the waiting-job
+  file that carries a flip) misses the default port budgets of 1,000 ps on
+  each side by 39.4 ps. ``train_drop_o``, which ends in the same launch
+  decision, meets them by 91.2 ps. In the block the take ends a few gates
+  later at the inject arm flop of ``yd_regs``, but ``make budget`` has not
+  been run to give the port its own budget, so the unit would fail its
+  sign-off with the default budgets.
 - OpenSTA's ``write_sdc`` leaves out ``set_clock_gating_check``, so the
   margin of 50 ps for setup and 20 ps for hold on gates inferred on a clock
   net is in force only where ``syn/constraint.sdc`` is read itself (the
@@ -309,6 +336,11 @@ Verification
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return``
   inside a function, so those arms are excluded from the branch figure and
   their coverage is not measured.
+- No top-level test arms PARITY_INJECT for a table of the stride, stream or
+  spatial engine. Their outcomes, reports and takes are checked only in the
+  unit testbenches through ``par_inject_i``, and the connection of their
+  slices in ``yd_pf`` only by lint, elaboration and the top-level check that
+  no parity error is reported without injection.
 - ``make gls`` runs one directed stride test with zero-delay cells (100 ps on
   flop outputs) and no timing checks. No unit netlist is simulated at gate
   level. Its check that ``err_irq_o`` is known and low out of reset has not

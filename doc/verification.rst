@@ -212,8 +212,14 @@ cases, and then random traffic.
        resets, with the engine enable forced and gated in turn. In the gated
        phases a record without a lookup train bit opens the enable in one
        3,000-cycle stretch and leaves it closed in the next, as for a
-       disabled engine. The run fails if no demand was dropped, the enable
-       never went low or no record met a closed enable.
+       disabled engine. Parity flips through ``par_inject_i`` are checked
+       against the model's own record of flipped entries and waiting jobs,
+       which takes the forwarding registers and the bypass register into
+       account: every take, report, drop and candidate, in directed cases
+       (a trained entry, a forwarded entry, a flush, a waiting job in a full
+       buffer, a bypassed job) and in a stress phase with random flips. The
+       run fails if no demand was dropped, the enable never went low, no
+       record met a closed enable or either parity table never failed.
    * - ``stream_engine``
      - ``yd_stream_engine``, ``yd_ram_1r1w``, ``yd_clock_gate``
      - Model of the 32 trackers (region tag, LRU victim, run, direction and
@@ -228,8 +234,11 @@ cases, and then random traffic.
        thrashing the 32 trackers, the LRU victim, back-to-back demands of one
        tracker and of two, a full generation buffer, and flushes in the
        lookup and training cycles. Four random phases over 8, 33, 40 and 64
-       streams, two of them with resets. The run fails if no training was
-       dropped or the gate never closed.
+       streams, two of them with resets. Parity flips of the tracker words
+       are checked against the model's own record of flipped trackers, in a
+       directed case (a trained tracker, a forwarded one, a flush) and in a
+       random phase over 8 streams with random flips. The run fails if no
+       training was dropped, the gate never closed or no word failed.
    * - ``spatial_engine``
      - ``yd_spatial_engine``, ``yd_ram_1r1w``, ``yd_clock_gate``
      - Model of the accumulation table, the 512 pattern rows and their valid
@@ -248,7 +257,13 @@ cases, and then random traffic.
        cycle, the engine enable closed while idle and opened by records of
        any engine, and reset in mid-traffic with a demand in the first cycle
        after it. Two random phases, one with resets, and a phase of
-       patterned traffic that must produce candidates.
+       patterned traffic that must produce candidates. Parity flips of the
+       region words and the pattern rows are checked against the model's
+       own record of flipped words and rows (a filling write flips all four
+       rows of its index), in directed cases (a hit on a flipped word, a
+       flipped victim, a flipped row that is predicted and then updated)
+       and in a patterned phase with random flips. The run fails if either
+       parity table never failed.
    * - ``temporal_engine``
      - ``yd_temporal_engine`` with its walk, cache and tracker,
        ``yd_ram_1r1w``, ``yd_clock_gate``
@@ -1710,6 +1725,16 @@ expected from random traffic and nothing counts it.
      - Flush while candidates are being generated.
      - ``stride_engine``
      - random
+   * - Stride engine
+     - A failing entry trained as a miss, and a failing waiting job dropped.
+     - ``stride_engine``
+     - counted
+   * - Stride engine
+     - A failing waiting job dropped in the cycle of a launch, and flipped
+       words read back through the write registers and the bypass register
+       without a check.
+     - ``stride_engine``
+     - directed
    * - Stream engine
      - Training on the third access of a region, with its first candidate
        in *n*\+3.
@@ -1736,6 +1761,15 @@ expected from random traffic and nothing counts it.
      - Engine clock stopped while the engine is idle.
      - ``stream_engine``
      - counted
+   * - Stream engine
+     - A failing tracker word allocated again in place.
+     - ``stream_engine``
+     - counted
+   * - Stream engine
+     - A flipped word read back through the write registers without a
+       check.
+     - ``stream_engine``
+     - directed
    * - Spatial engine
      - Pattern rows read right after reset, before any update, over random
        RAM contents.
@@ -1759,6 +1793,11 @@ expected from random traffic and nothing counts it.
        training cycles.
      - ``spatial_engine``
      - directed
+   * - Spatial engine
+     - A failing word on a hit and on a victim, a failing prediction read
+       and a failing update read of a pattern row.
+     - ``spatial_engine``
+     - counted
    * - Temporal engine
      - Training dropped, and a dirty metadata line written back.
      - ``temporal_engine``, ``top_tp_full``, ``top_tp_writeback``

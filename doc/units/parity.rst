@@ -10,8 +10,9 @@ the same cycle as its data and can cancel its use in that stage.
 Parity is enabled per instance with ``PARITY``. It defaults to off, and an
 instance without it behaves exactly as before, with ``rd_error_o`` tied low
 and ``wr_inject_i`` ignored. The tables take parity one at a time, so the
-table below gives the plan for each of them. The event counters are the
-first table with ``PARITY`` set, and every other table is still without it.
+table below gives the plan for each of them. The event counters and the five
+tables of the stride, stream and spatial engines have ``PARITY`` set and are
+connected, and every other table is still without it.
 
 .. list-table:: Parity parameters and ports of ``yd_ram_1r1w``
    :header-rows: 1
@@ -201,31 +202,31 @@ added macro is needed where the used width fills the macro.
      - 128 x 64
      - 1
      - 1
-     - Added 128x64 macro for each of the four
+     - Added 128x64 macro for each of the four (connected)
    * - ``yd_spatial_engine`` ``u_words``
      - Region training words
      - 32 x 46
      - 1
      - 1
-     - Added 32x46 macro
+     - Added 32x46 macro (connected)
    * - ``yd_stream_engine`` ``u_words``
      - Tracker words
-     - 32 x 46, 22 used
+     - 32 x 22
      - 1
      - 1
-     - Spare columns once ``WIDTH`` is 22
+     - Spare column of the 32x46 macro (connected)
    * - ``yd_stride_engine`` ``u_table``
      - Stride training entries
-     - 128 x 64, 61 used
+     - 128 x 61
      - 1
      - 1
-     - Spare columns once ``WIDTH`` is 61
+     - Spare columns of the 128x64 macro (connected)
    * - ``yd_stride_engine`` ``u_wait``
      - Waiting generation jobs
      - 8 x 85
      - 1
      - 2
-     - Spare columns of the two 32x46 macros
+     - Spare columns of the two 32x46 macros (connected)
    * - ``yd_temporal_cache`` ``u_lines``
      - Metadata cache line states
      - 64 x 12
@@ -329,14 +330,18 @@ the value the outcome gives.
        the candidate is dropped, and the tree is rewritten.
    * - Pattern history rows
      - The row is valid (``row_valid_q``)
-     - The row reads as zero.
+     - The row reads as zero, and its next update writes it as a row that
+       was not valid.
    * - Spatial, stream and stride training words
      - The entry is valid (``entry_valid_q``, ``valid_q``)
-     - The entry is invalid and no candidate comes from it.
+     - The entry is invalid and no candidate comes from it. The demand that
+       read it allocates it again, which rewrites it.
    * - Waiting stride jobs
-     - The slot lies between the wait head and tail
-     - Not named by the architecture rules. The proposed outcome is that the
-       job is dropped and no candidate comes from it.
+     - The slot lies between the wait head and tail, and the head is read
+       from the register file rather than the bypass register
+     - Not named by the architecture rules. The job is dropped when it would
+       start, no candidate comes from it, and the drop counts on
+       ``train_drop_o``.
    * - Metadata cache line states
      - Every line, after the sweep that writes all 64 states after reset.
        The sweep must end before the first read whose flag acts.
@@ -522,11 +527,19 @@ clears of that cycle, the first-error record takes the valid entry with the
 lowest table number. The status, the record, the count and ``err_irq_o``
 are described in the interface specification (Parity errors).
 
-The units other than the event counters are not yet connected. ``yd_pf``
-ties their ``par_error_i`` and ``par_inject_taken_i`` slices to zero and
-leaves their ``par_inject_o`` bits open. A flip armed for one of these
-tables therefore stays armed. The designer who enables parity in a unit
-adds its three ports and connects them to its slices in ``yd_pf``.
+The stride, stream and spatial engines are connected, and ``yd_pf`` gathers
+their entries into the slots of their table values. The other units are not
+yet connected. ``yd_pf`` ties their ``par_error_i`` and
+``par_inject_taken_i`` slices to zero and leaves their ``par_inject_o`` bits
+open. A flip armed for one of these tables therefore stays armed. The
+designer who enables parity in a unit adds its three ports and connects them
+to its slices in ``yd_pf``.
+
+A waiting stride job is never rewritten, so it reports in the cycle in
+which it is dropped. A pattern row is rewritten only by an update, so a row
+that fails only on prediction reads is not reported until its next update
+reads it, and a row that is never updated again is never reported. The unit
+pages give the report cycle of every engine table.
 
 Cost
 ~~~~
