@@ -153,8 +153,6 @@ module yd_pf
   // Tie off the tables without parity and the counters' own entry
   assign par_error[YD_PAR_SAMPLE_QUEUE:YD_PAR_ALLOC_STATE] = '0;
   assign par_inject_taken[YD_PAR_SAMPLE_QUEUE:YD_PAR_ALLOC_STATE] = '0;
-  assign par_error[YD_PAR_STRIDE_WAIT:YD_PAR_SPATIAL_WORDS] = '0;
-  assign par_inject_taken[YD_PAR_STRIDE_WAIT:YD_PAR_SPATIAL_WORDS] = '0;
   assign par_error[YD_PAR_EVENT_COUNTERS] = '0;
   assign par_inject_taken[YD_PAR_EVENT_COUNTERS] = 1'b0;
 
@@ -313,56 +311,65 @@ module yd_pf
 
   // Stream engine
   yd_stream_engine u_stream_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_STREAM]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .demand_i      (demand),
-      .lookup_train_i(lookup_route.eng[YD_ENG_STREAM].train),
-      .routed_i      (routed),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_STREAM]),
-      .cand_o        (cand[YD_ENG_STREAM]),
-      .train_drop_o  (engine_train_drop[YD_ENG_STREAM]),
-      .page_cut_o    (stream_page_cut),
-      .activity_o    (engine_activity[YD_ENG_STREAM]),
-      .busy_o        (engine_busy[YD_ENG_STREAM])
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_STREAM]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .demand_i          (demand),
+      .lookup_train_i    (lookup_route.eng[YD_ENG_STREAM].train),
+      .routed_i          (routed),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_STREAM]),
+      .cand_o            (cand[YD_ENG_STREAM]),
+      .train_drop_o      (engine_train_drop[YD_ENG_STREAM]),
+      .page_cut_o        (stream_page_cut),
+      .activity_o        (engine_activity[YD_ENG_STREAM]),
+      .busy_o            (engine_busy[YD_ENG_STREAM]),
+      .par_inject_i      (par_inject[YD_PAR_STREAM_WORDS]),
+      .par_inject_taken_o(par_inject_taken[YD_PAR_STREAM_WORDS]),
+      .par_error_o       (par_error[YD_PAR_STREAM_WORDS])
   );
 
   // Stride engine
   yd_stride_engine u_stride_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_STRIDE]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .demand_i      (demand),
-      .lookup_train_i(lookup_route.eng[YD_ENG_STRIDE].train),
-      .routed_i      (routed),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_STRIDE]),
-      .cand_o        (cand[YD_ENG_STRIDE]),
-      .train_drop_o  (engine_train_drop[YD_ENG_STRIDE]),
-      .page_cut_o    (stride_page_cut),
-      .activity_o    (engine_activity[YD_ENG_STRIDE]),
-      .busy_o        (engine_busy[YD_ENG_STRIDE])
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_STRIDE]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .demand_i          (demand),
+      .lookup_train_i    (lookup_route.eng[YD_ENG_STRIDE].train),
+      .routed_i          (routed),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_STRIDE]),
+      .cand_o            (cand[YD_ENG_STRIDE]),
+      .train_drop_o      (engine_train_drop[YD_ENG_STRIDE]),
+      .page_cut_o        (stride_page_cut),
+      .activity_o        (engine_activity[YD_ENG_STRIDE]),
+      .busy_o            (engine_busy[YD_ENG_STRIDE]),
+      .par_inject_i      (par_inject[YD_PAR_STRIDE_WAIT:YD_PAR_STRIDE_TABLE]),
+      .par_inject_taken_o(par_inject_taken[YD_PAR_STRIDE_WAIT:YD_PAR_STRIDE_TABLE]),
+      .par_error_o       (par_error[YD_PAR_STRIDE_WAIT:YD_PAR_STRIDE_TABLE])
   );
 
   // Spatial pattern engine
   yd_spatial_engine u_spatial_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_SPATIAL]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .demand_i      (demand),
-      .lookup_train_i(lookup_route.eng[YD_ENG_SPATIAL].train),
-      .routed_i      (routed),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_SPATIAL]),
-      .cand_o        (cand[YD_ENG_SPATIAL]),
-      .train_drop_o  (engine_train_drop[YD_ENG_SPATIAL]),
-      .update_drop_o (spatial_update_drop),
-      .activity_o    (engine_activity[YD_ENG_SPATIAL]),
-      .busy_o        (engine_busy[YD_ENG_SPATIAL])
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_SPATIAL]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .demand_i          (demand),
+      .lookup_train_i    (lookup_route.eng[YD_ENG_SPATIAL].train),
+      .routed_i          (routed),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_SPATIAL]),
+      .cand_o            (cand[YD_ENG_SPATIAL]),
+      .train_drop_o      (engine_train_drop[YD_ENG_SPATIAL]),
+      .update_drop_o     (spatial_update_drop),
+      .activity_o        (engine_activity[YD_ENG_SPATIAL]),
+      .busy_o            (engine_busy[YD_ENG_SPATIAL]),
+      .par_inject_i      (par_inject[YD_PAR_SPATIAL_PATTERN:YD_PAR_SPATIAL_WORDS]),
+      .par_inject_taken_o(par_inject_taken[YD_PAR_SPATIAL_PATTERN:YD_PAR_SPATIAL_WORDS]),
+      .par_error_o       (par_error[YD_PAR_SPATIAL_PATTERN:YD_PAR_SPATIAL_WORDS])
   );
 
   // Temporal engine and metadata port
