@@ -5,9 +5,7 @@ This list holds every failing test, missed target, unbuilt feature and known
 weakness of the release candidate. Each line gives the reason. A failing test named here
 is also listed in ``dv/known_failures.txt``, so it is reported as ``KNOWN``
 and does not fail ``make test``. No entry is a data corruption, a candidate
-lost outside a counted drop, or a hang, except ``top_md_rsp_same_cycle``,
-whose metadata corruption needs an L2 that answers a request with a latency
-of zero.
+lost outside a counted drop, or a hang.
 
 Failing tests
 -------------
@@ -29,32 +27,6 @@ Failing tests
        count error.
        ``top_sample_lane_ahead`` reaches both reports in the same cycle with
        lines issued ahead, and passes.
-   * - ``top_engine_disable_gate``
-     - The test follows the rule that a disabled engine's gate stays closed
-       once its work and any flush have drained. On this tree the gate
-       enable of a disabled stream, stride or spatial engine still goes high
-       with every registered record, because the record term of the engine
-       enable does not depend on ``CTRL.ENGINE_EN`` (see Design below). In
-       seed 1 the enable was high in 2,002, 2,001 and 1,999 of the 3,023
-       watched cycles of the three engines, with ``busy_o`` low, no routed
-       training and no flush, while their table activity and ``ACTIVITY``
-       counters stayed still. The temporal rounds, with and without reads
-       in flight across an ASID flush, met the rule, and the scoreboard,
-       the temporal checker and the metadata responder found no error.
-   * - ``top_md_rsp_same_cycle``
-     - The test follows the rule that a metadata response transferred in
-       the same cycle as a request with its tag is an unexpected tag,
-       because no access with that tag is outstanding at the start of the
-       cycle. On this tree the block judges the tag in the next cycle, so it
-       takes the response as the request's answer. In seed 1 the first such
-       response (a read, tag 5, cycle 2606) gave no tag error, and
-       ``MD_TAG_ERROR`` read 0 where 1 was expected. The block then made a
-       new request with tag 5 while the responder still held the first one
-       outstanding, the request's own response counted as the tag error,
-       and the changed line taken as the read's data was later written back
-       with successors never trained. The twelve responses gave 19 failures
-       of the rule, and the temporal checker (85) and the responder (72)
-       reported errors from the cycle after the first one on.
 
    * - ``top_par_sandbox_ways``
      - Table not yet connected to parity on this tree. The flip of the
@@ -343,27 +315,30 @@ Implementation
   net is in force only where ``syn/constraint.sdc`` is read itself (the
   flow's first step and ``make synth``). Every clock gate of the design is an
   ``ICGx1`` cell, whose own arcs time its enable in every step.
-- The port budgets of finding D2 in ``doc/design_review.rst`` are written
-  by ``make budget`` and taken by ``make pnr`` of a unit given
-  ``YD_TREE_SKEW``, but the unit-by-unit sign-off has not been run with
-  them. Only ``yd_epoch_eval`` was laid out with a budget, at an assumed
-  skew of 200 ps, and it failed in clock tree synthesis, where hold repair
-  on outputs with a minimum delay of -260 ps reached the flow's buffer
-  limit. Without ``YD_TREE_SKEW`` a unit still gets 1,000 ps on every port,
-  and a unit that passes that way is not signed off.
-- The budget lowers the minimum delays on both sides of a net by the full
-  skew, so both units are asked for the hold margin of the skew, and an
-  output budget holds the clock uncertainty that the unit build applies
-  again. Its minimum delays are WC figures, which are optimistic for the
-  unit's hold checks at BC by the difference of the two corners on the
-  neighbouring unit's path.
+- The port budgets are written by ``make budget`` and taken by every
+  ``make pnr`` of a unit, but the unit-by-unit sign-off has not been run
+  with them. Only ``yd_epoch_eval`` was laid out with the current rule, to
+  clock tree synthesis, where it met setup by 8.50 ps and hold.
+- The reserve of 40 ps per crossing can be too small for a unit built
+  alone. In ``yd_epoch_eval`` the path from ``kill_i[16]`` to
+  ``result_next_valid_o`` took about 50 ps more after clock tree synthesis
+  than in the block (an input and an output buffer, and a hold buffer that
+  keeps the output from arriving before its promised BC earliest arrival),
+  and only 8.5 ps of its room was left before routing. The block would
+  take a reserve of up to 80 ps on every crossing, which a WC run of the
+  budget's timing step started at 120 ps found, as the tightest path (the
+  loop between the queue and the sandbox) makes three crossings. The reserve
+  has not been raised, and no unit was laid out with a larger one.
+- 819 input bits have a BC hold slack in the block below S, and their units
+  must add delay in their own builds. Hold repair at the flow's buffer limit
+  has stopped unit builds before.
+- The sign-off report now lets ``yd_reset_sync`` built alone leave its
+  false-pathed ``rst_ni`` untimed. That change was checked on constructed
+  report figures only, because the unit has not been laid out alone.
 - The block has not been synthesized with the temporal parity, so its
   cell count against the 66,000-cell limit is not measured. The estimate in
   Temporal engine (Cost) adds about 1,400 cells of parity trees and a few
   hundred of drop logic to the 57,900 of today, and ten 64 x 64 macros.
-- The hierarchical run of ``make synth`` now keeps every unit build,
-  ``yd_flush_ctrl`` and ``yd_sample_table`` included, but ``make budget``
-  has not been rerun on that netlist.
 - 197 cells of glue logic (the feedback and congestion input registers
   among them) still sit directly in ``yd_pf`` and belong to no unit build,
   so the coverage check of ``make synth`` and ``make assemble`` fails on
@@ -428,6 +403,14 @@ Verification
   level. Its check that ``err_irq_o`` is known and low out of reset has not
   been run, because the block netlist was not rebuilt after the parity
   registers were added.
+- In the netlist run of ``make gls`` the register file test models hold
+  random data, not X, in every word that the design has not written (at
+  power-on and wherever a write before the first reset is unknown). With X
+  words the cell models pass an X that the RTL masks, because synthesis
+  merges the counter block's zero-flag mask into the adder behind it. The
+  netlist run therefore does not show a use of an unwritten register file
+  word as X. It shows it only as a wrong value, as the RTL tests with random
+  register file contents do.
 - The parity tests of the allocation states, sandbox ways and trees, queue
   payload, stride entries and stride jobs have run on this tree only up to
   the take of the flip. Their outcome checks and the model rules behind
@@ -477,15 +460,13 @@ Verification
   out of IA, which the specification allows. The test checks the training
   of every demand, the order of each PC's lines and the counted generation
   drops, but not that both PCs stay aggressive.
-- The metadata responder holds request ready low in the cycle in which it
-  injects a response with an unexpected tag, so that no request taken in
-  that cycle shares its tag. Only ``top_md_rsp_same_cycle`` drives a
-  response in the transfer cycle of the request with its tag (a latency of
-  zero, which the L2 must not use). The block judges a response's tag in
-  the cycle after its transfer, so it takes such a response as the
-  request's answer, and the test fails on this tree (see Failing tests).
-  The interface specification does not yet give the outcome of such a
-  response.
+- A metadata response in the transfer cycle of the request with its tag (a
+  latency of zero, which the L2 must not use) is judged against the
+  accesses outstanding at the start of that cycle and dropped as an
+  unexpected tag (interface specification, Metadata port). The
+  ``temporal_engine`` unit test and ``top_md_rsp_same_cycle`` drive it. The
+  metadata responder of the other top-level tests holds request ready low in
+  the cycle of an injected response, so they never meet the case.
 - The spatial engine's entry, recency and waiting-job gate enables pass
   through the drop decision after the pattern read, about a dozen gates
   after its flops. They come from flops, but are deeper than the few gates
