@@ -541,67 +541,98 @@ clears of that cycle, the first-error record takes the valid entry with the
 lowest table number. The status, the record, the count and ``err_irq_o``
 are described in the interface specification (Parity errors).
 
-The units are connected one at a time. ``yd_pf`` ties the ``par_error_i``
-and ``par_inject_taken_i`` slices of a unit that is not yet connected to
-zero and leaves its ``par_inject_o`` bits open, so a flip armed for one of
-its tables stays armed. The designer who enables parity in a unit adds its
-three ports and connects them to its slices in ``yd_pf``.
+The units are connected one at a time. ``yd_pf`` connects the three parity
+ports of a unit straight to the slices of its tables, ties the
+``par_error_i`` and ``par_inject_taken_i`` slices of a unit that is not yet
+connected to zero and leaves its ``par_inject_o`` bits open, so a flip armed
+for one of its tables stays armed. The designer who enables parity in a unit
+adds its three ports and connects them to its slices in ``yd_pf``.
 
 .. list-table:: Connection to ``yd_regs``
    :header-rows: 1
-   :widths: 30 24 46
+   :widths: 30 8 22 40
 
    * - Table
+     - Number
      - Unit
      - Status
-   * - ``YD_PAR_SPATIAL_WORDS``
-     - ``yd_spatial_engine``
-     - Connected
-   * - ``YD_PAR_SPATIAL_PATTERN``
-     - ``yd_spatial_engine``
-     - Connected
-   * - ``YD_PAR_STREAM_WORDS``
-     - ``yd_stream_engine``
-     - Connected
-   * - ``YD_PAR_STRIDE_TABLE``
-     - ``yd_stride_engine``
-     - Connected
-   * - ``YD_PAR_STRIDE_WAIT``
-     - ``yd_stride_engine``
-     - Connected
-   * - ``YD_PAR_TEMPORAL_PREV``
-     - ``yd_temporal_engine``
-     - Connected
-   * - ``YD_PAR_TEMPORAL_WALK``
-     - ``yd_temporal_engine``
-     - Connected
-   * - ``YD_PAR_MD_LINES``
-     - ``yd_temporal_engine``
-     - Connected
-   * - ``YD_PAR_MD_SLOTS``
-     - ``yd_temporal_engine``
-     - Connected
-   * - ``YD_PAR_MD_MAP``
-     - ``yd_temporal_engine``
-     - Connected
+   * - ``YD_PAR_ALLOC_STATE``
+     - 0
+     - ``yd_alloc_table``
+     - Not connected
+   * - ``YD_PAR_SAMPLE_COUNTS``
+     - 1
+     - ``yd_sample_table``
+     - Not connected
+   * - ``YD_PAR_DEMAND_STATE``
+     - 2
+     - ``yd_sample_table``
+     - Not connected
+   * - ``YD_PAR_SAMPLE_QUEUE``
+     - 3
+     - ``yd_sample_table``
+     - Not connected
    * - ``YD_PAR_SANDBOX_WAYS``
+     - 4
      - ``yd_sandbox``
      - Connected
    * - ``YD_PAR_SANDBOX_PLRU``
+     - 5
      - ``yd_sandbox``
      - Connected
+   * - ``YD_PAR_SPATIAL_WORDS``
+     - 6
+     - ``yd_spatial_engine``
+     - Connected
+   * - ``YD_PAR_SPATIAL_PATTERN``
+     - 7
+     - ``yd_spatial_engine``
+     - Connected
+   * - ``YD_PAR_STREAM_WORDS``
+     - 8
+     - ``yd_stream_engine``
+     - Connected
+   * - ``YD_PAR_STRIDE_TABLE``
+     - 9
+     - ``yd_stride_engine``
+     - Connected
+   * - ``YD_PAR_STRIDE_WAIT``
+     - 10
+     - ``yd_stride_engine``
+     - Connected
+   * - ``YD_PAR_TEMPORAL_PREV``
+     - 11
+     - ``yd_temporal_engine``
+     - Connected
+   * - ``YD_PAR_TEMPORAL_WALK``
+     - 12
+     - ``yd_temporal_engine``
+     - Connected
+   * - ``YD_PAR_MD_LINES``
+     - 13
+     - ``yd_temporal_engine``
+     - Connected
+   * - ``YD_PAR_MD_SLOTS``
+     - 14
+     - ``yd_temporal_engine``
+     - Connected
+   * - ``YD_PAR_MD_MAP``
+     - 15
+     - ``yd_temporal_engine``
+     - Connected
    * - ``YD_PAR_QUEUE_PAYLOAD``
+     - 16
      - ``yd_pf_queue``
      - Connected
    * - ``YD_PAR_QUEUE_RELEASE``
+     - 17
      - ``yd_pf_queue``
      - Connected. The table has no register file, so it never reports and
        a flip armed for it is never taken.
    * - ``YD_PAR_EVENT_COUNTERS``
+     - 18
      - ``yd_event_counters``
      - Connected inside ``yd_regs``
-
-The other tables are not yet connected.
 
 A waiting stride job is never rewritten, so it reports in the cycle in
 which it is dropped. A pattern row is rewritten only by an update, so a row

@@ -89,6 +89,11 @@ in full in `doc/known_issues.rst`.
   registered on entry, and every output comes from a flop.
 - No unit uses the word of a register-file read whose address is written in
   the same cycle. The simulation models return X for such a read.
+- Parity on the register files of the sandbox, the queue payload, the event
+  counters and the stride, stream, spatial and temporal engines, reported
+  through a status, first-error and count register set, an inject register
+  and `err_irq_o`. The allocation states and the sample table have no parity
+  yet.
 
 Tie `test_en_i` low in functional use. When it is high, every clock gate is
 open and `rst_ni` bypasses the reset synchronizer.
