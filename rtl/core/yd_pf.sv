@@ -136,12 +136,18 @@ module yd_pf
   logic                                                            dead_fire;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Parity reports and injection requests, one entry per table. Only the
-  // event counters, inside the register block, have parity so far, so every
-  // unit entry is tied off here and the requests go nowhere.
+  // Parity reports and injection requests, one entry per table. The tables
+  // of units without parity yet are tied off, and their requests go nowhere.
+  // The register block forms the event counters' entries itself.
   /* verilator lint_off UNUSEDSIGNAL */
+  yd_par_errors_t                                                  par_error;
+  yd_par_inject_t                                                  par_inject_taken;
   yd_par_inject_t                                                  par_inject;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                 [YD_ALLOC_ENTRIES-1:0]                     alloc_state_lost;
+
+  assign par_error[YD_PAR_TABLES-1:YD_PAR_SANDBOX_WAYS] = '0;
+  assign par_inject_taken[YD_PAR_TABLES-1:YD_PAR_SANDBOX_WAYS] = '0;
 
   // Synchronize reset deassertion
   yd_reset_sync u_reset_sync (
@@ -171,8 +177,8 @@ module yd_pf
       .flush_active_i    (flush_active),
       .strobes_i         (event_strobes),
       .throttle_i        (throttle_status),
-      .par_error_i       ('0),
-      .par_inject_taken_i('0),
+      .par_error_i       (par_error),
+      .par_inject_taken_i(par_inject_taken),
       .par_inject_o      (par_inject),
       .err_irq_o         (err_irq_o),
       .cfg_o             (cfg)
@@ -253,7 +259,11 @@ module yd_pf
       .tag_valid_o       (alloc_tag_valid),
       .tag_o             (alloc_tag),
       .evt_alloc_miss_o  (evt_alloc_miss),
-      .evt_dead_reset_o  (evt_dead_reset)
+      .evt_dead_reset_o  (evt_dead_reset),
+      .state_lost_o      (alloc_state_lost),
+      .par_inject_i      (par_inject[YD_PAR_ALLOC_STATE]),
+      .par_inject_taken_o(par_inject_taken[YD_PAR_ALLOC_STATE]),
+      .par_error_o       (par_error[YD_PAR_ALLOC_STATE])
   );
 
   // Sample table
@@ -275,10 +285,14 @@ module yd_pf
       .snap_ready_i         (snap_ready),
       .snap_valid_o         (snap_valid),
       .snap_o               (snap),
+      .state_lost_i         (alloc_state_lost),
       .dead_reset_o         (dead_reset),
       .evt_epoch_close_o    (evt_epoch_close),
       .evt_epoch_postponed_o(evt_epoch_postponed),
-      .evt_dead_reset_o     (dead_fire)
+      .evt_dead_reset_o     (dead_fire),
+      .par_inject_i         (par_inject[YD_PAR_SAMPLE_QUEUE:YD_PAR_SAMPLE_COUNTS]),
+      .par_inject_taken_o   (par_inject_taken[YD_PAR_SAMPLE_QUEUE:YD_PAR_SAMPLE_COUNTS]),
+      .par_error_o          (par_error[YD_PAR_SAMPLE_QUEUE:YD_PAR_SAMPLE_COUNTS])
   );
 
   // Epoch evaluator
