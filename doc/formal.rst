@@ -320,6 +320,17 @@ read return the states the table holds, that every set's ages are a
 permutation of its ways, and that the registered read-ahead flags hold the
 valid and set of the cycle's demand and are set for every epoch result.
 
+The wrappers tie the parity inject inputs of the allocation and sample tables
+low. A flop or RAM word starts from any value in the induction, so a held
+word could start with a failing parity bit and take a parity outcome that a
+reachable state never takes. ``alloc_route`` therefore asserts that every
+held way of both state copies passes parity (``entry_parity_ok``), and
+``dead_reset`` and ``ib_release`` assert the same for the four ways of the
+PC's set and for their demand and dead counter words (``state_parity_ok``).
+Each of these holds by itself from one cycle to the next, because only a
+write makes a word held and every write stores good parity. Outcomes on other
+sets do not reach the two PC properties.
+
 Each wrapper also asserts invariants that make the induction close. They are
 proved like the property. The wrappers read signals inside the units, mostly
 for these helpers, so a change inside a unit can break a helper while the
@@ -334,11 +345,11 @@ property still holds. Update the helper in that case.
    * - ``yd_alloc_table``
      - ``state_q``, ``copies_agree``, ``lookup_matches_view``,
        ``update_matches_view``, ``ages_permuted``, ``next_valid_q``,
-       ``next_set_q``, ``eval_next_valid_q``
+       ``next_set_q``, ``eval_next_valid_q``, ``entry_parity_ok``
    * - ``yd_sample_table``
      - In ``u_epoch``: ``state_clear_q``, ``state_forward_valid_q``,
-       ``state_forward_entry_q``, ``state_forward_q``, ``filter_flag_q`` and
-       the ``mem_q`` of ``u_demand_state``
+       ``state_forward_entry_q``, ``state_forward_q``, ``filter_flag_q``,
+       ``state_parity_ok`` and the ``mem_q`` of ``u_demand_state``
    * - ``yd_epoch_eval``
      - ``busy_q``, ``engine_q``, ``snap_q``, ``thresh_q``, ``issue``,
        ``issued``, ``confirmed``, ``product_valid_q``, ``product_q``,

@@ -911,7 +911,9 @@ feedback counts are in THROTTLE_STATE\ *e* for the current window.
      - *n*\+1
    * - 4
      - ALLOC_MISS
-     - A demand that misses the allocation table and allocates an entry.
+     - A demand that misses the allocation table and allocates an entry. A
+       hit whose states fail parity allocates its own entry again and is
+       counted too.
      - *n*\+2
    * - 5
      - DEAD_RESET
@@ -1024,7 +1026,8 @@ Parity errors
 Every register-file table of the block that has parity reports a failing
 word that it holds as written. The tables are numbered as below, and copies
 of one table (for example the four sandbox ways) share one number. Only the
-event counters have parity in this release, so only bit 18 can be set.
+allocation states, the three sample table tables and the event counters
+have parity in this release, so only bits 0 to 3 and 18 can be set.
 A word that was never written since reset never reports an error, so a block
 that comes out of reset with random register-file contents reports none.
 

@@ -203,14 +203,33 @@ Design
   map sit in register files with no reset. The trees are written in full
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
-- ``yd_ram_1r1w`` stores and checks parity, but only the event counters
-  enable it, so no register file error of the other 18 tables is detected
+- ``yd_ram_1r1w`` stores and checks parity, but only the event counters,
+  the allocation states and the three sample table tables (tables 0 to 3
+  and 18) enable it, so no register file error of tables 4 to 17 is detected
   in the block. Their report, take and inject entries are tied off in
   ``yd_pf`` (Register file parity, Reporting and injection), and a flip armed
   for one of them stays armed. Until each unit connects ``rd_error_o``,
-  slang reports the 21 open error outputs in both lint reads, and the
+  slang reports the 16 open error outputs in both lint reads, and the
   Verilator lint waives the missing port by name, which would also hide a
   forgotten connection on a table with parity.
+- A table read by several readers in one cycle can find two failing words in
+  that cycle: the two allocation state copies on different sets, or the two
+  count lanes and the snapshot on different entries. Every failing word gets
+  its outcome, but the unit has one report per table, so PARITY_ERROR.COUNT
+  adds one and the record names the lookup copy's set or the first lane's
+  entry (Register file parity, Reporting and injection).
+- A queued snapshot whose row fails parity is dropped, and its entry's
+  counts and epoch restart only while the entry holds the snapshot's PC. The
+  queue follows that through the allocations of the entry that it sees on
+  ``alloc_i``. A head lost after a flush invalidated its entry, and before a
+  new allocation of it, restarts the invalid entry, which is harmless because
+  the entry's next use follows an allocation that clears it again.
+- A snapshot pushed into an emptied queue is offered from the push register
+  for one cycle. If its row carries a flipped parity bit and the evaluator
+  does not take it in that cycle, it is read from its row in the next cycle
+  and dropped, so ``snap_valid_o`` falls without a take or a discard. The
+  evaluator and the flush controller accept that, and the queue's stability
+  assertion allows it.
 - ``PARITY_ERROR.INDEX`` holds the word address only, so an error in one of
   several copies of a table (a sandbox way, a pattern bank, a metadata slot)
   does not say which copy failed.

@@ -168,7 +168,12 @@ cases, and then random traffic.
        flushed way starts with every state UI.
        Four random phases, and a sweep of the unit's transition function over
        every legal state of the four engines with every combination of
-       verdicts.
+       verdicts. Parity flips are armed through ``par_inject_i`` in a
+       directed phase (a failing hit, a result for a failing way, a failing
+       way beside the result, a flipped word forwarded) and now and then in
+       the random phases. The model marks the flipped way in both copies and
+       checks the outcome, ``state_lost_o``, the report and the take every
+       cycle.
    * - ``sample_table``
      - ``yd_sample_table``, with a stand-in for the allocation tags
      - Model of the counts, halving, epochs, the evaluation queue, the dead
@@ -181,7 +186,13 @@ cases, and then random traffic.
        sends issue and confirmation reports every cycle on a few entries
        while allocations, dead resets and epoch closes land on them. Random
        traffic over PCs that share sets, with flushes, resets and a
-       heavy-report profile.
+       heavy-report profile. Parity flips of the three tables are armed
+       through ``par_inject_i`` in a directed case and now and then in the
+       stress and random phases, and ``state_lost_i`` is raised rarely. The
+       model follows each flipped word from the write that takes the flip to
+       the read that finds it, by the forwarding rules of the unit's Parity
+       section, and checks the outcome, the reports and the takes every
+       cycle.
    * - ``epoch_eval``
      - ``yd_epoch_eval``
      - Verdicts from an exact rational comparison. Every issued and confirmed

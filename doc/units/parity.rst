@@ -10,8 +10,9 @@ the same cycle as its data and can cancel its use in that stage.
 Parity is enabled per instance with ``PARITY``. It defaults to off, and an
 instance without it behaves exactly as before, with ``rd_error_o`` tied low
 and ``wr_inject_i`` ignored. The tables take parity one at a time, so the
-table below gives the plan for each of them. The event counters are the
-first table with ``PARITY`` set, and every other table is still without it.
+table below gives the plan for each of them. Parity is set and connected on
+the event counters, the allocation states and the three tables of the sample
+table (tables 0 to 3), and every other table is still without it.
 
 .. list-table:: Parity parameters and ports of ``yd_ram_1r1w``
    :header-rows: 1
@@ -165,25 +166,25 @@ added macro is needed where the used width fills the macro.
      - 16 x 80
      - 4 (20 bits)
      - 4
-     - Spare columns of the two 32x46 macros (92 columns)
+     - Spare columns of the two 32x46 macros (92 columns), parity enabled
    * - ``yd_sample_counts`` ``u_counts``, three readers x two banks
      - Issued and confirmed counts
      - 64 x 64
      - 1
      - 1
-     - Added 64x64 macro for each of the six
+     - Added 64x64 macro for each of the six, parity enabled
    * - ``yd_sample_epoch`` ``u_demand_state``
      - Demand and dead counters
-     - 64 x 64, 16 used
+     - 64 x 16
      - 1
      - 1
-     - Spare columns once ``WIDTH`` is 16
+     - Spare columns of the 64x64 macro, parity enabled
    * - ``yd_sample_queue`` ``u_slot_counts``
      - Counts waiting for evaluation
-     - 64 x 64
+     - 64 x 64, rows 0 to 7 used
      - 1
      - 1
-     - Added 64x64 macro
+     - Added 64x64 macro, parity enabled
    * - ``yd_sandbox`` ``u_filter_ram``, ``u_confirm_ram``, four ways each
      - Tag, PC hash and engine of a way
      - 64 x 46
@@ -305,17 +306,18 @@ the value the outcome gives.
      - The way is valid (``valid_q``) and its ``ui_q`` bit is clear, because
        an allocation writes no word
      - The entry is routed and rewritten as a miss allocation, and its sample
-       entry is cleared.
+       entry is cleared (see Allocation table storage, Parity).
    * - Sample counts
      - No clear is pending for the entry (``clear_pending_q``)
-     - The PC's counts and epoch restart, and no verdict is taken from them.
+     - The PC's counts and epoch restart, and no verdict is taken from them
+       (see Sample table, Parity).
    * - Demand and dead counters
      - No clear is pending for the entry (``state_clear_q``)
      - As for the sample counts.
    * - Counts waiting for evaluation
      - The queue slot is valid (``slot_valid_q``)
      - No verdict is taken from the slot, and the PC's counts and epoch
-       restart.
+       restart while its entry still holds the PC.
    * - Sandbox ways
      - The way is valid (``valid_q``)
      - On the filter port a failing valid way counts as a hit, so the
@@ -522,11 +524,30 @@ clears of that cycle, the first-error record takes the valid entry with the
 lowest table number. The status, the record, the count and ``err_irq_o``
 are described in the interface specification (Parity errors).
 
-The units other than the event counters are not yet connected. ``yd_pf``
-ties their ``par_error_i`` and ``par_inject_taken_i`` slices to zero and
-leaves their ``par_inject_o`` bits open. A flip armed for one of these
-tables therefore stays armed. The designer who enables parity in a unit
-adds its three ports and connects them to its slices in ``yd_pf``.
+``yd_alloc_table`` and ``yd_sample_table`` are connected to their slices.
+The units of tables 4 to 17 are not yet connected. ``yd_pf`` ties their
+``par_error_i`` and ``par_inject_taken_i`` slices to zero and leaves their
+``par_inject_o`` bits open. A flip armed for one of these tables therefore
+stays armed. The designer who enables parity in a unit adds its three ports
+and connects them to its slices in ``yd_pf``.
+
+A unit with several readers of one table can find two failing words of it in
+one cycle (the two state copies, or the two count lanes and the snapshot).
+It has one report for the table, so it reports one of them and acts on all,
+and PARITY_ERROR.COUNT then counts one. The status bit is set either way.
+
+.. list-table:: Parity status of the tables
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Tables
+     - Status
+   * - 0 to 3
+     - Connected
+   * - 4 to 17
+     - Not yet enabled, tied off in ``yd_pf``
+   * - 18
+     - Connected inside ``yd_regs``
 
 Cost
 ~~~~
@@ -564,7 +585,9 @@ these added macros:
      - 1 x 64x64
      - PC tag and key fill all 64 columns.
 
-This is 22 added macros on top of the 46 of today. The eight slot files of
+This is 22 added macros on top of the 46 without parity. The seven of the
+sample counts and the queued counts are in place, and the others come with
+their tables. The eight slot files of
 the metadata cache share their read and write addresses, so one 64x64 macro
 written under a per-slot column mask could hold all eight parity columns and
 save seven macros. The wrapper does not offer that arrangement today.
