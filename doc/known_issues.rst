@@ -252,6 +252,12 @@ Design
 Implementation
 ~~~~~~~~~~~~~~
 
+- The block has not been synthesized since parity was enabled on tables 0
+  to 3. Unit synthesis of ``yd_alloc_table`` and ``yd_sample_table`` puts the
+  increase at 2,315 standard cells and seven 64 x 64 macros, which the last
+  block figure of about 57,900 cells and the limit of 66,000 leave room for,
+  but the block count itself is not measured.
+
 - OpenSTA's ``write_sdc`` leaves out ``set_clock_gating_check``, so the
   margin of 50 ps for setup and 20 ps for hold on gates inferred on a clock
   net is in force only where ``syn/constraint.sdc`` is read itself (the
@@ -333,6 +339,13 @@ Verification
   level. Its check that ``err_irq_o`` is known and low out of reset has not
   been run, because the block netlist was not rebuilt after the parity
   registers were added.
+- The parity outcomes of tables 0 to 3 are checked in the ``alloc_table``
+  and ``sample_table`` unit tests, which arm flips through the units'
+  ``par_inject_i``. No top-level test writes PARITY_INJECT for these tables,
+  so the path through ``yd_regs`` and ``yd_pf`` and the outcome at the ports
+  are not simulated, and the top-level tests only check that no error is
+  reported without injection. No test flips a stored data bit of these
+  tables with ``+ram_upset_rate``.
 - The counter parity tests reach a failing word only through the inject
   register. The flip of one counter word is observed at the register file's
   write port by ``tb_regs``, whose model then follows the restart. No test

@@ -189,3 +189,9 @@ set's tags, valid bits, UI bits and ages are picked with a one-hot AND-OR
 rather than a multiplexer tree, which saved about 200 cells. The whole-word
 forward register and the victim way of each set, which the flop-driven gate
 enables need, cost 135 cells over the table with compare-driven enables.
+
+Parity took the table from 6,752 to 7,363 standard cells in a unit synthesis
+of this tree before and after the change, with no added macro. The worst
+register-to-register slack went from 2,144.3 ps to 1,946.1 ps, and the worst
+path overall, from ``demand_i`` to ``lookup_route_o``, from 210.7 ps to
+145.1 ps, both at the slow corner.

@@ -592,6 +592,10 @@ the metadata cache share their read and write addresses, so one 64x64 macro
 written under a per-slot column mask could hold all eight parity columns and
 save seven macros. The wrapper does not offer that arrangement today.
 
+The allocation table and the sample table, the first units connected, grew
+by 611 and 1,704 standard cells in unit synthesis, trees and outcome logic
+together. The whole block has not been synthesized with them.
+
 The generation and check trees of all tables, at the used widths above, come
 to about 4,600 cells, taken as two cells per stored data bit from the wrapper
 figures. Copies written with the same word (the allocation states, the two

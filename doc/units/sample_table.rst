@@ -454,3 +454,12 @@ been repeated.
    * - ``yd_sample_lookup`` (each)
      - 662
      - 0
+
+Parity took ``yd_sample_table`` from 7,531 to 9,235 standard cells in a unit
+synthesis of this tree before and after the change, and added seven 64 x 64
+macros. The worst register-to-register slack went from 1,764.3 ps to
+1,519.2 ps and the worst path overall from 184.9 ps to 179.7 ps. The epoch
+restart selects between two compares of the demand counter instead of
+zeroing the adder's input, because the restart is known only after the
+snapshot's parity check, and through the adder it missed the port budget of
+the injection take by 53.4 ps.

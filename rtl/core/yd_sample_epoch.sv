@@ -91,7 +91,9 @@ module yd_sample_epoch
   demand_state_t state_view;
   demand_state_t state_write;
   logic [YD_EPOCH_W-1:0] count_base;
+  logic [YD_EPOCH_W:0] count_kept;
   logic [YD_EPOCH_W:0] count_next;
+  logic count_reached;
   logic [YD_DEAD_W-1:0] dead_base;
   logic [YD_DEAD_W:0] dead_next;
   logic flag_seen;
@@ -146,7 +148,7 @@ module yd_sample_epoch
   end
 
   // Apply the allocation clear ahead of the demand
-  assign count_base = (alloc_i || epoch_restart) ? '0 : state_view.demand_count;
+  assign count_base = alloc_i ? '0 : state_view.demand_count;
   assign dead_base = alloc_i ? '0 : state_view.dead_count;
 
   // Count a same-cycle filter report as arriving before the demand
@@ -159,9 +161,15 @@ module yd_sample_epoch
 
   // Close the epoch. No close is taken from a demand whose own snapshot or
   // counters failed parity.
+  // A restart is found late, from the snapshot's parity, so it selects
+  // between the compare of the kept count and that of a count of one rather
+  // than feeding the adder.
   assign close_blocked = snap_lost_i || state_lost;
-  assign count_next = {1'b0, count_base} + 1'b1;
-  assign close_due = demand_valid_i && !close_blocked && count_next >= {1'b0, cfg_i.epoch_len};
+  assign count_kept = {1'b0, count_base} + 1'b1;
+  assign count_next = epoch_restart ? (YD_EPOCH_W + 1)'(1) : count_kept;
+  assign count_reached = epoch_restart ? (cfg_i.epoch_len <= YD_EPOCH_W'(1))
+      : (count_kept >= {1'b0, cfg_i.epoch_len});
+  assign close_due = demand_valid_i && !close_blocked && count_reached;
   assign close_push = close_due && !dead_fire && !queue_full_i;
   assign close_postpone = close_due && !dead_fire && queue_full_i;
 
