@@ -911,7 +911,9 @@ feedback counts are in THROTTLE_STATE\ *e* for the current window.
      - *n*\+1
    * - 4
      - ALLOC_MISS
-     - A demand that misses the allocation table and allocates an entry.
+     - A demand that misses the allocation table and allocates an entry. A
+       hit whose states fail parity allocates its own entry again and is
+       counted too.
      - *n*\+2
    * - 5
      - DEAD_RESET
@@ -1025,9 +1027,9 @@ Parity errors
 Every register-file table of the block that has parity reports a failing
 word that it holds as written. The tables are numbered as below, and copies
 of one table (for example the four sandbox ways) share one number. Only the
-tables of the sandbox, the spatial, stream, stride and temporal engines
-(4 to 15), the queue payload (16) and the event counters (18) have parity in
-this release, so only those bits can be set.
+tables 0 to 16 and the event counters (18) have parity in this release.
+Table 17 has no register file and never reports, so bits 0 to 16 and 18 can
+be set.
 A word that was never written since reset never reports an error, so a block
 that comes out of reset with random register-file contents reports none.
 

@@ -212,16 +212,6 @@ Design
   map sit in register files with no reset. The trees are written in full
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
-- ``yd_ram_1r1w`` stores and checks parity, but only the event counters,
-  the sandbox ways and trees, the queue payload and the tables of the
-  spatial, stream, stride and temporal engines enable it, so no register
-  file error of the other tables is detected in the block. Their report,
-  take and inject entries are tied off in ``yd_pf`` (Register file parity,
-  Reporting and injection), and a flip armed for one of them stays armed.
-  Until each unit connects ``rd_error_o``, slang reports the 5 open error
-  outputs in both lint reads, and the Verilator lint waives the missing port
-  by name, which would also hide a forgotten connection on a table with
-  parity.
 - ``YD_PAR_QUEUE_RELEASE`` names the engine and location of each queue slot,
   which are now held in flops with no register file. The table never
   reports, and a flip armed for it is never taken and stays armed until it
@@ -271,6 +261,24 @@ Design
   in which it would start, and the engine then pushes no candidate for one
   cycle before the next waiting job starts. Without a parity error the
   output has no such gap.
+- A table read by several readers in one cycle can find two failing words in
+  that cycle: the two allocation state copies on different sets, or the two
+  count lanes and the snapshot on different entries. Every failing word gets
+  its outcome, but the unit has one report per table, so PARITY_ERROR.COUNT
+  adds one and the record names the lookup copy's set or the first lane's
+  entry (Register file parity, Reporting and injection).
+- A queued snapshot whose row fails parity is dropped, and its entry's
+  counts and epoch restart only while the entry holds the snapshot's PC. The
+  queue follows that through the allocations of the entry that it sees on
+  ``alloc_i``. A head lost after a flush invalidated its entry, and before a
+  new allocation of it, restarts the invalid entry, which is harmless because
+  the entry's next use follows an allocation that clears it again.
+- A snapshot pushed into an emptied queue is offered from the push register
+  for one cycle. If its row carries a flipped parity bit and the evaluator
+  does not take it in that cycle, it is read from its row in the next cycle
+  and dropped, so ``snap_valid_o`` falls without a take or a discard. The
+  evaluator and the flush controller accept that, and the queue's stability
+  assertion allows it.
 - ``PARITY_ERROR.INDEX`` holds the word address only, so an error in one of
   several copies of a table (a sandbox way, a pattern bank, a metadata slot)
   does not say which copy failed.
@@ -310,6 +318,12 @@ Implementation
   later at the inject arm flop of ``yd_regs``, but ``make budget`` has not
   been run to give the port its own budget, so the unit would fail its
   sign-off with the default budgets.
+- The block has not been synthesized since parity was enabled on tables 0
+  to 3. Unit synthesis of ``yd_alloc_table`` and ``yd_sample_table`` puts the
+  increase at 2,315 standard cells and seven 64 x 64 macros, which the last
+  block figure of about 57,900 cells and the limit of 66,000 leave room for,
+  but the block count itself is not measured.
+
 - OpenSTA's ``write_sdc`` leaves out ``set_clock_gating_check``, so the
   margin of 50 ps for setup and 20 ps for hold on gates inferred on a clock
   net is in force only where ``syn/constraint.sdc`` is read itself (the
@@ -442,6 +456,13 @@ Verification
   temporal table through ``PARITY_INJECT``, no run injects flips into
   random traffic or uses ``+ram_upset_rate``, and no test reaches a failing
   pending line or a failing map row with bits set.
+- The parity outcomes of tables 0 to 3 are checked in the ``alloc_table``
+  and ``sample_table`` unit tests, which arm flips through the units'
+  ``par_inject_i``. No top-level test writes PARITY_INJECT for these tables,
+  so the path through ``yd_regs`` and ``yd_pf`` and the outcome at the ports
+  are not simulated, and the top-level tests only check that no error is
+  reported without injection. No test flips a stored data bit of these
+  tables with ``+ram_upset_rate``.
 - The counter parity tests reach a failing word only through the inject
   register. The flip of one counter word is observed at the register file's
   write port by ``tb_regs``, whose model then follows the restart. No test

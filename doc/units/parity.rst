@@ -10,10 +10,8 @@ the same cycle as its data and can cancel its use in that stage.
 Parity is enabled per instance with ``PARITY``. It defaults to off, and an
 instance without it behaves exactly as before, with ``rd_error_o`` tied low
 and ``wr_inject_i`` ignored. The tables take parity one at a time, so the
-table below gives the plan for each of them. The event counters, the
-sandbox ways and replacement trees, the queue payload and the tables of the
-spatial, stream, stride and temporal engines have ``PARITY`` set and are
-connected, and every other table is still without it.
+table below gives the plan for each of them. Every table that is held in a
+register file now has ``PARITY`` set and is connected to ``yd_regs``.
 
 .. list-table:: Parity parameters and ports of ``yd_ram_1r1w``
    :header-rows: 1
@@ -168,25 +166,25 @@ the queue had a 32 x 46 register file of its own and is now held in flops.
      - 16 x 80
      - 4 (20 bits)
      - 4
-     - Spare columns of the two 32x46 macros (92 columns)
+     - Spare columns of the two 32x46 macros (92 columns), parity enabled
    * - ``yd_sample_counts`` ``u_counts``, three readers x two banks
      - Issued and confirmed counts
      - 64 x 64
      - 1
      - 1
-     - Added 64x64 macro for each of the six
+     - Added 64x64 macro for each of the six, parity enabled
    * - ``yd_sample_epoch`` ``u_demand_state``
      - Demand and dead counters
-     - 64 x 64, 16 used
+     - 64 x 16
      - 1
      - 1
-     - Spare columns once ``WIDTH`` is 16
+     - Spare columns of the 64x64 macro, parity enabled
    * - ``yd_sample_queue`` ``u_slot_counts``
      - Counts waiting for evaluation
-     - 64 x 64
+     - 64 x 64, rows 0 to 7 used
      - 1
      - 1
-     - Added 64x64 macro
+     - Added 64x64 macro, parity enabled
    * - ``yd_sandbox`` ``u_filter_ram``, ``u_confirm_ram``, four ways each
      - Tag, PC hash and engine of a way
      - 64 x 46
@@ -308,17 +306,18 @@ the value the outcome gives.
      - The way is valid (``valid_q``) and its ``ui_q`` bit is clear, because
        an allocation writes no word
      - The entry is routed and rewritten as a miss allocation, and its sample
-       entry is cleared.
+       entry is cleared (see Allocation table storage, Parity).
    * - Sample counts
      - No clear is pending for the entry (``clear_pending_q``)
-     - The PC's counts and epoch restart, and no verdict is taken from them.
+     - The PC's counts and epoch restart, and no verdict is taken from them
+       (see Sample table, Parity).
    * - Demand and dead counters
      - No clear is pending for the entry (``state_clear_q``)
      - As for the sample counts.
    * - Counts waiting for evaluation
      - The queue slot is valid (``slot_valid_q``)
      - No verdict is taken from the slot, and the PC's counts and epoch
-       restart.
+       restart while its entry still holds the PC.
    * - Sandbox ways
      - The way is valid (``valid_q``) for the filter copy, and fresh
        (``fresh_q``) for the confirmation copy
@@ -541,12 +540,15 @@ clears of that cycle, the first-error record takes the valid entry with the
 lowest table number. The status, the record, the count and ``err_irq_o``
 are described in the interface specification (Parity errors).
 
-The units are connected one at a time. ``yd_pf`` connects the three parity
-ports of a unit straight to the slices of its tables, ties the
-``par_error_i`` and ``par_inject_taken_i`` slices of a unit that is not yet
-connected to zero and leaves its ``par_inject_o`` bits open, so a flip armed
-for one of its tables stays armed. The designer who enables parity in a unit
-adds its three ports and connects them to its slices in ``yd_pf``.
+The units were connected one at a time. ``yd_pf`` connects the three parity
+ports of each unit straight to the slices of its tables, so it holds no logic
+of its own for parity. Only the event counters' entry is tied off there,
+because ``yd_regs`` forms it itself.
+
+A unit with several readers of one table can find two failing words of it in
+one cycle (the two state copies, or the two count lanes and the snapshot).
+It has one report for the table, so it reports one of them and acts on all,
+and PARITY_ERROR.COUNT then counts one. The status bit is set either way.
 
 .. list-table:: Connection to ``yd_regs``
    :header-rows: 1
@@ -559,19 +561,19 @@ adds its three ports and connects them to its slices in ``yd_pf``.
    * - ``YD_PAR_ALLOC_STATE``
      - 0
      - ``yd_alloc_table``
-     - Not connected
+     - Connected
    * - ``YD_PAR_SAMPLE_COUNTS``
      - 1
      - ``yd_sample_table``
-     - Not connected
+     - Connected
    * - ``YD_PAR_DEMAND_STATE``
      - 2
      - ``yd_sample_table``
-     - Not connected
+     - Connected
    * - ``YD_PAR_SAMPLE_QUEUE``
      - 3
      - ``yd_sample_table``
-     - Not connected
+     - Connected
    * - ``YD_PAR_SANDBOX_WAYS``
      - 4
      - ``yd_sandbox``
@@ -676,11 +678,16 @@ these added macros:
      - 1 x 64x64
      - PC tag and key fill all 64 columns.
 
-This is 22 added macros on top of the 45 of today. The sandbox and queue
-tables need none, because their parity bits fit spare columns. The eight slot files of
+This is 22 added macros on top of the 45 without parity. The sandbox and
+queue tables need none, because their parity bits fit spare columns. The
+eight slot files of
 the metadata cache share their read and write addresses, so one 64x64 macro
 written under a per-slot column mask could hold all eight parity columns and
 save seven macros. The wrapper does not offer that arrangement today.
+
+The allocation table and the sample table, the first units connected, grew
+by 611 and 1,704 standard cells in unit synthesis, trees and outcome logic
+together. The whole block has not been synthesized with them.
 
 The generation and check trees of all tables, at the used widths above, come
 to about 4,600 cells, taken as two cells per stored data bit from the wrapper

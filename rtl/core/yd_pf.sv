@@ -142,17 +142,16 @@ module yd_pf
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Parity reports and injection requests, one entry per table. The
-  // entries of the tables without parity are tied off, and their requests go
-  // nowhere.
+  // register block forms the event counters' entries itself, so their
+  // entries here are tied off.
   /* verilator lint_off UNUSEDSIGNAL */
   yd_par_inject_t                                                  par_inject;
   /* verilator lint_on UNUSEDSIGNAL */
   yd_par_errors_t                                                  par_error;
   yd_par_inject_t                                                  par_inject_taken;
+  logic                 [YD_ALLOC_ENTRIES-1:0]                     alloc_state_lost;
 
-  // Tie off the tables without parity and the counters' own entry
-  assign par_error[YD_PAR_SAMPLE_QUEUE:YD_PAR_ALLOC_STATE] = '0;
-  assign par_inject_taken[YD_PAR_SAMPLE_QUEUE:YD_PAR_ALLOC_STATE] = '0;
+  // Tie off the counters' own entry
   assign par_error[YD_PAR_EVENT_COUNTERS] = '0;
   assign par_inject_taken[YD_PAR_EVENT_COUNTERS] = 1'b0;
 
@@ -266,7 +265,11 @@ module yd_pf
       .tag_valid_o       (alloc_tag_valid),
       .tag_o             (alloc_tag),
       .evt_alloc_miss_o  (evt_alloc_miss),
-      .evt_dead_reset_o  (evt_dead_reset)
+      .evt_dead_reset_o  (evt_dead_reset),
+      .state_lost_o      (alloc_state_lost),
+      .par_inject_i      (par_inject[YD_PAR_ALLOC_STATE]),
+      .par_inject_taken_o(par_inject_taken[YD_PAR_ALLOC_STATE]),
+      .par_error_o       (par_error[YD_PAR_ALLOC_STATE])
   );
 
   // Sample table
@@ -288,10 +291,14 @@ module yd_pf
       .snap_ready_i         (snap_ready),
       .snap_valid_o         (snap_valid),
       .snap_o               (snap),
+      .state_lost_i         (alloc_state_lost),
       .dead_reset_o         (dead_reset),
       .evt_epoch_close_o    (evt_epoch_close),
       .evt_epoch_postponed_o(evt_epoch_postponed),
-      .evt_dead_reset_o     (dead_fire)
+      .evt_dead_reset_o     (dead_fire),
+      .par_inject_i         (par_inject[YD_PAR_SAMPLE_QUEUE:YD_PAR_SAMPLE_COUNTS]),
+      .par_inject_taken_o   (par_inject_taken[YD_PAR_SAMPLE_QUEUE:YD_PAR_SAMPLE_COUNTS]),
+      .par_error_o          (par_error[YD_PAR_SAMPLE_QUEUE:YD_PAR_SAMPLE_COUNTS])
   );
 
   // Epoch evaluator
