@@ -518,6 +518,13 @@ package yd_model_pkg;
     bit bad[NumEntries];
     bit par_miss;
 
+    // Take a flip only when a parity model is attached. The unit test of the
+    // model builds this class alone, without one.
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
+    endfunction
+
     function new();
       reset();
     endfunction
@@ -638,7 +645,7 @@ package yd_model_pkg;
     function void write_states(int unsigned entry, yd_states_t new_states);
       bit flipped;
       set_states(entry, new_states);
-      flipped = parity.take(YD_PAR_ALLOC_STATE);
+      flipped = take_flip(YD_PAR_ALLOC_STATE);
       bad[entry] = flipped && !same_states(new_states, all_ui());
     endfunction
 
@@ -1309,6 +1316,13 @@ package yd_model_pkg;
     int tree_rule_way;
     int tree_choice_way;
 
+    // Take a flip only when a parity model is attached. The unit test of the
+    // model builds this class alone, without one.
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
+    endfunction
+
     function new();
       reset();
     endfunction
@@ -1424,8 +1438,8 @@ package yd_model_pkg;
       pc_hash[bank][set][way] = req.pc_hash;
       engine[bank][set][way] = req.engine;
       touch(bank, set, way);
-      way_bad[bank][set][way] = parity.take(YD_PAR_SANDBOX_WAYS);
-      tree_bad[bank][set] = parity.take(YD_PAR_SANDBOX_PLRU);
+      way_bad[bank][set][way] = take_flip(YD_PAR_SANDBOX_WAYS);
+      tree_bad[bank][set] = take_flip(YD_PAR_SANDBOX_PLRU);
       loc.bank = 1'(bank);
       loc.set  = 5'(set);
       loc.way  = 2'(way);
@@ -1517,6 +1531,13 @@ package yd_model_pkg;
     bit par_dropped_valid;
     yd_queue_entry_t par_dropped;
 
+    // Take a flip only when a parity model is attached. The unit test of the
+    // model builds this class alone, without one.
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
+    endfunction
+
     function new();
       reset();
     endfunction
@@ -1593,7 +1614,7 @@ package yd_model_pkg;
         slot_used[free_slot] = 1'b1;
         entries.push_back(push);
         slot.push_back(free_slot);
-        bad.push_back(parity.take(YD_PAR_QUEUE_PAYLOAD));
+        bad.push_back(take_flip(YD_PAR_QUEUE_PAYLOAD));
       end
       return drop;
     endfunction
