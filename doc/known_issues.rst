@@ -29,41 +29,36 @@ Failing tests
        lines issued ahead, and passes.
 
    * - ``top_par_sandbox_ways``
-     - Table not yet connected to parity on this tree. The flip of the
-       sandbox ways armed before the insert of the target line behind a closed port is taken by the reference
-       model, but the design never takes it, and PARITY_INJECT still reads
-       0x8000_0004 when the test stops waiting. Nothing after that check has run
-       against the design.
+     - The design reports the flipped way while it is pinned (index 16, in
+       cycle 119, eight cycles after the take), when the demand of the
+       target meets the failing fresh way on the confirmation port. The
+       sandbox unit page (Sandbox, Parity) says that a confirmation failure
+       is reported. The verification plan (Parity checks), which the test
+       and the reference model follow, says that a pinned failing way stays
+       unreported until the first compare after its queue entry leaves. The
+       two documents disagree, and the specification has to settle which
+       side changes.
    * - ``top_par_sandbox_tree``
-     - Table not yet connected to parity on this tree. The flip of the
-       replacement trees armed before the insert into the full set is taken by the reference
-       model, but the design never takes it, and PARITY_INJECT still reads
-       0x8000_0005 when the test stops waiting. Nothing after that check has run
-       against the design.
-   * - ``top_par_queue_payload``
-     - Table not yet connected to parity on this tree. The flip of the
-       queue payload armed before the push into the full queue is taken by the reference
-       model, but the design never takes it, and PARITY_INJECT still reads
-       0x8000_0010 when the test stops waiting. Nothing after that check has run
-       against the design.
+     - The take, the report with its index and the compare with the model
+       pass. The recovery step then expects lines 0 and 1 of the set to
+       issue again and lines 2 and 3 to stay resident, but line 2 issues
+       once. The scoreboard finds no candidate or issue error, so the design
+       and the model agree. The test's own expectation does not allow for
+       the victims chosen by the re-inserts of lines 0 and 1.
    * - ``top_par_alloc_state``
-     - Table not yet connected to parity on this tree. The flip of the
-       allocation states armed before the epoch result that trains the PC is taken by the reference
-       model, but the design never takes it, and PARITY_INJECT still reads
-       0x8000_0000 when the test stops waiting. Nothing after that check has run
-       against the design.
-   * - ``top_par_stride_table``
-     - Table not yet connected to parity on this tree. The flip of the
-       stride training entries armed before the training write of the confident entry is taken by the reference
-       model, but the design never takes it, and PARITY_INJECT still reads
-       0x8000_0009 when the test stops waiting. Nothing after that check has run
-       against the design.
+     - The take, the report, the miss allocation and the compare with the
+       model pass. The recovery step then waits for the PC to reach stride
+       IA0, but it is IA5 after 14 epochs, most likely because the 16
+       demands sent before the wait already close an epoch (not traced).
+       The state monitor finds no state error, so the test's own
+       expectation is off.
    * - ``top_par_stride_wait``
-     - Table not yet connected to parity on this tree. The flip of the
-       waiting stride jobs armed before the push of the job that waits behind a running one is taken by the reference
-       model, but the design never takes it, and PARITY_INJECT still reads
-       0x8000_000A when the test stops waiting. Nothing after that check has run
-       against the design.
+     - The scoreboard finds an unexpected stride candidate (offset 9 of the
+       running job of nine candidates, cycle 119). The flip armed for the
+       push of the job that waits behind it is taken by the reference model
+       but never by the design, and PARITY_INJECT still reads 0x8000_000A
+       after 200 cycles. The design and the model disagree on the jobs of
+       the second demand, and the cause has not been traced.
 
 Missed targets
 --------------
@@ -407,11 +402,11 @@ Verification
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return``
   inside a function, so those arms are excluded from the branch figure and
   their coverage is not measured.
-- No top-level test arms PARITY_INJECT for a table of the stride, stream or
-  spatial engine. Their outcomes, reports and takes are checked only in the
-  unit testbenches through ``par_inject_i``, and the connection of their
-  slices in ``yd_pf`` only by lint, elaboration and the top-level check that
-  no parity error is reported without injection.
+- No top-level test arms PARITY_INJECT for a table of the stream or spatial
+  engine. Their outcomes, reports and takes are checked only in the unit
+  testbenches through ``par_inject_i``, and the connection of their slices
+  in ``yd_pf`` only by lint, elaboration and the top-level check that no
+  parity error is reported without injection.
 - ``make gls`` runs one directed stride test with zero-delay cells (100 ps on
   flop outputs) and no timing checks. No unit netlist is simulated at gate
   level. Its check that ``err_irq_o`` is known and low out of reset has not
@@ -425,14 +420,14 @@ Verification
   netlist run therefore does not show a use of an unwritten register file
   word as X. It shows it only as a wrong value, as the RTL tests with random
   register file contents do.
-- The parity tests of the allocation states, sandbox ways and trees, queue
-  payload, stride entries and stride jobs have run on this tree only up to
-  the take of the flip. Their outcome checks and the model rules behind
-  them (Parity checks in the verification plan) are untried against a
-  design, and the rules rest on choices the specification leaves open: the
-  cycle in which an outcome acts, the slot of a push that meets a load, a
-  first job passing through a wait slot, and no report for a pinned failing
-  way that leaves through a queue drop.
+- The top-level parity tests of the allocation states, sandbox ways and
+  trees, queue payload, stride entries and stride jobs now run against the
+  connected design. ``top_par_queue_payload`` and ``top_par_stride_table``
+  pass, and the other four fail (see Failing tests). The model rules behind
+  them (Parity checks in the verification plan) rest on choices the
+  specification leaves open: the cycle in which an outcome acts, the slot
+  of a push that meets a load, a first job passing through a wait slot, and
+  no report for a pinned failing way that leaves through a queue drop.
 - The reference model has no parity rule for the sample counts, the demand
   and dead counters, the counts waiting for evaluation, the spatial and
   stream training words, the pattern history rows and the five temporal
@@ -446,8 +441,9 @@ Verification
   counters after each take, so a round meets it only by chance. Seed 1
   needed 30 rounds for the four hits the test asks for.
 - ``top_par_clean`` starts from one set of random register-file contents,
-  because ``make test`` passes no ``+verilator+seed``, and only the event
-  counters check parity on this tree.
+  because ``make test`` passes no ``+verilator+seed``, so the rule that a
+  word never written since reset never reports is met for that one set
+  only, now that every register-file table checks parity.
 - The temporal parity outcomes are tested in the engine's unit testbench
   only, with one directed flip of each table through ``par_inject_i``: a
   prev word, a walk word, line state 1 and map row 1 as the sweep writes
@@ -458,8 +454,9 @@ Verification
   pending line or a failing map row with bits set.
 - The parity outcomes of tables 0 to 3 are checked in the ``alloc_table``
   and ``sample_table`` unit tests, which arm flips through the units'
-  ``par_inject_i``. No top-level test writes PARITY_INJECT for these tables,
-  so the path through ``yd_regs`` and ``yd_pf`` and the outcome at the ports
+  ``par_inject_i``. Only ``top_par_alloc_state`` writes PARITY_INJECT for
+  one of them (table 0, and it fails in its recovery step). For tables 1 to
+  3 the path through ``yd_regs`` and ``yd_pf`` and the outcome at the ports
   are not simulated, and the top-level tests only check that no error is
   reported without injection. No test flips a stored data bit of these
   tables with ``+ram_upset_rate``.

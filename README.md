@@ -94,11 +94,12 @@ in full in `doc/known_issues.rst`.
   registered on entry, and every output comes from a flop.
 - No unit uses the word of a register-file read whose address is written in
   the same cycle. The simulation models return X for such a read.
-- Parity on the register files of the sandbox, the queue payload, the event
-  counters and the stride, stream, spatial and temporal engines, reported
-  through a status, first-error and count register set, an inject register
-  and `err_irq_o`. The allocation states and the sample table have no parity
-  yet.
+- Even parity on every register-file table (allocation states, sample
+  table, the four engines, sandbox, queue payload and event counters), with
+  a status, first-error record, error count, inject register and
+  `err_irq_o`. A failing word is dropped or rebuilt by its table's outcome,
+  never corrected, and the queue's release locations, held in flops, carry
+  no parity.
 
 Tie `test_en_i` low in functional use. When it is high, every clock gate is
 open and `rst_ni` bypasses the reset synchronizer.
