@@ -122,6 +122,7 @@ module tb_regs;
   int unsigned                par_reports;
   int unsigned                counter_restarts;
   int unsigned                failing_reads_checked;
+  int unsigned                held_error_writes;
 
   // Counter model: counts up to two cycles back, and the steps of last cycle
   longint unsigned            model_count           [NumCounters];
@@ -632,6 +633,9 @@ module tb_regs;
 
     if (u_regs.u_counters.read_q && u_regs.u_counters.sweep_write) begin
       held_write_reads++;
+    end
+    if (u_regs.u_counters.read_q && u_regs.u_counters.par_error_o.valid) begin
+      held_error_writes++;
     end
     if (md_tag_error) begin
       model_status = 32'd1;
@@ -1899,6 +1903,7 @@ module tb_regs;
     logic               err;
     int                 word;
     int unsigned        failing_reads;
+    int unsigned        held_start;
     $display("[tb_regs] counter parity errors through injection");
     par_mode   = 0;
     event_mode = 2;
@@ -1931,19 +1936,28 @@ module tb_regs;
     read_all_counters();
     apb_write(AddrParStatus, TablesMask);
 
-    // Reads back to back until the restart, which may meet a read, give one report
-    apb_write(AddrParInject, InjectArm | 32'(TableCounters));
-    wait_counter_flip(word);
-    if (word < 0) return;
-    failing_reads = 0;
-    for (int i = 0; i < 40; i++) begin
-      apb_read(AddrCounterFirst + 12'(8 * word), data, err);
-      failing_reads += err;
+    // Reads back to back until the restart, which may meet a read, give one
+    // report. Shift the reads by a cycle per attempt until a restart meets one.
+    held_start = held_error_writes;
+    for (int attempt = 0; attempt < 16 && held_error_writes == held_start; attempt++) begin
+      apb_write(AddrParInject, InjectArm | 32'(TableCounters));
+      wait_counter_flip(word);
+      if (word < 0) return;
+      step(attempt % 8);
+      failing_reads = 0;
+      for (int i = 0; i < 40; i++) begin
+        apb_read(AddrCounterFirst + 12'(8 * word), data, err);
+        failing_reads += err;
+      end
+      $display("[tb_regs]   counter %0d failed %0d reads before its restart", word,
+               failing_reads);
+      check(failing_reads > 0, "no read saw the failing word");
+      expect_read(AddrParError, error_word(1, TableCounters, 8'(word)));
+      apb_write(AddrParStatus, TablesMask);
     end
-    $display("[tb_regs]   counter %0d failed %0d reads before its restart", word, failing_reads);
-    check(failing_reads > 0, "no read saw the failing word");
-    expect_read(AddrParError, error_word(1, TableCounters, 8'(word)));
-    apb_write(AddrParStatus, TablesMask);
+    $display("[tb_regs]   %0d restarts met a read of their word",
+             held_error_writes - held_start);
+    check(held_error_writes > held_start, "no restart met a read of its word");
 
     // With every event firing, a failing read still returns zero, and the
     // restart keeps the events not yet in the word
@@ -2114,6 +2128,7 @@ module tb_regs;
     par_reports = 0;
     counter_restarts = 0;
     failing_reads_checked = 0;
+    held_error_writes = 0;
     throttle_status = '0;
     for (int e = 0; e < 4; e++) begin
       throttle_status.cap[e] = 4'd9;
