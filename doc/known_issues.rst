@@ -70,6 +70,13 @@ Missed targets
    * - Target
      - Best figure
      - Reason
+   * - Standard cells after synthesis, at most 60,000, and at most 66,000
+       for the block with parity
+     - 66,828 flat, with 67 register file macros, in ``make synth`` with
+       parity on every table
+     - Parity adds about 9,100 cells to the 57,746 without it, and 22
+       macros to the 45 left once the queue's release locations moved to
+       flops. Nothing has been taken out yet.
    * - Place and route of the whole block at 320 MHz, no negative setup or
        hold slack at WC and BC, every net routed, no DRC violation
      - With the reference-pin port model, in two runs: no setup violation
@@ -124,11 +131,13 @@ for that reason.
 Units over their guide shares
 -----------------------------
 
-The block meets its budget of 60,000 standard cells (57,746 flat in
-``make synth``), and the shares of the architecture are a guide. These units
-are over their shares in the hierarchical run of ``make synth``, whose total
+Without parity the block met its budget of 60,000 standard cells (57,746
+flat in ``make synth``). With parity on every table it gives 66,828 flat
+(see Missed targets). The shares of the architecture are a guide. The table
+below holds the figures of the hierarchical run without parity, whose total
 (61,483) is higher than the flat figure because it optimizes each unit
-build alone.
+build alone. The unit figures with parity are in Register file parity
+(Block synthesis), with a total of 71,189.
 
 .. list-table::
    :header-rows: 1
@@ -223,12 +232,6 @@ Design
 - A failing queue payload word costs one cycle of the issue port, and its
   line is not prefetched. The candidate of that line can pass again once
   its way is invalidated.
-- The parity work on the sandbox and the queue, including the release flops
-  that replace the queue's third register file, has not been synthesized.
-  Their cell count against the block budget of 66,000 cells and the timing
-  of the new paths (the read checks into the filter hit and the survivor
-  push, and the payload check into the output register load) are not
-  measured. No top-level test arms a flip for these tables.
 - A temporal line dropped for a parity error is not written back, even when
   it is dirty. If its index was filled empty and never written to the L2,
   its map bit stays set, so a later miss on the index reads a metadata line
@@ -296,15 +299,24 @@ Design
 Implementation
 ~~~~~~~~~~~~~~
 
-- ``make synth`` of the block has not been run with parity on the stride,
-  stream and spatial engine tables, so the block cell count against its
-  limit of 66,000 is not measured. The wrapper figures of Register file
-  parity give about 950 cells for their generation and check trees, and the
-  added macros are the five listed there (one 32x46 and four 128x64). Unit
-  synthesis with parity gave 3,659 standard cells for ``yd_stride_engine``
-  (share 3,500), 4,677 for ``yd_stream_engine`` (share 4,500) and 8,139 with
-  10 macros for ``yd_spatial_engine``, with worst register to register
-  slacks of 1,721, 1,717 and 1,599 ps at the slow corner before placement.
+- Unit synthesis with parity gave 3,659 standard cells for
+  ``yd_stride_engine`` (share 3,500), 4,677 for ``yd_stream_engine`` (share
+  4,500) and 8,139 with 10 macros for ``yd_spatial_engine``, with worst
+  register to register slacks of 1,721, 1,717 and 1,599 ps at the slow
+  corner before placement.
+- ``make synth`` of the block with parity on every table gives 66,828 flat
+  standard cells and 67 macros (Register file parity, Block synthesis),
+  over both the 60,000-cell budget and the 66,000 cells allowed for the
+  block with parity. No cell has been taken out yet. The new paths into
+  PARITY_ERROR.COUNT are the worst at WC before placement (+489.0 ps from
+  ``md_req_ready_i``, +938.2 ps from a metadata line macro), and none of
+  the parity paths has been through placement or a layout.
+- The hierarchical run of ``make synth`` finds one tie cell directly in
+  ``yd_pf``, so its check that every cell belongs to a unit build fails.
+  The cell ties off the counters' entry of ``par_error_i`` and
+  ``par_inject_taken_i``, which ``yd_regs`` replaces with its own. Taking
+  that entry out of the port, or tying it inside ``yd_regs``, would remove
+  it.
 - In the same unit synthesis of ``yd_stride_engine`` the path from
   ``routed_i`` to ``par_inject_taken_o[1]`` (a push into the waiting-job
   file that carries a flip) misses the default port budgets of 1,000 ps on
@@ -313,12 +325,6 @@ Implementation
   later at the inject arm flop of ``yd_regs``, but ``make budget`` has not
   been run to give the port its own budget, so the unit would fail its
   sign-off with the default budgets.
-- The block has not been synthesized since parity was enabled on tables 0
-  to 3. Unit synthesis of ``yd_alloc_table`` and ``yd_sample_table`` puts the
-  increase at 2,315 standard cells and seven 64 x 64 macros, which the last
-  block figure of about 57,900 cells and the limit of 66,000 leave room for,
-  but the block count itself is not measured.
-
 - OpenSTA's ``write_sdc`` leaves out ``set_clock_gating_check``, so the
   margin of 50 ps for setup and 20 ps for hold on gates inferred on a clock
   net is in force only where ``syn/constraint.sdc`` is read itself (the
@@ -344,10 +350,6 @@ Implementation
 - The sign-off report now lets ``yd_reset_sync`` built alone leave its
   false-pathed ``rst_ni`` untimed. That change was checked on constructed
   report figures only, because the unit has not been laid out alone.
-- The block has not been synthesized with the temporal parity, so its
-  cell count against the 66,000-cell limit is not measured. The estimate in
-  Temporal engine (Cost) adds about 1,400 cells of parity trees and a few
-  hundred of drop logic to the 57,900 of today, and ten 64 x 64 macros.
 - 197 cells of glue logic (the feedback and congestion input registers
   among them) still sit directly in ``yd_pf`` and belong to no unit build,
   so the coverage check of ``make synth`` and ``make assemble`` fails on

@@ -695,3 +695,76 @@ figures. Copies written with the same word (the allocation states, the two
 sandbox ports and the sample count readers) can share one generation tree,
 which saves about 500 of these cells. The unit logic that acts on the flags,
 the status and inject registers and ``err_irq_o`` are not in this figure.
+
+Block synthesis
+~~~~~~~~~~~~~~~
+
+``make synth`` of the block with parity on every table gave 66,828
+standard cells in the flat run, with 67 register file macros, 11,224 flops,
+306 clock gates and 5,534 buffers. This is 828 cells over the limit of
+66,000 for the block with parity, and 6,828 over the budget of 60,000. The
+worst setup slack at WC before placement was +489.0 ps (from
+``md_req_ready_i`` to PARITY_ERROR.COUNT) and +938.2 ps register to register
+(from a metadata line macro to PARITY_ERROR.COUNT). The hierarchical run
+gave the unit builds below.
+
+.. list-table:: Unit builds in the hierarchical run of ``make synth``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build
+     - Standard cells
+     - Macros
+   * - ``yd_intake``
+     - 2,329
+     - 0
+   * - ``yd_alloc_table``
+     - 7,252
+     - 4
+   * - ``yd_sample_table``
+     - 9,279
+     - 15
+   * - ``yd_epoch_eval``
+     - 1,252
+     - 0
+   * - ``yd_stream_engine``
+     - 4,550
+     - 1
+   * - ``yd_stride_engine``
+     - 3,895
+     - 3
+   * - ``yd_spatial_engine``
+     - 8,018
+     - 10
+   * - ``yd_temporal_engine``
+     - 11,644
+     - 22
+   * - ``yd_cand_merge``
+     - 3,389
+     - 0
+   * - ``yd_sandbox``
+     - 6,793
+     - 9
+   * - ``yd_pf_queue``
+     - 7,176
+     - 2
+   * - ``yd_throttle``
+     - 1,333
+     - 0
+   * - ``yd_regs``
+     - 4,235
+     - 1
+   * - ``yd_flush_ctrl``
+     - 37
+     - 0
+   * - ``yd_reset_sync``
+     - 7
+     - 0
+   * - All builds
+     - 71,189
+     - 67
+
+One tie cell is left directly in ``yd_pf``, so the check that every cell
+belongs to a unit build fails. It drives the counters' own entry of
+``par_error_i`` and ``par_inject_taken_i``, which ``yd_regs`` replaces with
+its own.

@@ -32,8 +32,9 @@ This tree is a release candidate for 1.0, and its layout sign-off is open.
 Every unit of the design specification is built and runs inside `yd_pf`,
 and no port or unit is tied off. The clock tree has one gate level, every
 output of `yd_pf` comes from a flop, and no combinational path joins an
-input port to an output port (`make elab` checks both). The block is 57,746
-standard cells after synthesis, within its budget of 60,000. The ports are
+input port to an output port (`make elab` checks both). With parity on
+every register-file table the block is 66,828 standard cells after
+synthesis, over its budget of 60,000 (57,746 without parity). The ports are
 timed from one sink of the block's own clock tree. With that model two
 whole-block runs passed clock tree synthesis and global routing with no
 setup violation and hold repaired, but neither finished detailed routing,
@@ -160,8 +161,8 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| standard cells after synthesis | at most 60,000 | 57,746 flat, with 46 register file macros, 10,727 flops, 306 clock gates and 4,512 buffers (4,446 BUFx2) | `make synth` |
-| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | +641.4 ps (an input to register path from `md_req_ready_i`), +1,128.7 ps register to register, before placement; no path from an input port to an output port | `make synth`, `make elab` |
+| standard cells after synthesis | at most 60,000 | missed: 66,828 flat with parity, with 67 register file macros, 11,224 flops, 306 clock gates and 5,534 buffers (5,496 BUFx2); 57,746 without parity | `make synth` |
+| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | +489.0 ps (an input to register path from `md_req_ready_i`), +938.2 ps register to register, before placement; no path from an input port to an output port | `make synth`, `make elab` |
 | place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | open: with the reference-pin port model two runs passed clock tree synthesis and global routing with no setup violation and hold repaired (second run: 1,853 and 1,502 hold buffers, worst hold +17.0 ps and worst setup +304.8 ps at WC after global routing, no overflow); the second run left 23,769 violations after its first detailed routing iteration and was stopped before it finished, so the sign-off report was not run | `make pnr` |
 | clock tree skew of the whole block | about 100 ps at WC | 207.07 ps at WC (158.00 ps at BC), best of eleven clock tree passes | `YD_PNR_TARGET=cts make pnr` with timing repair skipped |
 | place and route of single units | as above, every unit | 3 of 14 units pass (`yd_flush_ctrl`, `yd_throttle`, `yd_epoch_eval`); `yd_regs` and `yd_intake` route cleanly but miss hold at BC by 1.03 and 5.06 ps on outputs; `yd_cand_merge` stopped in clock tree synthesis at the hold buffer limit; `yd_stride_engine` was stopped in detailed routing; seven units were not run; none of these runs had a port budget; with the current budget `yd_epoch_eval` was run to clock tree synthesis only, where it met setup (+8.50 ps at WC) and hold (see the implementation guide) | `YD_TOP=<unit> make pnr` |
