@@ -175,7 +175,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | line and branch coverage of the shipped RTL | at least 90% | lines 99.1% (2,677 of 2,702), branches 96.0% (783 of 816) without exclusions; 99.8% and 98.0% with `dv/coverage/exclusions.txt`; 218 of 218 cover points hit | `make coverage` |
 | formal properties | proved at small sizes | on this tree all seven proofs passed and five of the six covers were reached, the queue at 8 entries; `queue_token:prove` ran into its 600 s limit once on a machine loaded with fifteen layouts and passed alone in 372 s (195 s of processor time); `ib_release:cover`, which `.ci/run` starts first, was not run on this tree outside `.ci/run` (see `doc/formal.rst`) | `make formal` |
 | mutants | 30 drawn, at most two waived | 71 rows on this tree: 67 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived (reset values that no logic reads), in 715 s | `make mutants` |
-| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | measured on the previous tree: eight cores 1,196 s (19.9 min), two cores (`taskset -c 0,1`, `JOBS=2`) 3,115 s (51.9 min), both passed; on this tree `make test` took 1,078 s with `JOBS=4` beside fifteen layouts, and the whole run was not timed | `.ci/run` |
+| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | this tree, eight cores on an idle machine: 811 s (13.5 min), passed; two cores was measured on the previous tree only (`taskset -c 0,1`, `JOBS=2`, 3,115 s, passed) | `.ci/run` |
 
 Cells per unit build from the hierarchical run of `make synth`, which keeps
 exactly the unit builds (the shares are a guide; the flat total binds):
