@@ -53,6 +53,12 @@ endif
 # left a channel of 1.8 um on M2 that the power grid could not repair
 # (PDN-0179).
 export MACRO_PLACE_HALO = 3 3
+# Cut the standard cell rows 3 um from each macro, as far as the halo. With
+# the platform's 2 um, two macros placed one halo apart left row pieces of
+# 1.8 um between them that no power strap reached, and the power grid check
+# of yd_pf_queue failed on them (PSM-0069).
+export MACRO_ROWS_HALO_X = 3
+export MACRO_ROWS_HALO_Y = 3
 
 # Push the macros to the die edge so that the core stays one open region for
 # the standard cells and their routes.

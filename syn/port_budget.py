@@ -8,7 +8,8 @@ from pathlib import Path
 ROUND_PS = 0.2
 
 FIELDS = ["instance", "module", "port", "direction", "kind", "driver", "far",
-          "arrival_max", "arrival_min", "required_driver", "required_loads", "hold_slack"]
+          "arrival_max", "arrival_min", "required_driver", "required_loads", "hold_slack",
+          "arrival_min_internal"]
 KEEP_KINDS = {"block_port", "constant", "unloaded", "reset"}
 
 
@@ -79,9 +80,23 @@ def main():
         arrival = float(bit["arrival_max"])
         required = float(bit["required_driver"])
         boundary = (arrival + required) / 2
+        # The earliest arrival that the driving unit promises at its pin. A path
+        # that enters the driving unit through a port has had the skew taken
+        # off at that port, so the unit can promise no more than its block
+        # arrival less the skew on it. Where such a path is the earliest, or
+        # the only one, the promise is the block arrival less the skew.
+        earliest = float(corner_bit["arrival_min"])
+        internal = corner_bit["arrival_min_internal"]
+        through_first = internal == "-" or earliest < float(internal) - ROUND_PS
+        promise = earliest - skew if through_first else earliest
+        # The receiving unit takes the skew off the promise once for the paths
+        # that start in the driving unit. Where every path enters the driving
+        # unit through a port, the skew is already off at that port.
+        received = promise if internal == "-" else promise - skew
         budget = {"kind": kind, "arrival": arrival, "required": required, "boundary": boundary,
-                  "earliest": float(corner_bit["arrival_min"]),
-                  "hold_spare": float(corner_bit["hold_slack"]) - skew}
+                  "earliest": earliest, "promise": promise, "received": received,
+                  "through": "only" if internal == "-" else ("first" if through_first else "-"),
+                  "hold_spare": float(corner_bit["hold_slack"]) - (earliest - received)}
         if bit["direction"] == "output":
             budget["allowance"] = boundary
             budget["margin"] = boundary - arrival
@@ -125,8 +140,8 @@ def main():
                  f" {hold_margin:.0f} ps"]
         table = [f"# Nets of {module} (ps; WC figures at the driver, earliest from BC)",
                  "\t".join(["port", "direction", "kind", "far_pins", "arrival_wc", "required_wc",
-                            "boundary", "allowance", "margin", "earliest_bc",
-                            "hold_spare_bc"])]
+                            "boundary", "allowance", "margin", "earliest_bc", "promise_bc",
+                            "received_bc", "through", "hold_spare_bc"])]
         for key in keys:
             bit = wc[key]
             budget = budgets[key]
@@ -136,23 +151,24 @@ def main():
             if kind != "timed":
                 lines.append(f"# {bit['direction']} {port}: {kind}, keeps the delays of the"
                              f" block's ports")
-                table.append("\t".join([port, bit["direction"], kind, bit["far"]] + ["-"] * 7))
+                table.append("\t".join([port, bit["direction"], kind, bit["far"]] + ["-"] * 10))
                 continue
             if bit["direction"] == "input":
                 command = "set_input_delay"
                 maximum = budget["boundary"] + skew + wire
-                minimum = budget["earliest"] - skew
+                minimum = budget["received"]
             else:
                 command = "set_output_delay"
                 maximum = period - setup_margin - budget["boundary"]
-                minimum = hold_margin - budget["earliest"]
+                minimum = hold_margin - budget["promise"]
             for bound, value in (("max", maximum), ("min", minimum)):
                 lines.append(f"{command} -clock clk -reference_pin $reference_pin -{bound} "
                              f"{value:.1f} [get_ports {{{port}}}]")
             table.append("\t".join([port, bit["direction"], kind, bit["far"]] + [
                 f"{budget[name]:.1f}" for name in ("arrival", "required", "boundary",
                                                    "allowance", "margin", "earliest",
-                                                   "hold_spare")]))
+                                                   "promise", "received")]
+                + [budget["through"], f"{budget['hold_spare']:.1f}"]))
         summary = ", ".join(f"{kind} {count}" for kind, count in sorted(counts.items()))
         lines.append(f"# Port bits: {summary}")
         (out_dir / f"{module}.sdc").write_text("\n".join(lines) + "\n")
@@ -160,14 +176,31 @@ def main():
         print(f"budget: {module}, {summary}, written to {out_dir / (module + '.sdc')}")
 
     # Write the pairs of the block
+    # and check every one: the allowances, S and W within the cycle, and the
+    # receiver's earliest figure at most the driver's promise, less the skew
+    # where paths start in the driving unit
     pair_lines = ["\t".join(["driver_pin", "receiver_pin", "boundary", "driver_allowance",
-                             "receiver_allowance", "total", "earliest_bc"])]
+                             "receiver_allowance", "total", "earliest_bc", "promise_bc",
+                             "received_bc", "through"])]
     for driver_pin, receiver_pin, driver, receiver in pairs:
         total = driver["allowance"] + receiver["allowance"] + skew + wire
         pair_lines.append("\t".join([driver_pin, receiver_pin] + [
             f"{value:.1f}" for value in (driver["boundary"], driver["allowance"],
-                                         receiver["allowance"], total, driver["earliest"])]))
+                                         receiver["allowance"], total, driver["earliest"],
+                                         driver["promise"], receiver["received"])]
+            + [driver["through"]]))
+        if total > period + ROUND_PS:
+            failures.append(f"{driver_pin} to {receiver_pin}: allowances, skew and wire"
+                            f" {total:.1f} ps exceed the cycle")
+        charged = 0.0 if driver["through"] == "only" else skew
+        if receiver["received"] > driver["promise"] - charged + ROUND_PS:
+            failures.append(f"{driver_pin} to {receiver_pin}: earliest {receiver['received']:.1f}"
+                            f" ps received against a promise of {driver['promise']:.1f} ps")
     (out_dir / "pairs.nets").write_text("\n".join(pair_lines) + "\n")
+    if failures:
+        for failure in failures:
+            print(f"budget: FAIL {failure}", file=sys.stderr)
+        sys.exit(f"budget: {len(failures)} nets fail")
 
     # Print the tightest bits and the smallest margins
     timed = {key: budget for key, budget in budgets.items() if budget["kind"] == "timed"}
@@ -186,6 +219,11 @@ def main():
     short = sorted((budget["hold_spare"], f"{key[0]}/{key[1]}") for key, budget in
                    timed.items() if wc[key]["direction"] == "input" and budget["hold_spare"] < 0)
     print(f"budget: {len(short)} input bits need hold delay in their unit for the skew")
+    for through, label in (("only", "only through paths"), ("first", "a through path first")):
+        count = sum(1 for key, budget in timed.items()
+                    if wc[key]["direction"] == "output" and budget["through"] == through)
+        print(f"budget: {count} output bits with {label}, promising the block arrival less"
+              f" the skew")
 
 
 if __name__ == "__main__":

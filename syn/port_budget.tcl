@@ -172,8 +172,9 @@ if {[llength $crossings] == 0} {
 }
 
 # Charge every crossing at WC with the clock uncertainty between units, the
-# wire and the receiver's reserve. Lower the reserve in steps of 10 ps until
-# no crossing driver has negative slack, and give up below zero.
+# wire and the reserve that a unit's layout may add to a segment. Start at
+# 80 ps and lower the reserve in steps of 10 ps until no crossing driver has
+# negative slack, and give up below zero.
 proc worst_crossings {count} {
   set slacks [list]
   dict for {name pin} $::crossing_drivers {
@@ -193,7 +194,7 @@ proc worst_crossings {count} {
 
 set skew 50.0
 set wire 100.0
-set reserve [expr {$corner eq "WC" ? 40.0 : 0.0}]
+set reserve [expr {$corner eq "WC" ? 80.0 : 0.0}]
 if {$corner eq "WC"} {
   while {1} {
     set charge [expr {$skew + $wire + $reserve}]
@@ -226,6 +227,7 @@ set out [open $::env(YD_BUDGET_RAW) w]
 puts $out "# corner $corner period $clk_period setup_uncertainty $clk_setup_uncertainty\
   hold_uncertainty $clk_hold_uncertainty skew $skew wire $wire reserve $reserve"
 set lines 0
+set rows [list]
 dict for {instance module} $units {
   foreach port_pin [get_pins -of_objects [get_cells $instance]] {
     set port [$port_pin port_name]
@@ -294,11 +296,35 @@ dict for {instance module} $units {
         $required_loads $hold_slack]} {
       set kind [expr {$base in {rst_ni rst_no} ? "reset" : "untimed"}]
     }
-    puts $out [join [list $instance $module $port $direction $kind $driver \
+    lappend rows [list [list $instance $module $port $direction $kind $driver \
       [expr {[llength $far] > 0 ? [join [lsort -unique $far] ,] : "-"}] \
-      $arrival_max $arrival_min $required_driver $required_loads $hold_slack] "\t"]
-    incr lines
+      $arrival_max $arrival_min $required_driver $required_loads $hold_slack] $drivers]
   }
+}
+
+# At BC, time the block again with a delay far above the cycle on every net
+# arc between units. The earliest arrival left at a driver is then that of
+# the paths that start in the driver's own unit and enter it through no port;
+# "-" means every path to the driver enters its unit through a port.
+set internal_delay 100000.0
+if {$corner eq "BC"} {
+  foreach crossing $crossings {
+    lassign $crossing driver load
+    set_assigned_delay -net -rise -fall -from $driver -to $load $internal_delay
+  }
+  report_worst_slack -min -digits 1
+}
+foreach row $rows {
+  lassign $row fields drivers
+  set internal "-"
+  if {$corner eq "BC"} {
+    set internal [pin_figure $drivers arrival_min]
+    if {$internal ne "-" && $internal >= $internal_delay / 2} {
+      set internal "-"
+    }
+  }
+  puts $out [join [concat $fields [list $internal]] "\t"]
+  incr lines
 }
 close $out
 puts "budget: $lines port bits of [dict size $units] unit instances written to $::env(YD_BUDGET_RAW)"

@@ -148,9 +148,39 @@ puts $out "port_inputs_unloaded [llength $unloaded]"
 foreach name $unloaded {
   puts $out "unloaded_input $name"
 }
-puts $out "port_outputs [llength [all_outputs]]"
+# An output bit driven by a tie cell is a constant, which has no path to time,
+# and is counted apart
+set data_outputs [list]
+set constant [list]
+foreach port [all_outputs] {
+  set name [get_name $port]
+  set bterm [$block findBTerm $name]
+  if {$bterm eq "NULL"} {
+    error "no block terminal found for port $name"
+  }
+  set net [$bterm getNet]
+  set tied 0
+  if {$net ne "NULL"} {
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal]
+          && [string match TIE* [[[$iterm getInst] getMaster] getName]]} {
+        set tied 1
+      }
+    }
+  }
+  if {$tied} {
+    lappend constant $name
+  } else {
+    lappend data_outputs $port
+  }
+}
+puts $out "port_outputs [llength $data_outputs]"
+puts $out "port_outputs_constant [llength $constant]"
+foreach name $constant {
+  puts $out "constant_output $name"
+}
 path_figures $out port_input -from $data_inputs
-path_figures $out port_output -to [all_outputs]
+path_figures $out port_output -to $data_outputs
 close $out
 
 # Read the reference pin of the port delays back from the constraints in force

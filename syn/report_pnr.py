@@ -18,7 +18,7 @@ FALSE_PATH_INPUTS = {"yd_reset_sync": {"rst_ni"}}
 SIGNOFF_LINES = {
     "design": r"design (\S+)",
     "count": r"(std_cells|macros|physical_cells|nets_routed|nets_unrouted|clock_gates|"
-             r"port_inputs|port_inputs_unloaded|port_outputs) (\d+)",
+             r"port_inputs|port_inputs_unloaded|port_outputs|port_outputs_constant) (\d+)",
     "die": r"die_um (\S+) (\S+)",
     "area": r"die_area_um2 (\S+)",
     "slack": r"slack (WC|BC) (setup|hold) worst (\S+) total (\S+)",
@@ -26,6 +26,7 @@ SIGNOFF_LINES = {
     "untimed": r"untimed_(clock_gate|port_input|port_output) (setup|hold) (WC|BC) (\S+)",
     "unrouted": r"unrouted_net (\S+)",
     "unloaded": r"unloaded_input (\S+)",
+    "constant": r"constant_output (\S+)",
     "reference": r"reference_pin (\S+)",
     "reference_cell": r"reference_cell (\S+) (\S+)",
     "tree": r"clock_tree (WC|BC) min (\S+) max (\S+) skew (\S+) min_sink (\S+) max_sink (\S+) "
@@ -82,12 +83,14 @@ def parse_signoff(path):
         "paths": paths,
         "untimed": lines["untimed"],
         "unloaded": [name for (name,) in lines["unloaded"]],
+        "constant": [name for (name,) in lines["constant"]],
         "references": [name for (name,) in lines["reference"]],
         "reference_cells": lines["reference_cell"],
         "trees": {tree[0]: tree[1:] for tree in lines["tree"]},
     }
     missing = [key for key in ("std_cells", "macros", "nets_routed", "nets_unrouted",
-                               "clock_gates", "port_inputs", "port_inputs_unloaded", "port_outputs")
+                               "clock_gates", "port_inputs", "port_inputs_unloaded", "port_outputs",
+                               "port_outputs_constant")
                 if key not in counts]
     missing += [name for name in ("design", "die", "area") if figures[name] is None]
     for corner in CORNERS:
@@ -118,6 +121,8 @@ def check(figures, violations):
     problems = []
     if counts["std_cells"] <= 0 or counts["nets_routed"] <= 0 or figures["area"] <= 0:
         problems.append("empty design")
+    if len(figures["constant"]) != counts["port_outputs_constant"]:
+        problems.append("the constant output bits listed disagree with their count")
     if counts["nets_unrouted"]:
         problems.append(f"{counts['nets_unrouted']} unrouted nets")
     if violations:
@@ -215,6 +220,9 @@ def main():
         ("input bits without a load", " ".join([str(counts["port_inputs_unloaded"])]
                                                + figures["unloaded"][:8]
                                                + ["..."] * (len(figures["unloaded"]) > 8))),
+        ("output bits tied to a constant", " ".join([str(counts["port_outputs_constant"])]
+                                                    + figures["constant"][:8]
+                                                    + ["..."] * (len(figures["constant"]) > 8))),
         ("reference pin", " ".join(figures["references"])),
         ("reference cell", " ".join(" ".join(cell) for cell in figures["reference_cells"])
                            or "none"),
