@@ -197,7 +197,7 @@ units on the net are constrained by it.
      - 100 ps. Setup allowance for the route between two units, which the
        assembled timing check adds to every net arc between units.
    * - Reserve RHO
-     - 40 ps. Room handed to the receiving unit on every crossing, for its
+     - 80 ps. Room handed to the receiving unit on every crossing, for its
        own wires and buffers after layout.
    * - Boundary time t
      - The time from the clock to the data at the driving pin of the net,
@@ -209,7 +209,7 @@ units on the net are constrained by it.
 with ``syn/constraint.sdc``, an ideal clock and the reset synchronizer as a
 false path, as in ``make synth``. In the WC run every net arc from a leaf
 driver in one unit to a leaf load in another gets a delay of
-C = S + W + RHO = 190 ps, rising and falling (``set_assigned_delay -net``,
+C = S + W + RHO = 230 ps, rising and falling (``set_assigned_delay -net``,
 OpenSTA's form of ``set_annotated_delay``). Wires have no delay before
 placement, so the arc delay is C alone. At every driver of such a net the
 run then reads the latest arrival A and the setup required time R. R holds
@@ -240,13 +240,46 @@ units are charged as crossings. The netlist of the figures below holds
 none.
 
 The minimum delays come from the BC run, which charges no crossing. The
-driving unit promises no earlier arrival at its pin than the block's BC
-timing gives there, so its minimum output delay is that earliest arrival,
-negated, plus the 10 ps hold uncertainty, which its own build applies again.
-The receiving unit takes the same earliest arrival less S as its minimum
-input delay, so it holds the data for its own hold time, the hold
-uncertainty and the skew. The skew is therefore counted once, on the
-receiving side.
+driving unit promises an earliest arrival P at its pin, and its minimum
+output delay is P, negated, plus the 10 ps hold uncertainty, which its own
+build applies again. The receiving unit takes the skew off that promise
+once, so it holds the data for its own hold time, the hold uncertainty and
+S beyond it.
+
+A path that enters a unit through an input port has already had S taken
+off at that port. Such a unit cannot promise the block's earliest arrival
+at an output that the path reaches, because its own run sees the data S
+early. The BC run therefore times the block twice. The first run gives the
+earliest arrival E at every driver. The second gives every crossing arc a
+delay far above the cycle, so the earliest arrival left at a driver, E_in,
+is that of the paths that start in the driver's own unit and enter it
+through no port. The promise and the receiver's figure follow from the two.
+
+.. list-table:: Minimum delays of a net between units
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Earliest paths to the driver
+     - Promise P of the driving unit
+     - Receiver's earliest arrival
+   * - Only from the driving unit (E = E_in)
+     - E
+     - P - S
+   * - Through a port first (E < E_in)
+     - E - S
+     - P - S
+   * - Only through a port (no E_in)
+     - E - S
+     - P
+
+The skew is then charged once on every path from a launching flop to a
+capturing flop, however many units it passes. Where only through paths
+reach the driver, the skew was taken off at the port where the path entered
+the driving unit, so the receiver takes it off no more. Where E equals
+E_in, a through path may still come within S of E_in, and the promise is
+then harder than needed, which the driving unit's own run checks. On the
+netlist of this tree 25 output bits have only through paths and 19 have a
+through path first (``make budget``).
 
 .. list-table:: Delays of a budgeted port bit
    :header-rows: 1
@@ -259,8 +292,8 @@ receiving side.
      - t + S + W
      - T - 50 ps setup uncertainty - t
    * - Minimum
-     - BC earliest arrival less S
-     - BC earliest arrival, negated, plus the 10 ps hold uncertainty
+     - The receiver's earliest arrival above
+     - P, negated, plus the 10 ps hold uncertainty
 
 OpenSTA keeps no timing node on a hierarchical pin, so the script reads the
 leaf pins of the same net, the driver for A and R and the loads inside the
@@ -268,11 +301,12 @@ receiving unit for the margin of an input bit. Each figure is the worst over
 the rising and falling edges, which can cost a few ps where the latest
 arrival and the earliest required time are on different edges.
 
-When some driver has negative slack with RHO at 40 ps, the run prints the
+When some driver has negative slack with RHO at 80 ps, the run prints the
 tightest drivers, lowers RHO in steps of 10 ps to the largest value that
 leaves no negative slack, and uses that value for every crossing. The value
 is written at the head of every unit's file. On the netlist of this tree
-RHO stays at 40 ps.
+RHO stays at 80 ps, and the tightest nets, between the queue and the
+sandbox, keep 90.4 ps of slack with it.
 
 A bit in one of the classes below keeps the delays of
 ``syn/constraint.sdc`` and is listed as a comment in the unit's file.
@@ -322,13 +356,15 @@ The two OpenSTA runs take under a minute.
      - One line per port bit: the pins at the other end of its net (unit
        port pins, or ``top:`` cells of ``yd_pf``), A and R at the driver
        (WC), t, the unit's allowance and its margin over the unit's own
-       delay, the BC earliest arrival, and the BC hold spare (the block's
-       hold slack less S, which the receiving unit must make up with delay
-       when it is negative).
+       delay, the BC earliest arrival E, the promise P, the receiver's
+       earliest arrival, the class of its earliest paths (``only`` or
+       ``first`` through a port, or ``-``), and the BC hold spare (the
+       block's hold slack less the skew charged on the net, which the
+       receiving unit must make up with delay when it is negative).
    * - ``pairs.nets``
      - Every pair of a driving and a receiving unit pin on one net, with t,
-       both allowances, their sum with S and W, and the BC earliest
-       arrival.
+       both allowances, their sum with S and W, E, P, the receiver's
+       earliest arrival and the class of the driver's earliest paths.
    * - ``netlist.txt``
      - The netlist that the budgets were taken from.
 

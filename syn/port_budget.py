@@ -121,7 +121,21 @@ def main():
                 failures.append(f"{bit['instance']}/{bit['port']}: driven by {far}, which has "
                                 f"no budget")
                 continue
-            pairs.append((far, f"{bit['instance']}/{bit['port']}", driver, budgets[key]))
+            receiver = budgets[key]
+            receiver_pin = f"{bit['instance']}/{bit['port']}"
+            pairs.append((far, receiver_pin, driver, receiver))
+
+            # Check the net: the allowances, S and W within the cycle, and the
+            # receiver's earliest arrival at most the driver's promise, less
+            # the skew where paths start in the driving unit
+            total = driver["allowance"] + receiver["allowance"] + skew + wire
+            if total > period + ROUND_PS:
+                failures.append(f"{far} to {receiver_pin}: allowances, skew and wire"
+                                f" {total:.1f} ps exceed the cycle")
+            charged = 0.0 if driver["through"] == "only" else skew
+            if receiver["received"] > driver["promise"] - charged + ROUND_PS:
+                failures.append(f"{far} to {receiver_pin}: earliest {receiver['received']:.1f}"
+                                f" ps received against a promise of {driver['promise']:.1f} ps")
 
     if failures:
         for failure in failures:
@@ -176,9 +190,6 @@ def main():
         print(f"budget: {module}, {summary}, written to {out_dir / (module + '.sdc')}")
 
     # Write the pairs of the block
-    # and check every one: the allowances, S and W within the cycle, and the
-    # receiver's earliest figure at most the driver's promise, less the skew
-    # where paths start in the driving unit
     pair_lines = ["\t".join(["driver_pin", "receiver_pin", "boundary", "driver_allowance",
                              "receiver_allowance", "total", "earliest_bc", "promise_bc",
                              "received_bc", "through"])]
@@ -189,18 +200,7 @@ def main():
                                          receiver["allowance"], total, driver["earliest"],
                                          driver["promise"], receiver["received"])]
             + [driver["through"]]))
-        if total > period + ROUND_PS:
-            failures.append(f"{driver_pin} to {receiver_pin}: allowances, skew and wire"
-                            f" {total:.1f} ps exceed the cycle")
-        charged = 0.0 if driver["through"] == "only" else skew
-        if receiver["received"] > driver["promise"] - charged + ROUND_PS:
-            failures.append(f"{driver_pin} to {receiver_pin}: earliest {receiver['received']:.1f}"
-                            f" ps received against a promise of {driver['promise']:.1f} ps")
     (out_dir / "pairs.nets").write_text("\n".join(pair_lines) + "\n")
-    if failures:
-        for failure in failures:
-            print(f"budget: FAIL {failure}", file=sys.stderr)
-        sys.exit(f"budget: {len(failures)} nets fail")
 
     # Print the tightest bits and the smallest margins
     timed = {key: budget for key, budget in budgets.items() if budget["kind"] == "timed"}
