@@ -57,8 +57,16 @@ export MACRO_PLACE_HALO = 3 3
 # the platform's 2 um, two macros placed one halo apart left row pieces of
 # 1.8 um between them that no power strap reached, and the power grid check
 # of yd_pf_queue failed on them (PSM-0069).
+# The temporal engine keeps the platform's 2 um, because at 3 um the
+# legalizer of its clock tree step could not place two clock buffers
+# (DPL-0036).
+ifeq ($(YD_TOP),yd_temporal_engine)
+export MACRO_ROWS_HALO_X = 2
+export MACRO_ROWS_HALO_Y = 2
+else
 export MACRO_ROWS_HALO_X = 3
 export MACRO_ROWS_HALO_Y = 3
+endif
 
 # Push the macros to the die edge so that the core stays one open region for
 # the standard cells and their routes.
