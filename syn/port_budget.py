@@ -84,21 +84,17 @@ def main():
         # that enters the driving unit through a port has had the skew taken
         # off at that port, so the unit can promise no more than its block
         # arrival less the skew on it. Where such a path is the earliest, or
-        # the only one, the promise is the block arrival less the skew, and
-        # the paths that start in the unit are held to their own earliest
-        # arrival by a check of the sign-off report instead.
+        # the only one, the promise is the block arrival less the skew.
         earliest = float(corner_bit["arrival_min"])
         internal = corner_bit["arrival_min_internal"]
         through_first = internal == "-" or earliest < float(internal) - ROUND_PS
         promise = earliest - skew if through_first else earliest
-        # The receiving unit takes the skew off the block arrival once. Data
-        # that came through a port of the driving unit reaches it no earlier
-        # than the promise, and data launched in the driving unit no earlier
-        # than its own earliest arrival less the skew.
-        received = earliest - skew
+        # The receiving unit takes the skew off the promise once for the paths
+        # that start in the driving unit. Where every path enters the driving
+        # unit through a port, the skew is already off at that port.
+        received = promise if internal == "-" else promise - skew
         budget = {"kind": kind, "arrival": arrival, "required": required, "boundary": boundary,
                   "earliest": earliest, "promise": promise, "received": received,
-                  "internal": internal,
                   "through": "only" if internal == "-" else ("first" if through_first else "-"),
                   "hold_spare": float(corner_bit["hold_slack"]) - (earliest - received)}
         if bit["direction"] == "output":
@@ -136,7 +132,7 @@ def main():
             if total > period + ROUND_PS:
                 failures.append(f"{far} to {receiver_pin}: allowances, skew and wire"
                                 f" {total:.1f} ps exceed the cycle")
-            charged = 0.0 if driver["through"] in ("only", "first") else skew
+            charged = 0.0 if driver["through"] == "only" else skew
             if receiver["received"] > driver["promise"] - charged + ROUND_PS:
                 failures.append(f"{far} to {receiver_pin}: earliest {receiver['received']:.1f}"
                                 f" ps received against a promise of {driver['promise']:.1f} ps")
@@ -179,9 +175,6 @@ def main():
                 command = "set_output_delay"
                 maximum = period - setup_margin - budget["boundary"]
                 minimum = hold_margin - budget["promise"]
-                if budget["through"] == "first":
-                    lines.append(f"# internal_min {port} {float(budget['internal']):.1f} "
-                                 f"{float(budget['internal']) - budget['promise']:.1f}")
             for bound, value in (("max", maximum), ("min", minimum)):
                 lines.append(f"{command} -clock clk -reference_pin $reference_pin -{bound} "
                              f"{value:.1f} [get_ports {{{port}}}]")

@@ -181,38 +181,6 @@ foreach name $constant {
 }
 path_figures $out port_input -from $data_inputs
 path_figures $out port_output -to $data_outputs
-
-# Hold the paths that start in the unit to their own earliest arrival at the
-# outputs whose budget promises less, because a path through a port comes
-# first there. The budget lists each such bit with that arrival and its
-# distance above the promise. Paths to one output share their required time,
-# so the first path in slack order that starts at no port is the earliest.
-set internal_bits [list]
-if {[info exists ::env(YD_PORT_BUDGET)] && $::env(YD_PORT_BUDGET) ne ""} {
-  set budget_file [open $::env(YD_PORT_BUDGET)]
-  foreach line [split [read $budget_file] "\n"] {
-    if {[regexp {^# internal_min (\S+) (\S+) (\S+)$} $line -> port earliest extra]} {
-      lappend internal_bits [list $port $earliest $extra]
-    }
-  }
-  close $budget_file
-}
-puts $out "internal_min_ports [llength $internal_bits]"
-foreach bit $internal_bits {
-  lassign $bit port earliest extra
-  foreach corner $::env(CORNERS) {
-    set slack none
-    set paths [find_timing_paths -to [get_ports $port] -path_delay min -corner $corner \
-      -group_path_count 2000 -endpoint_path_count 2000]
-    foreach path $paths {
-      if {![[get_property $path startpoint] is_top_level_port]} {
-        set slack [format "%.2f" [expr {[get_property $path slack] - $extra}]]
-        break
-      }
-    }
-    puts $out "internal_min $corner $port earliest $earliest slack $slack"
-  }
-}
 close $out
 
 # Read the reference pin of the port delays back from the constraints in force

@@ -18,8 +18,7 @@ FALSE_PATH_INPUTS = {"yd_reset_sync": {"rst_ni"}}
 SIGNOFF_LINES = {
     "design": r"design (\S+)",
     "count": r"(std_cells|macros|physical_cells|nets_routed|nets_unrouted|clock_gates|"
-             r"port_inputs|port_inputs_unloaded|port_outputs|port_outputs_constant|"
-             r"internal_min_ports) (\d+)",
+             r"port_inputs|port_inputs_unloaded|port_outputs|port_outputs_constant) (\d+)",
     "die": r"die_um (\S+) (\S+)",
     "area": r"die_area_um2 (\S+)",
     "slack": r"slack (WC|BC) (setup|hold) worst (\S+) total (\S+)",
@@ -28,7 +27,6 @@ SIGNOFF_LINES = {
     "unrouted": r"unrouted_net (\S+)",
     "unloaded": r"unloaded_input (\S+)",
     "constant": r"constant_output (\S+)",
-    "internal": r"internal_min (WC|BC) (\S+) earliest (\S+) slack (\S+)",
     "reference": r"reference_pin (\S+)",
     "reference_cell": r"reference_cell (\S+) (\S+)",
     "tree": r"clock_tree (WC|BC) min (\S+) max (\S+) skew (\S+) min_sink (\S+) max_sink (\S+) "
@@ -86,14 +84,13 @@ def parse_signoff(path):
         "untimed": lines["untimed"],
         "unloaded": [name for (name,) in lines["unloaded"]],
         "constant": [name for (name,) in lines["constant"]],
-        "internal": lines["internal"],
         "references": [name for (name,) in lines["reference"]],
         "reference_cells": lines["reference_cell"],
         "trees": {tree[0]: tree[1:] for tree in lines["tree"]},
     }
     missing = [key for key in ("std_cells", "macros", "nets_routed", "nets_unrouted",
                                "clock_gates", "port_inputs", "port_inputs_unloaded", "port_outputs",
-                               "port_outputs_constant", "internal_min_ports")
+                               "port_outputs_constant")
                 if key not in counts]
     missing += [name for name in ("design", "die", "area") if figures[name] is None]
     for corner in CORNERS:
@@ -126,17 +123,6 @@ def check(figures, violations):
         problems.append("empty design")
     if len(figures["constant"]) != counts["port_outputs_constant"]:
         problems.append("the constant output bits listed disagree with their count")
-
-    # Paths from the unit's own flops to an output whose budget promises
-    # less than their earliest arrival
-    if len(figures["internal"]) != counts["internal_min_ports"] * len(CORNERS):
-        problems.append("the checks of paths from the unit's flops disagree with their count")
-    for corner, port, _, slack in figures["internal"]:
-        if slack == "none":
-            problems.append(f"no path from the unit's flops to {port} found at {corner}")
-        elif number(slack, f"{port} internal slack") < 0:
-            problems.append(f"paths from the unit's flops reach {port} early at {corner}"
-                            f" (slack {slack} ps)")
     if counts["nets_unrouted"]:
         problems.append(f"{counts['nets_unrouted']} unrouted nets")
     if violations:
