@@ -550,10 +550,16 @@ finding O4 asks for.
        between two units add up to the cycle, and the budget is consistent
        along paths that pass through a unit (Port budgets of a unit build in
        ``doc/implementation.rst``). The hold figures come from the BC
-       timing, and the skew is counted once.
-     - ``make budget``, which fails on a net that cannot take S and W, the
-       ``make pnr`` report of every unit, and ``make assemble``, which times
-       every path between the routed units at WC and BC
+       timing, and an output reached first by a path that enters its unit
+       through a port promises its block arrival less S, because the skew
+       was taken off at that port.
+     - ``make budget``, which fails on a net whose allowances, S and W
+       exceed the cycle or whose receiver expects the data later than the
+       driver promises, the ``make pnr`` report of every unit (second
+       attempt: every unit but ``yd_stream_engine`` and
+       ``yd_stride_engine`` passes, see Known issues), and ``make
+       assemble``, which has run only in development mode on the units
+       that pass
    * - P1
      - A parity error on a word never written. After reset the first read
        of an unwritten counter, sandbox set or stride entry fails parity

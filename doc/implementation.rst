@@ -68,6 +68,14 @@ are these.
      - A 3 um ring around every macro keeps its pins reachable. At 2 um the
        macro placement of the current netlist left a 1.8 um channel on M2
        that the power grid step could not repair (PDN-0179).
+   * - ``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y``
+     - 3, 3 (2, 2 in ``yd_temporal_engine``)
+     - Cuts the standard cell rows as far from each macro as the placement
+       halo. At the platform's 2 um, two macros of ``yd_pf_queue`` placed
+       one halo apart left row pieces of 1.8 um that no power strap
+       reached, and the power grid check failed on their cells (PSM-0069).
+       At 3 um the clock tree step of ``yd_temporal_engine`` could not
+       place two clock buffers (DPL-0036), so that build keeps 2 um.
    * - ``RTLMP_BOUNDARY_WT``
      - 500
      - Pushes the macros to the die edge (10 times the default weight).
@@ -688,8 +696,9 @@ routing (see the whole-block runs below). Every leaf cell of the
 hierarchical ``make synth`` netlist sits in exactly one of the 15 builds of
 ``syn/unit_builds.txt``, and each build is laid out alone from the one
 ``syn/config.mk`` and ``syn/constraint.sdc`` with its port budget. The only
-setting that differs between builds is the fixed die of ``yd_flush_ctrl``
-and ``yd_reset_sync`` (Flow configuration). ``make assemble`` then times
+settings that differ between builds are the fixed die of ``yd_flush_ctrl``
+and ``yd_reset_sync`` and the row halo of ``yd_temporal_engine`` (Flow
+configuration). ``make assemble`` then times
 every path between the routed builds.
 
 The first attempt ran on the RTL of commit ``4fc6a5f``, with the
@@ -1064,9 +1073,14 @@ bounds.
      - Every input bit except ``clk_i``, ``test_en_i`` and, in ``yd_pf``,
        ``rst_ni``, and every output bit
      -
+   * - Output bits tied to a constant
+     - Outputs whose net is driven by a ``TIEHI`` or ``TIELO`` cell in the
+       routed netlist. They have no path to time and are listed apart.
+     - the list and its count disagree
    * - Port setup and hold, WC and BC
-     - The timed paths from each data input bit and to each output bit
-       (``find_timing_paths``), with their count and worst slack
+     - The timed paths from each data input bit and to each output bit that
+       is not tied (``find_timing_paths``), with their count and worst
+       slack
      - a bit without a timed path, or a negative slack
    * - Reference pin of the port delays
      - Read back from the constraints in force (``write_sdc`` to
