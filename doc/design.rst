@@ -215,7 +215,8 @@ A ``yd_ram_1r1w`` read returns its word at the next edge. A read of the
 address that is written in the same cycle returns no defined word (X in
 simulation), and no unit uses the word of such a read. Each unit either
 forwards the wanted word from its own write port or never makes the
-colliding read, as its section gives in detail.
+colliding read, as its section gives in detail. The wrapper can also store
+and check parity on its words (see Register file parity).
 
 .. list-table:: Read collisions by unit
    :header-rows: 1
@@ -304,7 +305,8 @@ interface specification says so.
      - *n*\+2, combinational, applied at the end of *n*\+2 by the allocation
        table and the evaluator
    * - ``u_stride_engine.train_drop_o``
-     - *n*\+2
+     - *n*\+2, or the cycle in which a waiting job that fails its parity
+       check would start
    * - ``u_stride_engine.cand_valid_o``
      - *n*\+3 for the first candidate, then one per cycle
    * - ``u_stride_engine.page_cut_o``, ``u_stream_engine.page_cut_o``,
@@ -683,8 +685,9 @@ cycles therefore never both pass.
 Stride engine
 -------------
 
-The stride engine has 128 entries in one ``yd_ram_1r1w`` of 128 x 64, with
-the valid bits in flops cleared at reset. The index is pc_hash[6:0].
+The stride engine has 128 entries in one ``yd_ram_1r1w`` of 128 x 61 with
+parity, with the valid bits in flops cleared at reset. The index is
+pc_hash[6:0].
 
 .. list-table:: Stride entry
    :header-rows: 1
@@ -693,9 +696,6 @@ the valid bits in flops cleared at reset. The index is pc_hash[6:0].
    * - Field
      - Bits
      - Content
-   * - unused
-     - 63:61
-     - Written as zero
    * - tag
      - 60:29
      - PC[32:1] (``pc`` field bits 31:0)
@@ -721,7 +721,8 @@ training left it. This holds at one demand a cycle from any number of PCs and
 whatever the generation buffer holds. A demand whose job is dropped (see
 Generation buffer and drop rule) still trains. With *L* the demand's line:
 
-* Miss (entry invalid or tag differs): the entry is written with the tag,
+* Miss (entry invalid, tag differs, or its word fails its parity check, see
+  Stride parity): the entry is written with the tag,
   last = *L*\[15:0], stride 0, confidence 0, generated 0, and its valid bit
   is set. No candidates.
 * Hit: delta = *L*\[15:0] - last, taken as a signed 16-bit value.
@@ -811,7 +812,8 @@ and writes its entry with the base as the generated count. It pushes no
 candidate and has a page cut of 0.
 ``train_drop_o`` pulses in *n*\+2 for every dropped job, and the event
 counter TRAIN_DROP1 counts these pulses, so for the stride engine it counts
-dropped jobs, not lost trainings. A demand that would generate nothing is
+dropped jobs, not lost trainings. A waiting job dropped for its parity also
+pulses ``train_drop_o`` (see Stride parity). A demand that would generate nothing is
 never dropped.
 
 The buffer falls behind when the demands ask for more than one line a cycle
@@ -832,7 +834,7 @@ shows none of them either and ``busy_o`` stays low.
 Stride storage
 ~~~~~~~~~~~~~~
 
-The entries are one ``yd_ram_1r1w`` of 128 x 64. The read of *n*\+1 cannot
+The entries are one ``yd_ram_1r1w`` of 128 x 61. The read of *n*\+1 cannot
 see the writes of *n*\+2 and *n*\+3 that are still on their way, so the
 engine keeps the last two written entries in a write register and a retire
 register and forwards them, the newer first.
@@ -856,6 +858,58 @@ file is read only when a job will still wait after the cycle's pop, not
 counting a job pushed in the cycle. A job that becomes the head in the cycle
 it is written would be read from the slot being written, so the read is
 skipped, and the job is loaded into a bypass register and taken from there.
+
+Stride parity
+~~~~~~~~~~~~~
+
+Both register files of the engine store even parity. An entry has one
+parity bit in a spare column of its 128x64 macro, and a waiting job has two
+parity groups (43 and 42 bits) in the spare columns of its two 32x46 macros.
+
+The check of an entry arrives with the word in *n*\+2 and acts in the same
+stage. A valid entry whose macro word fails trains as a miss, so it makes no
+candidate and no page cut, and the demand writes it in *n*\+3 as a new
+allocation. An entry taken from the write or retire register is not
+checked, because it does not come from the macro. The first candidate of a
+demand stays registered at the end of *n*\+2.
+
+A waiting job is checked when it would become the job on the output. A head
+read from the register file that fails is popped without being loaded, so
+the output is empty for one cycle and the job behind it starts in the next.
+The drop pulses ``train_drop_o``, so TRAIN_DROP1 counts it with the dropped
+jobs. The failing head leaves the buffer in its cycle, so the drop rule
+never drops a training in the same cycle, and ``busy_o`` stays high while a
+job waits behind the empty output. A head taken from the bypass register is
+not checked.
+
+.. list-table:: Stride parity ports and reports
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Table
+     - Report on ``par_error_o``
+     - Flip on ``par_inject_i``
+   * - Training entries, bit and entry 0 (``YD_PAR_STRIDE_TABLE``)
+     - In *n*\+3 with the rewrite, index pc_hash[6:0]
+     - The next table write
+   * - Waiting jobs, bit and entry 1 (``YD_PAR_STRIDE_WAIT``)
+     - In the cycle of the drop, index the slot of the head
+     - The next job written into the register file
+
+``par_inject_taken_o`` is high in the cycle of the write that carries the
+flip. Assertions check that a failing entry makes no hit and no job and is
+rewritten in the next cycle, that a dropped job leaves the output empty and
+never meets a dropped training, and that a report comes only with its write.
+
+The unit testbench keeps its own record of which entries and waiting jobs
+hold a flip, from the write that took it. Its model reads an entry trained
+in one of the two cycles before from the write registers, and a job that
+starts in the cycle after its push from the bypass register, and takes
+every other read from the macro. Directed cases flip a trained entry, an
+entry read back through the write registers, an entry cleared by a flush, a
+waiting job in a full buffer and a job in the bypass register. A stress run
+of 20,000 cycles arms a flip of either table at random. Every candidate,
+drop, report and take is checked against the model.
 
 Stride clock gates
 ~~~~~~~~~~~~~~~~~~
@@ -887,7 +941,8 @@ value that is not read. ``test_en_i`` opens every gate for scan.
        training arrives or a job waits
    * - Progress of the job on the output (offset, candidates after it)
      - 14
-     - A candidate is on the output or a routed stride training arrives
+     - A candidate is on the output, a job waits, or a routed stride
+       training arrives
    * - Bypass register for the waiting jobs
      - 85
      - A routed stride training arrives while no job waits, or one waits and
@@ -899,7 +954,8 @@ are never high while ``clk_en_i`` is low. A table read needs a demand in
 demand in *n*\+2 or ``busy_o``, and ``u_flush_ctrl`` raises ``clk_en_i`` for
 each of these. ``lookup_train_i`` drives only the table read enable and its
 count in ``activity_o``. ``busy_o`` is the OR of the read flag, the table
-write flag and the valid flag of the job on the output.
+write flag, the valid flag of the job on the output and a nonzero count of
+waiting jobs.
 
 Assertions on ``clk_i`` check that every gated group, the engine group
 included, holds its value in a cycle after one with its gate enable low, that
@@ -913,8 +969,12 @@ macros against a share of 3,500, with 453 flops and three clock gates, and a
 worst register-to-register setup slack of 1,874 ps at 320 MHz at the slow
 corner. That run predates the single gate level and the training of every
 routed demand. It was made with the three group gates under an engine gate
-in ``yd_pf``, and it has not been repeated. With the waiting jobs in flops
-and a separate candidate register the unit gave 6,778 cells.
+in ``yd_pf``. With the waiting jobs in flops and a separate candidate
+register the unit gave 6,778 cells. The same command on the current
+design, with parity on both register files, gave 3,659 standard cells, the same three macros, 454 flops
+and four clock gates, and a worst register-to-register slack of 1,721 ps.
+Its path from ``routed_i`` to ``par_inject_taken_o[1]`` misses the default
+port budgets by 39.4 ps (see the known issues).
 
 Candidate merge
 ---------------
@@ -981,6 +1041,8 @@ sends ``issue_report_o`` (PC hash, engine) and ``evt_issued_o``, all in *t*.
 .. include:: units/clock_gating.rst
 
 .. include:: units/event_counters.rst
+
+.. include:: units/parity.rst
 
 Observation points
 ------------------

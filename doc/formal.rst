@@ -1,9 +1,10 @@
 Formal verification
 ===================
 
-Seven properties of Yardarm-PF are proved with SymbiYosys on the units as
-written, at their full size except the prefetch queue, which the two queue
-proofs take at 8 entries (``DEPTH`` of ``yd_pf_queue``). Each proof
+Eight properties of Yardarm-PF are proved with SymbiYosys on the units as
+written, at their full size except the prefetch queue, which the three queue
+proofs take at 8 entries, or 4 for ``queue_parity`` (``DEPTH`` of
+``yd_pf_queue``). Each proof
 instantiates one or more units in a formal wrapper, drives every input freely
 in every cycle except where the conditions below restrict it, and states the
 property as one-expression assertions. Where a proof needs a value fixed for
@@ -141,6 +142,12 @@ shows the property's trigger can be reached, with the depth given below.
      - ``yd_pf_queue`` (8 entries)
      - 3
      - yices, 600 s
+   * - ``queue_parity:prove``
+     - A pick whose stored payload word fails its parity is never presented
+       on ``pf_o`` in the cycle after it leaves the queue.
+     - ``yd_pf_queue`` (4 entries)
+     - 3
+     - yices, 600 s
 
 .. list-table:: Cover depths
    :header-rows: 1
@@ -167,6 +174,9 @@ shows the property's trigger can be reached, with the depth given below.
        entry of the line in the cycle its old entry is dropped.
    * - ``queue_token:cover``
      - 40. An issue and a queue drop of the tracked entry.
+   * - ``queue_parity:cover``
+     - 12. A failing pick, and a failing pick taken in an issue handshake
+       cycle.
 
 Conditions of each proof
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -256,7 +266,25 @@ follows the new entry from that cycle.
 ``queue_token`` tags one push by a line and a location that no other push
 carries, and checks that pushes of the token equal its copies held plus its
 issues plus its drops. It also keeps a count of every entry pushed and not
-issued or dropped, and checks it against the occupancy.
+issued or dropped, and checks it against the occupancy. An entry whose
+payload failed counts as held in the cycle between its take and its
+release, where it is found by its location in the output register.
+
+``issue_once`` and ``queue_token`` drive the parity flips of their units
+(``par_inject_i``) freely, so a way, tree or payload word written with a
+flipped parity bit is among the runs, and both properties are proved with
+failing words. ``issue_once`` also ends the tracked entry when the sandbox
+invalidates its way for parity.
+
+``queue_parity`` drives the pushes, ``pf_ready_i`` and the payload flip
+freely. The wrapper finds each pick that leaves the queue with its word read
+from the payload files (not staged) and computes the parity of the stored
+words of its slot from the register file model, independently of the
+wrapper's check. ``failed_word_not_issued`` states that ``pf_valid_o`` is
+low in the next cycle. The induction rests on the queue's own immediate
+assertion that the held read word is the whole stored word of the pick's
+slot, parity bit included. A copy of ``yd_pf_queue`` whose output register
+loads a failing pick as valid made the proof fail.
 
 The allocation table reads the states of a demand's set and of an epoch
 result's set a cycle ahead. ``alloc_route`` and ``dead_reset`` therefore take
@@ -320,6 +348,17 @@ read return the states the table holds, that every set's ages are a
 permutation of its ways, and that the registered read-ahead flags hold the
 valid and set of the cycle's demand and are set for every epoch result.
 
+The wrappers tie the parity inject inputs of the allocation and sample tables
+low. A flop or RAM word starts from any value in the induction, so a held
+word could start with a failing parity bit and take a parity outcome that a
+reachable state never takes. ``alloc_route`` therefore asserts that every
+held way of both state copies passes parity (``entry_parity_ok``), and
+``dead_reset`` and ``ib_release`` assert the same for the four ways of the
+PC's set and for their demand and dead counter words (``state_parity_ok``).
+Each of these holds by itself from one cycle to the next, because only a
+write makes a word held and every write stores good parity. Outcomes on other
+sets do not reach the two PC properties.
+
 Each wrapper also asserts invariants that make the induction close. They are
 proved like the property. The wrappers read signals inside the units, mostly
 for these helpers, so a change inside a unit can break a helper while the
@@ -334,11 +373,11 @@ property still holds. Update the helper in that case.
    * - ``yd_alloc_table``
      - ``state_q``, ``copies_agree``, ``lookup_matches_view``,
        ``update_matches_view``, ``ages_permuted``, ``next_valid_q``,
-       ``next_set_q``, ``eval_next_valid_q``
+       ``next_set_q``, ``eval_next_valid_q``, ``entry_parity_ok``
    * - ``yd_sample_table``
      - In ``u_epoch``: ``state_clear_q``, ``state_forward_valid_q``,
-       ``state_forward_entry_q``, ``state_forward_q``, ``filter_flag_q`` and
-       the ``mem_q`` of ``u_demand_state``
+       ``state_forward_entry_q``, ``state_forward_q``, ``filter_flag_q``,
+       ``state_parity_ok`` and the ``mem_q`` of ``u_demand_state``
    * - ``yd_epoch_eval``
      - ``busy_q``, ``engine_q``, ``snap_q``, ``thresh_q``, ``issue``,
        ``issued``, ``confirmed``, ``product_valid_q``, ``product_q``,
@@ -503,6 +542,9 @@ test.
      - ``queue_count_conserved``, ``queue_push_new``,
        ``queue_issue_queued``, ``queue_drop_queued``, ``queue_drop_counted``
      -
+   * - ``queue_parity:prove``
+     -
+     - ``failed_word_not_issued`` in ``yd_pf_queue``
 
 The verdict check skips a snapshot evaluated while THRESH changes, and the
 dead reset check counts filter reports the way the sample table does. The

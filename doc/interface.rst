@@ -131,6 +131,12 @@ Ports
      - out
      - 1
      - APB4 PSLVERR.
+   * - ``err_irq_o``
+     - out
+     - 1
+     - Parity error interrupt, level, from a flop. High while a bit of
+       PARITY_STATUS is set whose PARITY_IRQ_EN bit is set (see Parity
+       errors).
 
 The payload structs have these fields.
 
@@ -520,6 +526,26 @@ read zero and ignore writes. A write-only register reads zero without error.
      - WO
      - 0x0000_0000
      -
+   * - 0x028
+     - PARITY_STATUS
+     - W1C
+     - 0x0000_0000
+     - One bit per parity table.
+   * - 0x02C
+     - PARITY_ERROR
+     - RO
+     - 0x0000_0000
+     - First error and error count.
+   * - 0x030
+     - PARITY_IRQ_EN
+     - RW
+     - 0x0007_FFFF
+     - One interrupt enable per parity table.
+   * - 0x034
+     - PARITY_INJECT
+     - RW
+     - 0x0000_0000
+     - ARMED is also cleared by the block.
    * - 0x040 + 4\ *e*
      - THROTTLE_STATE\ *e*
      - RO
@@ -661,6 +687,45 @@ Every other offset is unmapped.
      - 0
      - A write with PSTRB[0] and PWDATA[0] set clears every event counter.
        Reads as 0.
+   * - PARITY_STATUS
+     - 18:0
+     - TABLES
+     - 0
+     - Sticky, bit *t* for parity table *t*. Set by a parity error of that
+       table. A write of one with its byte strobe clears the bit.
+   * - PARITY_ERROR
+     - 7:0
+     - INDEX
+     - 0
+     - Word address of the first error in its table.
+   * -
+     - 12:8
+     - TABLE
+     - 0
+     - Table of the first error.
+   * -
+     - 31:16
+     - COUNT
+     - 0
+     - Parity errors since PARITY_STATUS was last all clear, saturating at
+       65,535. The whole register reads 0 while PARITY_STATUS is 0.
+   * - PARITY_IRQ_EN
+     - 18:0
+     - TABLES
+     - 0x7FFFF
+     - Bit *t* lets PARITY_STATUS bit *t* raise ``err_irq_o``.
+   * - PARITY_INJECT
+     - 4:0
+     - TABLE
+     - 0
+     - Table whose next write is to carry a flipped parity bit.
+   * -
+     - 31
+     - ARMED
+     - 0
+     - A write with PSTRB[3] set arms the flip when PWDATA[31] is set and
+       cancels it when it is clear. The block clears the bit when the table's
+       next write takes the flip. A TABLE value of 19 or above arms nothing.
    * - THROTTLE_STATE\ *e*
      - 7:0
      - ISSUED
@@ -721,9 +786,12 @@ are made in these cycles.
      - every cycle (throttle)
    * - CLEAR
      - the first access cycle of the write (see Event counters)
+   * - PARITY_IRQ_EN, PARITY_INJECT
+     - every cycle (see Parity errors)
 
-A read of STATUS or THROTTLE_STATE\ *e* returns the state held in the first
-cycle of its access phase, so an event in that cycle shows in the next read.
+A read of STATUS, PARITY_STATUS, PARITY_ERROR, PARITY_INJECT or
+THROTTLE_STATE\ *e* returns the state held in the first cycle of its access
+phase, so an event in that cycle shows in the next read.
 Counter reads follow the rule in Event counters.
 
 Feedback throttle
@@ -843,7 +911,9 @@ feedback counts are in THROTTLE_STATE\ *e* for the current window.
      - *n*\+1
    * - 4
      - ALLOC_MISS
-     - A demand that misses the allocation table and allocates an entry.
+     - A demand that misses the allocation table and allocates an entry. A
+       hit whose states fail parity allocates its own entry again and is
+       counted too.
      - *n*\+2
    * - 5
      - DEAD_RESET
@@ -870,7 +940,8 @@ feedback counts are in THROTTLE_STATE\ *e* for the current window.
      - TRAIN_DROP\ *e*
      - A routed training that engine *e* drops. For the stride engine
        (*k* = 13) it is a demand whose generation job is dropped, because
-       every routed demand still trains its entry. For the spatial engine
+       every routed demand still trains its entry, or a waiting job dropped
+       because its word fails its parity check. For the spatial engine
        (*k* = 14) a dropped pattern-history update also counts.
      - the drop
    * - 16 + *e*
@@ -938,13 +1009,109 @@ returns zero. A write of COUNTER_CTRL.CLEAR whose access phase begins in cycle
 *w* discards every event of cycle *w*\-1 and earlier, keeps the events of
 cycle *w* and later, and empties the high latch.
 
+A counter word is protected by even parity (see Parity errors). Once the
+sweep has written a word since the last reset or clear, a read of
+COUNTER_LO\ *k* or COUNTER_HI\ *k* whose word fails the check answers with
+PSLVERR and zero data, keeps its two wait states and empties the high latch
+if it is a low read. The sweep restarts the counter at its next write of
+the word, at most 65 cycles later. The write stores the events not yet
+added to the word and drops the old count, so the counter starts again from
+about zero. That write reports the error once, as table 18 (event counters)
+with index *k*, however many reads failed before it. A word never written
+since the last reset or clear reports nothing and answers no PSLVERR, and a
+clear before the restart makes a failing word such a word.
+
+Parity errors
+-------------
+
+Every register-file table of the block that has parity reports a failing
+word that it holds as written. The tables are numbered as below, and copies
+of one table (for example the four sandbox ways) share one number. Only the
+tables 0 to 16 and the event counters (18) have parity in this release.
+Table 17 has no register file and never reports, so bits 0 to 16 and 18 can
+be set.
+A word that was never written since reset never reports an error, so a block
+that comes out of reset with random register-file contents reports none.
+
+.. list-table:: Parity tables
+   :header-rows: 1
+   :widths: 10 40 10 40
+
+   * - *t*
+     - Table
+     - *t*
+     - Table
+   * - 0
+     - Allocation states
+     - 10
+     - Waiting stride jobs
+   * - 1
+     - Sample counts
+     - 11
+     - Temporal previous keys
+   * - 2
+     - Demand and dead counters
+     - 12
+     - Temporal walk words
+   * - 3
+     - Counts waiting for evaluation
+     - 13
+     - Metadata cache line states
+   * - 4
+     - Sandbox ways
+     - 14
+     - Metadata cache pairs
+   * - 5
+     - Sandbox replacement trees
+     - 15
+     - Written-line map
+   * - 6
+     - Spatial training words
+     - 16
+     - Queue payload
+   * - 7
+     - Pattern history rows
+     - 17
+     - Queue release locations
+   * - 8
+     - Stream tracker words
+     - 18
+     - Event counters
+   * - 9
+     - Stride training entries
+     -
+     -
+
+An error of table *t* in cycle *c* sets PARITY_STATUS bit *t* at the end of
+*c*. Errors of several tables in one cycle set all their bits and all add to
+COUNT. If PARITY_STATUS is all clear after the clears of cycle *c*, the
+error of *c* with the lowest table number is taken as the first error into
+TABLE and INDEX, and COUNT restarts from the errors of *c*. Otherwise the
+first error is kept and COUNT goes on. A set and a clear of one bit in one
+cycle leave the bit set.
+
+``err_irq_o`` is high from cycle *c*\+1, in the same cycles as the status
+bit, and is low during reset. It falls at the end of the cycle whose clear
+or enable write leaves no enabled status bit set.
+
+A write of PARITY_INJECT with ARMED set arms one flip for TABLE. The table's
+next write, in any of its copies, stores a flipped parity bit and clears
+ARMED. The flipped word fails when it is next read, and its unit handles it
+with the outcome of that table (for the event counters, see Event counters).
+A flip of a table without parity in this release stays armed until you
+cancel it. The event counters are written by their sweep in nearly every
+cycle, so their flip is taken within a few cycles of the write. A flip of an
+engine table waits for a write of that table, which only that engine's
+training traffic makes, and the engine outcomes are given in the design
+specification (Register file parity).
+
 Reset
 -----
 
 While the block is in reset, no port accepts a transfer.
 
-* ``pready_o``, ``pf_valid_o``, ``md_req_valid_o`` and ``md_rsp_ready_o`` are
-  low. ``prdata_o`` and ``pslverr_o`` are zero.
+* ``pready_o``, ``pf_valid_o``, ``md_req_valid_o``, ``md_rsp_ready_o`` and
+  ``err_irq_o`` are low. ``prdata_o`` and ``pslverr_o`` are zero.
 * ``obs_i``, ``fb_unused_i``, ``fb_late_i``, ``pf_ready_i``,
   ``md_req_ready_i``, ``md_rsp_valid_i`` and ``congestion_i`` are ignored.
 * Every table, FIFO and queue is empty, every allocation state is UI, every
@@ -1135,6 +1302,13 @@ states, the sandbox and the queue are described in the design specification.
        outstanding, and its own later response is used as its answer.
    * - Set and clear of ``STATUS.MD_TAG_ERROR``, same cycle
      - The bit ends set.
+   * - A parity error and the clear of its PARITY_STATUS bit, same cycle
+     - The bit ends set. If no other bit stays set, the error becomes the
+       first error and COUNT restarts from it.
+   * - A write of PARITY_INJECT and the write that takes the armed flip,
+       same cycle
+     - The old flip is taken. A write with PSTRB[3] then arms or cancels
+       by PWDATA[31], and a write without it leaves ARMED clear.
    * - A record with a new ASID
      - The current ASID takes the new value. With ``CTRL.FLUSH_EN`` set the
        record is dropped, is not put into the history, and a flush is

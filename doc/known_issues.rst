@@ -28,6 +28,38 @@ Failing tests
        ``top_sample_lane_ahead`` reaches both reports in the same cycle with
        lines issued ahead, and passes.
 
+   * - ``top_par_sandbox_ways``
+     - The design reports the flipped way while it is pinned (index 16, in
+       cycle 119, eight cycles after the take), when the demand of the
+       target meets the failing fresh way on the confirmation port. The
+       sandbox unit page (Sandbox, Parity) says that a confirmation failure
+       is reported. The verification plan (Parity checks), which the test
+       and the reference model follow, says that a pinned failing way stays
+       unreported until the first compare after its queue entry leaves. The
+       two documents disagree, and the specification has to settle which
+       side changes.
+   * - ``top_par_sandbox_tree``
+     - The take, the report with its index and the compare with the model
+       pass. The recovery step then expects lines 0 and 1 of the set to
+       issue again and lines 2 and 3 to stay resident, but line 2 issues
+       once. The scoreboard finds no candidate or issue error, so the design
+       and the model agree. The test's own expectation does not allow for
+       the victims chosen by the re-inserts of lines 0 and 1.
+   * - ``top_par_alloc_state``
+     - The take, the report, the miss allocation and the compare with the
+       model pass. The recovery step then waits for the PC to reach stride
+       IA0, but it is IA5 after 14 epochs, most likely because the 16
+       demands sent before the wait already close an epoch (not traced).
+       The state monitor finds no state error, so the test's own
+       expectation is off.
+   * - ``top_par_stride_wait``
+     - The scoreboard finds an unexpected stride candidate (offset 9 of the
+       running job of nine candidates, cycle 119). The flip armed for the
+       push of the job that waits behind it is taken by the reference model
+       but never by the design, and PARITY_INJECT still reads 0x8000_000A
+       after 200 cycles. The design and the model disagree on the jobs of
+       the second demand, and the cause has not been traced.
+
 Missed targets
 --------------
 
@@ -38,6 +70,13 @@ Missed targets
    * - Target
      - Best figure
      - Reason
+   * - Standard cells after synthesis, at most 60,000, and at most 66,000
+       for the block with parity
+     - 66,828 flat, with 67 register file macros, in ``make synth`` with
+       parity on every table
+     - Parity adds about 9,100 cells to the 57,746 without it, and 22
+       macros to the 45 left once the queue's release locations moved to
+       flops. Nothing has been taken out yet.
    * - Place and route of the whole block at 320 MHz, no negative setup or
        hold slack at WC and BC, every net routed, no DRC violation
      - With the reference-pin port model, in two runs: no setup violation
@@ -57,13 +96,6 @@ Missed targets
        ungated tree as well (592 to 744 ps at WC across the 3,010 sinks
        outside any gate), so it is not only the gated branches. No gate was
        resized or split, and the flow's default options are kept.
-   * - Unit-by-unit sign-off: every unit build with its port budget passes
-       its ``make pnr`` report, and ``make assemble`` passes
-     - First attempt: 3 of 15 builds pass (``yd_regs``, ``yd_epoch_eval``, ``yd_reset_sync``), 5 fail their report (``yd_stream_engine``, ``yd_stride_engine``, ``yd_intake``, ``yd_throttle``, ``yd_flush_ctrl``), and 7 have no sign-off report (``yd_temporal_engine``, ``yd_sample_table``, ``yd_spatial_engine``, ``yd_alloc_table``, ``yd_sandbox``, ``yd_pf_queue``, ``yd_cand_merge``)
-     - One attempt so far. Paths that pass through a unit from port to port
-       miss their budgets (see Implementation under Known weaknesses).
-       ``make assemble`` needs every build routed and passing, so it has not
-       been run on this tree.
 
 Whole-block layout
 ~~~~~~~~~~~~~~~~~~
@@ -84,9 +116,10 @@ threads, so the run needs a swap area on a 24 GB machine.
 A whole run takes about 27 minutes to placement, 8 for clock tree
 synthesis, 37 for global routing and more than two hours for detailed
 routing, so it does not fit one working session beside the other checks
-on this machine. The whole-block layout is therefore not repeated, and the
-block is to be signed off unit by unit, as the requirements allow past
-40,000 cells.
+on this machine. The unit-by-unit sign-off that the requirements allow
+past 40,000 cells was not run with the port budgets either (see
+Implementation under Known weaknesses), so the block has no layout
+sign-off.
 
 The two earlier attempts timed every port against a virtual clock whose
 early and late latencies bracketed the tree at both corners. That asked
@@ -98,11 +131,13 @@ for that reason.
 Units over their guide shares
 -----------------------------
 
-The block meets its budget of 60,000 standard cells (57,746 flat in
-``make synth``), and the shares of the architecture are a guide. These units
-are over their shares in the hierarchical run of ``make synth``, whose total
+Without parity the block met its budget of 60,000 standard cells (57,746
+flat in ``make synth``). With parity on every table it gives 66,828 flat
+(see Missed targets). The shares of the architecture are a guide. The table
+below holds the figures of the hierarchical run without parity, whose total
 (61,483) is higher than the flat figure because it optimizes each unit
-build alone.
+build alone. The unit figures with parity are in Register file parity
+(Block synthesis), with a total of 71,189.
 
 .. list-table::
    :header-rows: 1
@@ -167,7 +202,7 @@ Design
   triggers shared a cache line with the last trigger of the round before.
 - The temporal engine's training is port-limited by design. In
   ``top_throughput`` (one record a cycle, every engine training) it drops
-  about 45,600 of 93,400 demands, which the event counters report as its
+  about 50,700 of 93,500 demands, which the event counters report as its
   training drops.
 - In the trace set the list kernel, an index-chasing loop over pages that no
   engine but the temporal one serves, makes about 1% fewer table accesses
@@ -181,6 +216,70 @@ Design
   map sit in register files with no reset. The trees are written in full
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
+- ``YD_PAR_QUEUE_RELEASE`` names the engine and location of each queue slot,
+  which are now held in flops with no register file. The table never
+  reports, and a flip armed for it is never taken and stays armed until it
+  is cancelled.
+- A sandbox way whose filter copy fails while it is pinned is reported only
+  when a filter compare of its set finds it unpinned. If the queue drops its
+  entry, or releases it after a failed payload, before such a compare, the
+  way is invalidated by the queue and the failure is never reported. While
+  it is pinned, every candidate of its set, of any line, is dropped and
+  counted in FILTER_DUP.
+- The filter and confirmation copies of a way are separate words, so one
+  armed way flip, which goes into both copies, can give two reports and add
+  two to PARITY_ERROR.COUNT.
+- A failing queue payload word costs one cycle of the issue port, and its
+  line is not prefetched. The candidate of that line can pass again once
+  its way is invalidated.
+- A temporal line dropped for a parity error is not written back, even when
+  it is dirty. If its index was filled empty and never written to the L2,
+  its map bit stays set, so a later miss on the index reads a metadata line
+  that was never written, against the rule of the metadata format. This
+  follows from the outcome "dropped without write-back", and for a failing
+  line state the index is not known anyway. Clearing the map bit would need
+  a map read and write of its own. No test reaches this case.
+- A temporal victim whose write-back read fails its parity check is written
+  to the L2 as an empty line, not left out as the outcome "dropped without
+  write-back" reads. The empty write keeps the metadata format's rule that
+  an index is written before it is read, and no pair of the victim reaches
+  the L2.
+- The temporal engine holds one failing line and one failing map row for
+  their rewrite at a time. A second failing line or row found meanwhile is
+  used as dropped or as zero but not held. It is reported when it is read
+  again after the first rewrite. If an allocation or a fill rewrites that
+  line's state first, its error is never reported. With one flip armed at a
+  time this needs two failing words in flight at once.
+- A pattern row of the spatial engine that fails only on prediction reads
+  is not reported, because the report leaves with the rewrite and only an
+  update rewrites a row. Such a row reads as zero on every prediction until
+  an eviction of its PC and offset updates it, and a row that is never
+  updated again is never reported.
+- A waiting stride job that fails its parity check is dropped in the cycle
+  in which it would start, and the engine then pushes no candidate for one
+  cycle before the next waiting job starts. Without a parity error the
+  output has no such gap.
+- A table read by several readers in one cycle can find two failing words in
+  that cycle: the two allocation state copies on different sets, or the two
+  count lanes and the snapshot on different entries. Every failing word gets
+  its outcome, but the unit has one report per table, so PARITY_ERROR.COUNT
+  adds one and the record names the lookup copy's set or the first lane's
+  entry (Register file parity, Reporting and injection).
+- A queued snapshot whose row fails parity is dropped, and its entry's
+  counts and epoch restart only while the entry holds the snapshot's PC. The
+  queue follows that through the allocations of the entry that it sees on
+  ``alloc_i``. A head lost after a flush invalidated its entry, and before a
+  new allocation of it, restarts the invalid entry, which is harmless because
+  the entry's next use follows an allocation that clears it again.
+- A snapshot pushed into an emptied queue is offered from the push register
+  for one cycle. If its row carries a flipped parity bit and the evaluator
+  does not take it in that cycle, it is read from its row in the next cycle
+  and dropped, so ``snap_valid_o`` falls without a take or a discard. The
+  evaluator and the flush controller accept that, and the queue's stability
+  assertion allows it.
+- ``PARITY_ERROR.INDEX`` holds the word address only, so an error in one of
+  several copies of a table (a sandbox way, a pattern bank, a metadata slot)
+  does not say which copy failed.
 - The APB input flops have no reset and load during reset, so that a setup
   phase in the last cycle of reset or an access held through reset is taken
   in the first cycle after it. A master that drops such a transfer at reset
@@ -200,48 +299,71 @@ Design
 Implementation
 ~~~~~~~~~~~~~~
 
+- Unit synthesis with parity gave 3,659 standard cells for
+  ``yd_stride_engine`` (share 3,500), 4,677 for ``yd_stream_engine`` (share
+  4,500) and 8,139 with 10 macros for ``yd_spatial_engine``, with worst
+  register to register slacks of 1,721, 1,717 and 1,599 ps at the slow
+  corner before placement.
+- ``make synth`` of the block with parity on every table gives 66,828 flat
+  standard cells and 67 macros (Register file parity, Block synthesis),
+  over both the 60,000-cell budget and the 66,000 cells allowed for the
+  block with parity. No cell has been taken out yet. The new paths into
+  PARITY_ERROR.COUNT are the worst at WC before placement (+489.0 ps from
+  ``md_req_ready_i``, +938.2 ps from a metadata line macro), and none of
+  the parity paths has been through placement or a layout.
+- The hierarchical run of ``make synth`` finds one tie cell directly in
+  ``yd_pf``, so its check that every cell belongs to a unit build fails.
+  The cell ties off the counters' entry of ``par_error_i`` and
+  ``par_inject_taken_i``, which ``yd_regs`` replaces with its own. Taking
+  that entry out of the port, or tying it inside ``yd_regs``, would remove
+  it.
+- In the same unit synthesis of ``yd_stride_engine`` the path from
+  ``routed_i`` to ``par_inject_taken_o[1]`` (a push into the waiting-job
+  file that carries a flip) misses the default port budgets of 1,000 ps on
+  each side by 39.4 ps. ``train_drop_o``, which ends in the same launch
+  decision, meets them by 91.2 ps. In the block the take ends a few gates
+  later at the inject arm flop of ``yd_regs``, but ``make budget`` has not
+  been run to give the port its own budget, so the unit would fail its
+  sign-off with the default budgets.
 - OpenSTA's ``write_sdc`` leaves out ``set_clock_gating_check``, so the
   margin of 50 ps for setup and 20 ps for hold on gates inferred on a clock
   net is in force only where ``syn/constraint.sdc`` is read itself (the
   flow's first step and ``make synth``). Every clock gate of the design is an
   ``ICGx1`` cell, whose own arcs time its enable in every step.
-- The unit-by-unit sign-off has had one attempt on this tree (Unit-by-unit
-  sign-off in ``doc/implementation.rst``). Every unit that finished routed
-  with no unrouted net and no router DRC violation, but not every one met
-  its budget, ``yd_pf_queue`` stopped in the flow's final report at
-  PSM-0069 (VSS connectivity of the power grid check), and seven builds
-  were killed by the machine running out of memory or stopped to free it.
-  It is not counted as two attempts.
-- The hold budget charges S at every crossing, also on a path that passes
-  through a unit without a flop. The unit then takes its input as early as
-  the block's BC arrival less S, while its output must not arrive before the
-  block's own BC arrival, so its through path must be S slower than in the
-  block. ``yd_throttle`` and ``yd_flush_ctrl`` missed hold at BC by 36.22
-  and 36.01 ps on such paths (their reports give the same worst figure at
-  an input and an output port), and ``yd_stream_engine``,
-  ``yd_stride_engine`` and ``yd_intake`` by 14.91, 8.52 and 7.35 ps. The fix is for an output whose earliest path enters the unit
-  through a port to promise its block arrival less S, so that S is counted
-  once at each crossing. It has not been made.
-- The reserve RHO of 40 ps per crossing is too small for some through
-  segments after layout. ``yd_stride_engine`` missed setup at WC by
-  12.65 ps, ``yd_throttle`` by 12.31 ps and ``yd_flush_ctrl`` by 5.26 ps on
-  port-to-port paths, and ``yd_epoch_eval`` met it by 7.86 ps. The block would take a reserve of up to 80 ps on every
-  crossing (the loop between the queue and the sandbox makes three). The
-  reserve has not been raised, because that changes every budget and needs
-  every unit laid out again.
-- ``make assemble`` has not been run on a complete set of routed unit
-  builds, because not every unit passed. Its development run on two units
-  of an earlier tree is described in ``doc/implementation.rst``.
+- The port budgets are written by ``make budget`` and taken by every
+  ``make pnr`` of a unit, but the unit-by-unit sign-off has not been run
+  with them. Only ``yd_epoch_eval`` was laid out with the current rule, to
+  clock tree synthesis, where it met setup by 8.50 ps and hold.
+- The reserve of 40 ps per crossing can be too small for a unit built
+  alone. In ``yd_epoch_eval`` the path from ``kill_i[16]`` to
+  ``result_next_valid_o`` took about 50 ps more after clock tree synthesis
+  than in the block (an input and an output buffer, and a hold buffer that
+  keeps the output from arriving before its promised BC earliest arrival),
+  and only 8.5 ps of its room was left before routing. The block would
+  take a reserve of up to 80 ps on every crossing, which a WC run of the
+  budget's timing step started at 120 ps found, as the tightest path (the
+  loop between the queue and the sandbox) makes three crossings. The reserve
+  has not been raised, and no unit was laid out with a larger one.
+- 819 input bits have a BC hold slack in the block below S, and their units
+  must add delay in their own builds. Hold repair at the flow's buffer limit
+  has stopped unit builds before.
+- The sign-off report now lets ``yd_reset_sync`` built alone leave its
+  false-pathed ``rst_ni`` untimed. That change was checked on constructed
+  report figures only, because the unit has not been laid out alone.
+- 197 cells of glue logic (the feedback and congestion input registers
+  among them) still sit directly in ``yd_pf`` and belong to no unit build,
+  so the coverage check of ``make synth`` and ``make assemble`` fails on
+  this tree.
+- ``make assemble`` has been run only on ``yd_throttle`` and
+  ``yd_flush_ctrl``, the two unit builds laid out on this tree, in its
+  development mode. In that run the glue flops of ``yd_pf``, which have no
+  clock tree, failed hold at BC by up to 21.19 ps into ``yd_throttle``.
 - No SPEF covers the top level, so OpenSTA annotates a net between units,
   ``clk_i`` included, only partly, and in the development run it gave the
   wire arcs of such nets no delay. The wire inside each unit from its pin
   to the first cell is lost with the top-level route, and the reference
   pins arrived up to 1.06 ps earlier than in the unit reports. W stands in
   for the lost delay on setup. On hold nothing does.
-- A unit layout needs up to about 3.8 GB. Fifteen unit layouts side by side
-  with two threads each, beside simulations, ran the 24 GB machine out of
-  memory once (the sample table's detailed routing was killed and
-  restarted) and then needed a swap area.
 
 Verification
 ~~~~~~~~~~~~
@@ -282,9 +404,16 @@ Verification
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return``
   inside a function, so those arms are excluded from the branch figure and
   their coverage is not measured.
+- No top-level test arms PARITY_INJECT for a table of the stream or spatial
+  engine. Their outcomes, reports and takes are checked only in the unit
+  testbenches through ``par_inject_i``, and the connection of their slices
+  in ``yd_pf`` only by lint, elaboration and the top-level check that no
+  parity error is reported without injection.
 - ``make gls`` runs one directed stride test with zero-delay cells (100 ps on
   flop outputs) and no timing checks. No unit netlist is simulated at gate
-  level.
+  level. Its check that ``err_irq_o`` is known and low out of reset has not
+  been run, because the block netlist was not rebuilt after the parity
+  registers were added.
 - In the netlist run of ``make gls`` the register file test models hold
   random data, not X, in every word that the design has not written (at
   power-on and wherever a write before the first reset is unknown). With X
@@ -293,6 +422,50 @@ Verification
   netlist run therefore does not show a use of an unwritten register file
   word as X. It shows it only as a wrong value, as the RTL tests with random
   register file contents do.
+- The top-level parity tests of the allocation states, sandbox ways and
+  trees, queue payload, stride entries and stride jobs now run against the
+  connected design. ``top_par_queue_payload`` and ``top_par_stride_table``
+  pass, and the other four fail (see Failing tests). The model rules behind
+  them (Parity checks in the verification plan) rest on choices the
+  specification leaves open: the cycle in which an outcome acts, the slot
+  of a push that meets a load, a first job passing through a wait slot, and
+  no report for a pinned failing way that leaves through a queue drop.
+- The reference model has no parity rule for the sample counts, the demand
+  and dead counters, the counts waiting for evaluation, the spatial and
+  stream training words, the pattern history rows and the five temporal
+  tables, and no top-level test injects into them. The specification gives
+  no outcome for the queue release locations, which has no test either.
+- The model cannot tell which of several close writes of a table carries a
+  flip, so every parity test causes exactly one write after arming. No test
+  arms a flip under random traffic for a table other than the event
+  counters.
+- ``top_par_counters`` finds the failing counter word by reading ten
+  counters after each take, so a round meets it only by chance. Seed 1
+  needed 30 rounds for the four hits the test asks for.
+- ``top_par_clean`` starts from one set of random register-file contents,
+  because ``make test`` passes no ``+verilator+seed``, so the rule that a
+  word never written since reset never reports is met for that one set
+  only, now that every register-file table checks parity.
+- The temporal parity outcomes are tested in the engine's unit testbench
+  only, with one directed flip of each table through ``par_inject_i``: a
+  prev word, a walk word, line state 1 and map row 1 as the sweep writes
+  them, the pairs of a line filled by a read response and read by a walk,
+  and a recorded pair found in a write-back read. No top-level test arms a
+  temporal table through ``PARITY_INJECT``, no run injects flips into
+  random traffic or uses ``+ram_upset_rate``, and no test reaches a failing
+  pending line or a failing map row with bits set.
+- The parity outcomes of tables 0 to 3 are checked in the ``alloc_table``
+  and ``sample_table`` unit tests, which arm flips through the units'
+  ``par_inject_i``. Only ``top_par_alloc_state`` writes PARITY_INJECT for
+  one of them (table 0, and it fails in its recovery step). For tables 1 to
+  3 the path through ``yd_regs`` and ``yd_pf`` and the outcome at the ports
+  are not simulated, and the top-level tests only check that no error is
+  reported without injection. No test flips a stored data bit of these
+  tables with ``+ram_upset_rate``.
+- The counter parity tests reach a failing word only through the inject
+  register. The flip of one counter word is observed at the register file's
+  write port by ``tb_regs``, whose model then follows the restart. No test
+  flips a stored bit with ``+ram_upset_rate``.
 - At power-on the testbench holds ``rst_ni`` low from 1 ns and gives the
   first clock edge at 5 ns. Verilator starts the reset synchronizer's flops
   at random values, so when they start low no falling edge reaches the

@@ -168,7 +168,12 @@ cases, and then random traffic.
        flushed way starts with every state UI.
        Four random phases, and a sweep of the unit's transition function over
        every legal state of the four engines with every combination of
-       verdicts.
+       verdicts. Parity flips are armed through ``par_inject_i`` in a
+       directed phase (a failing hit, a result for a failing way, a failing
+       way beside the result, a flipped word forwarded) and now and then in
+       the random phases. The model marks the flipped way in both copies and
+       checks the outcome, ``state_lost_o``, the report and the take every
+       cycle.
    * - ``sample_table``
      - ``yd_sample_table``, with a stand-in for the allocation tags
      - Model of the counts, halving, epochs, the evaluation queue, the dead
@@ -181,7 +186,13 @@ cases, and then random traffic.
        sends issue and confirmation reports every cycle on a few entries
        while allocations, dead resets and epoch closes land on them. Random
        traffic over PCs that share sets, with flushes, resets and a
-       heavy-report profile.
+       heavy-report profile. Parity flips of the three tables are armed
+       through ``par_inject_i`` in a directed case and now and then in the
+       stress and random phases, and ``state_lost_i`` is raised rarely. The
+       model follows each flipped word from the write that takes the flip to
+       the read that finds it, by the forwarding rules of the unit's Parity
+       section, and checks the outcome, the reports and the takes every
+       cycle.
    * - ``epoch_eval``
      - ``yd_epoch_eval``
      - Verdicts from an exact rational comparison. Every issued and confirmed
@@ -212,8 +223,14 @@ cases, and then random traffic.
        resets, with the engine enable forced and gated in turn. In the gated
        phases a record without a lookup train bit opens the enable in one
        3,000-cycle stretch and leaves it closed in the next, as for a
-       disabled engine. The run fails if no demand was dropped, the enable
-       never went low or no record met a closed enable.
+       disabled engine. Parity flips through ``par_inject_i`` are checked
+       against the model's own record of flipped entries and waiting jobs,
+       which takes the forwarding registers and the bypass register into
+       account: every take, report, drop and candidate, in directed cases
+       (a trained entry, a forwarded entry, a flush, a waiting job in a full
+       buffer, a bypassed job) and in a stress phase with random flips. The
+       run fails if no demand was dropped, the enable never went low, no
+       record met a closed enable or either parity table never failed.
    * - ``stream_engine``
      - ``yd_stream_engine``, ``yd_ram_1r1w``, ``yd_clock_gate``
      - Model of the 32 trackers (region tag, LRU victim, run, direction and
@@ -228,8 +245,11 @@ cases, and then random traffic.
        thrashing the 32 trackers, the LRU victim, back-to-back demands of one
        tracker and of two, a full generation buffer, and flushes in the
        lookup and training cycles. Four random phases over 8, 33, 40 and 64
-       streams, two of them with resets. The run fails if no training was
-       dropped or the gate never closed.
+       streams, two of them with resets. Parity flips of the tracker words
+       are checked against the model's own record of flipped trackers, in a
+       directed case (a trained tracker, a forwarded one, a flush) and in a
+       random phase over 8 streams with random flips. The run fails if no
+       training was dropped, the gate never closed or no word failed.
    * - ``spatial_engine``
      - ``yd_spatial_engine``, ``yd_ram_1r1w``, ``yd_clock_gate``
      - Model of the accumulation table, the 512 pattern rows and their valid
@@ -248,7 +268,13 @@ cases, and then random traffic.
        cycle, the engine enable closed while idle and opened by records of
        any engine, and reset in mid-traffic with a demand in the first cycle
        after it. Two random phases, one with resets, and a phase of
-       patterned traffic that must produce candidates.
+       patterned traffic that must produce candidates. Parity flips of the
+       region words and the pattern rows are checked against the model's
+       own record of flipped words and rows (a filling write flips all four
+       rows of its index), in directed cases (a hit on a flipped word, a
+       flipped victim, a flipped row that is predicted and then updated)
+       and in a patterned phase with random flips. The run fails if either
+       parity table never failed.
    * - ``temporal_engine``
      - ``yd_temporal_engine`` with its walk, cache and tracker,
        ``yd_ram_1r1w``, ``yd_clock_gate``
@@ -319,8 +345,14 @@ cases, and then random traffic.
        then filtered by the new copy), candidates of other lines beside an
        armed drop, one of them taking the lowest invalid way, and a demand in
        the cycle that a drop invalidates its line (nothing is confirmed, and
-       the line then passes as new). Random traffic with resets (``+CYCLES``
-       sets its length).
+       the line then passes as new). Parity flips are armed on
+       ``par_inject_i`` as the register block arms them, and the model
+       follows each flipped way copy and tree, so the outcomes, reports and
+       taken flips are checked in every cycle. Directed cases for a failing
+       way while pinned and after its unpin, a failing confirmation copy,
+       and a failing tree of a set with two pinned ways. Random traffic with
+       resets and a flip armed in about one cycle in 200 (``+CYCLES`` sets
+       its length).
    * - ``pf_queue``
      - ``yd_pf_queue``, ``yd_ram_1r1w``
      - Queue model of ``yd_sbq_model_pkg``. Every pushed entry carries a
@@ -330,15 +362,22 @@ cases, and then random traffic.
        push), an equal level that does not overtake, a push staged behind a
        waiting output register, one issue per ready cycle with a backlog, and
        the drop of an entry that is also the next pick. The armed drop and
-       the oldest location are checked in every cycle. Random traffic with
-       resets (``+CYCLES`` sets its length).
+       the oldest location are checked in every cycle. The model follows the
+       payload flip of each push and the slot rule, so a failing pick, its
+       report with the slot, its release in the next cycle and its drop
+       count are checked against the model. A directed case shows a flipped
+       push that is forwarded and issues, and one read back behind a stalled
+       port that fails. Random traffic with resets and a flip armed in
+       about one cycle in 100 (``+CYCLES`` sets its length).
    * - ``sandbox_queue``
      - ``yd_sandbox``, ``yd_pf_queue``, ``yd_ram_1r1w``
      - The two units connected as in the top, against both models and the
        invariant that every pinned entry belongs to exactly one queued or
        issuing line. Directed cases for the corner cases of both units, the
        same-cycle orders of the issue handshake and the queue drop, long
-       backpressure, reset, and random phases.
+       backpressure, reset, and random phases. The random phases arm way,
+       tree and payload flips, and the run fails unless each outcome was
+       reached.
    * - ``throttle``
      - ``yd_throttle``
      - Model of the per-engine window, with the unused share compared as a
@@ -384,7 +423,15 @@ cases, and then random traffic.
        functional and scan mode, and the clock gate's enable timing. A read
        that meets a write of its word has no defined result, so the test
        checks only that it never returns the old word as a defined value and
-       that the write lands.
+       that the write lands. Two parity instances (32 x 46 with two 23-bit
+       entries, 8 x 130 with three groups) are checked against the test's
+       own parity of every stored word: clean words read without a flag, the
+       flag follows and holds with the read data, an injected write flags
+       exactly its own entry once in a sweep of all words until a clean
+       rewrite, every single stored bit flip is seen, and two flips are seen
+       exactly when they fall in different groups, at every entry and group
+       edge and at random. Random traffic with injection is compared with
+       the reference.
    * - ``ref_model``
      - ``yd_model_pkg`` (no RTL)
      - The top-level reference model against values worked out by hand from
@@ -571,6 +618,88 @@ The scoreboard and the counter models take a feedback event on
 ``fb_unused_i`` or ``fb_late_i`` in cycle *t* as an event of cycle *t*\+1,
 because the block registers both ports on entry. The temporal checker
 expects the tag error of a response taken in cycle *t* in cycle *t*\+1.
+
+Parity checks
+~~~~~~~~~~~~~
+
+Outside the parity tests, a run fails if ``err_irq_o`` or any bit of
+PARITY_STATUS is ever set. The parity tests instead step a model of the
+parity registers once a cycle, following Parity errors in the interface
+specification. The model takes the reports and takes at the parity ports
+(``par_error_i`` and ``par_inject_taken_i`` of ``yd_regs``, and
+``par_error_o`` and ``par_inject_taken_o`` of ``yd_event_counters`` for the
+counters) and every APB write in its first access cycle. In every cycle it
+checks ``err_irq_o`` against the status and enables it holds, and
+``par_inject_o`` of ``yd_regs`` against the armed flip. A read of
+PARITY_STATUS, PARITY_ERROR, PARITY_IRQ_EN or PARITY_INJECT must return the
+state the model held in the read's first access cycle. A report of a table
+that the test does not expect, a take without a request, and an unknown
+report or take are port-rule violations. The expected status, first error
+and count come from each test's own count of the errors it caused.
+
+The reference model applies the outcome of each table as Register file
+parity (Written words and outcomes) gives it, so the scoreboard keeps all its
+checks on in the parity tests. A PARITY_INJECT write with PSTRB[3] arms the
+model in its first access cycle, and the model's next write of the table
+carries the flip. Each outcome adds one report of its table and word
+address, and the tests compare these in order with the design's reports.
+
+.. list-table:: Parity rules of the reference model
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Table
+     - Write that carries the flip
+     - Read and outcome (report index)
+   * - Allocation states
+     - An epoch result or dead reset that the state monitor reports. A word
+       written all UI sets the UI bit, so its flip never acts.
+     - The next lookup that hits the entry allocates it again in place,
+       with UI states, and its sample entry is cleared (set).
+   * - Sandbox ways
+     - An insert, in both port copies
+     - A filter compare of the set with a failing valid way drops the
+       candidate as a duplicate. On the confirmation compare the failing
+       way is a miss. Either compare invalidates an unpinned failing way. A
+       pinned one stays valid, and a queue drop of its line invalidates it
+       without a report (bank x 32 + set).
+   * - Replacement trees
+     - Every insert
+     - A victim choice in a set with four valid ways takes the first
+       unpinned way, or drops the candidate as pinned, and the tree is
+       rewritten from its stored bits with the normal update (bank x 32 +
+       set).
+   * - Queue payload
+     - A survivor push, into the lowest slot free after the load and drop
+       of its cycle
+     - The load into the output register. The failing entry is dropped and
+       counted, its way is invalidated, and the output register stays empty
+       in that cycle. An entry dropped by overflow is never read (slot).
+   * - Stride training entries
+     - A training that writes the entry
+     - The next training of the entry takes it as invalid and claims it,
+       with no candidate (entry).
+   * - Waiting stride jobs
+     - The push of a job with candidates, into a ring of eight slots that
+       starts at 0 after reset
+     - The job is dropped with all its candidates when it comes to the head
+       of the buffer (slot).
+
+The model does not follow the RTL's write timing, so it cannot tell which of
+several writes close together carries the flip. Every parity test therefore
+arms the flip while its table is idle and then causes exactly one write of
+it, for example one insert, one push or one training, and checks that the
+design and the model both took the flip. Where the specification leaves a
+detail open, the model takes the choice named in the table above: the cycle
+in which an outcome acts, the slot of a push that meets a load, that the
+first job into an idle generation buffer also passes through a wait slot,
+and that a pinned failing way that leaves through a queue drop reports
+nothing. A failing tree met by a candidate that is a duplicate is not
+modelled, and no test reaches it. The model has no rule yet for the sample
+counts, the demand and dead counters, the counts waiting for evaluation, the
+spatial and stream training words, the pattern history rows, the five
+temporal tables and the queue release locations, and no test injects into
+them. The specification gives no outcome for the queue release locations.
 
 Top-level tests
 ---------------
@@ -1210,6 +1339,69 @@ follows the ports cycle by cycle (``RECORD``, ``DEMAND``, ``SUPPRESSED``,
      - The mixed trace set, prefetch accuracy and coverage. See the
        measurements below.
 
+The parity tests run with the parity checks above. Only the event counters
+have parity on this tree, so the tests of the other tables fail at their
+first check, the take of the flip (see the known issues).
+
+.. list-table:: Parity tests (``dv/top/tests_parity.txt``)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it drives and checks
+   * - ``top_par_counters``
+     - A record in most cycles under the scoreboard. Up to 40 rounds each
+       arm the counter flip, wait for its take and read ten counters from a
+       rotating start. A read of the reported word between the take and the
+       restart must answer PSLVERR with zero data, and every other read its
+       count. A restarted counter must hold the events from within four
+       cycles of the take. The restart comes at most 65 cycles after the
+       take. Rounds clear the status or not, with the interrupt enabled or
+       not, and one round clears the counters between the take and the
+       restart, which must report nothing. The test needs four reads that
+       meet a failing word. Then the interrupt enable and W1C with and
+       without the byte strobe, a flip for table 25 that is never taken, and
+       32 counter reads without PSLVERR.
+   * - ``top_par_clean``
+     - Three passes of random traffic with backpressure and counter reads,
+       from the random register-file contents and then across two resets.
+       No report, no PSLVERR, the parity registers at zero and ``err_irq_o``
+       low throughout.
+   * - ``top_par_sandbox_ways`` (``+ENGINES=2``)
+     - Degree 1. Behind a closed port one insert takes the flip. A
+       candidate of the same line and one of another line of its set are
+       dropped as hits while the way is pinned, and a demand of the line
+       finds no confirmation. The line issues once. The next candidate of
+       the set after the issue reports the way (bank and set) and is
+       dropped, and two later lines of the set are taken and issued.
+   * - ``top_par_sandbox_tree`` (``+ENGINES=2``)
+     - Four lines of one set are issued, and with the port closed a fifth
+       line takes the tree's victim and writes the flipped tree. The sixth
+       line reads it, reports the set and takes the first unpinned way
+       (the model's tree choice differs). The first four lines are then
+       sent again, and the issue stream follows the model.
+   * - ``top_par_queue_payload`` (``+ENGINES=2``)
+     - A full queue behind a closed port. A push takes the flip and ages out
+       through 34 overflow drops unread and unreported, and its line is
+       taken and issued again. A second flipped push is read for issue: it
+       is dropped, counted and reported with its slot, and its line is taken
+       again.
+   * - ``top_par_alloc_state`` (``+ENGINES=2``)
+     - The epoch result that makes a PC IA takes the flip. The next demand
+       is routed as a miss allocation with UI states, the set is reported,
+       and the PC qualifies again.
+   * - ``top_par_stride_table`` (``+ENGINES=2``)
+     - A training write of a confident entry takes the flip. The next
+       demand gives no candidate and reports the entry, and candidates come
+       back as confidence builds. The candidates match the training replay.
+   * - ``top_par_stride_wait`` (``+ENGINES=2``)
+     - At degree 9, a job that waits behind a running one takes the flip and
+       is dropped at the head, with its slot reported. Later jobs generate
+       in full.
+
+Every test that injects also checks ``err_irq_o`` with the table's enable
+on and off, and W1C of its status bit with and without its byte strobe.
+
 Trace set and target measurements
 ---------------------------------
 
@@ -1752,6 +1944,16 @@ expected from random traffic and nothing counts it.
      - Flush while candidates are being generated.
      - ``stride_engine``
      - random
+   * - Stride engine
+     - A failing entry trained as a miss, and a failing waiting job dropped.
+     - ``stride_engine``
+     - counted
+   * - Stride engine
+     - A failing waiting job dropped in the cycle of a launch, and flipped
+       words read back through the write registers and the bypass register
+       without a check.
+     - ``stride_engine``
+     - directed
    * - Stream engine
      - Training on the third access of a region, with its first candidate
        in *n*\+3.
@@ -1778,6 +1980,15 @@ expected from random traffic and nothing counts it.
      - Engine clock stopped while the engine is idle.
      - ``stream_engine``
      - counted
+   * - Stream engine
+     - A failing tracker word allocated again in place.
+     - ``stream_engine``
+     - counted
+   * - Stream engine
+     - A flipped word read back through the write registers without a
+       check.
+     - ``stream_engine``
+     - directed
    * - Spatial engine
      - Pattern rows read right after reset, before any update, over random
        RAM contents.
@@ -1801,6 +2012,11 @@ expected from random traffic and nothing counts it.
        training cycles.
      - ``spatial_engine``
      - directed
+   * - Spatial engine
+     - A failing word on a hit and on a victim, a failing prediction read
+       and a failing update read of a pattern row.
+     - ``spatial_engine``
+     - counted
    * - Temporal engine
      - Training dropped, and a dirty metadata line written back.
      - ``temporal_engine``, ``top_tp_full``, ``top_tp_writeback``
@@ -2013,6 +2229,28 @@ expected from random traffic and nothing counts it.
    * - Top
      - Work on every port in the first cycle after reset.
      - ``top_first_cycle``
+     - directed
+   * - Event counters
+     - A counter read that meets its failing word between the flip and the
+       restart, four times.
+     - ``top_par_counters``
+     - counted
+   * - Event counters
+     - A counter clear between a flip and the restart of its word.
+     - ``top_par_counters``
+     - directed
+   * - Sandbox
+     - A failing pinned way under backpressure meets a candidate of its
+       line, of another line of its set, and a demand of its line.
+     - ``top_par_sandbox_ways``
+     - directed
+   * - Sandbox
+     - A failing tree in a full set with some ways pinned.
+     - ``top_par_sandbox_tree``
+     - directed
+   * - Prefetch queue
+     - A failing payload dropped by overflow, and one read for issue.
+     - ``top_par_queue_payload``
      - directed
    * - Top
      - Two engines qualifying in one epoch: temporal with stride, and stride

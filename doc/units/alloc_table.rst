@@ -79,6 +79,60 @@ rebuilds every allocation, epoch result and dead reset with its old and new
 states in the cycle whose edge applies it. ``evt_dead_reset_o`` marks a dead
 reset the table applies, and it drives the DEAD_RESET event.
 
+Parity
+~~~~~~
+
+Both state copies store even parity, one bit for each way's 20 bits of
+states, in the spare columns of their 32 x 46 macros. A way's word counts as
+held while the way is valid and its UI bit is clear, because only an epoch
+result writes a word. A flag of a way outside that state, or of a word taken
+from the forward register, is ignored. Every failing word is acted on in the
+cycle of its read, beside its use, so routing stays in *n*\+2.
+
+.. list-table:: Parity outcomes of the allocation states
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Read
+     - Outcome
+   * - Lookup copy, hit way
+     - The demand is taken as a miss of its own way. It routes as all UI
+       (``has_ia`` clear), the way is allocated again with its own tag and
+       its UI bit is set, and ``sample_alloc_o`` clears its sample entry in
+       *n*\+2. The demand counts as ALLOC_MISS. The ways the demand does not
+       hit are not used, so their flags are ignored.
+   * - Update copy, every way of the set
+     - Because the write puts the other three ways back as read, every
+       failing held way of the set is acted on. Its UI bit is set, its bit of
+       ``state_lost_o`` clears its sample entry in the same cycle, and an
+       epoch result for it is dropped.
+
+The error report (``par_error_o``, table 0) carries the set as its index. A
+cycle in which both copies fail on different sets reports the lookup copy's
+set only. An armed flip (``par_inject_i``) rides on the next epoch write and
+flips the parity of the result's own way in both copies, and
+``par_inject_taken_o`` marks that write.
+
+.. list-table:: Parity ports of ``yd_alloc_table``
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Use
+   * - ``state_lost_o[63:0]``
+     - out
+     - Entries whose states failed on the update read in this cycle
+   * - ``par_inject_i``
+     - in
+     - A flip of table 0 is armed
+   * - ``par_inject_taken_o``
+     - out
+     - The state write of this cycle carries the flip
+   * - ``par_error_o``
+     - out
+     - ``yd_par_error_t`` of table 0
+
 Clock gates
 ~~~~~~~~~~~
 
@@ -135,3 +189,9 @@ set's tags, valid bits, UI bits and ages are picked with a one-hot AND-OR
 rather than a multiplexer tree, which saved about 200 cells. The whole-word
 forward register and the victim way of each set, which the flop-driven gate
 enables need, cost 135 cells over the table with compare-driven enables.
+
+Parity took the table from 6,752 to 7,363 standard cells in a unit synthesis
+of this tree before and after the change, with no added macro. The worst
+register-to-register slack went from 2,144.3 ps to 1,946.1 ps, and the worst
+path overall, from ``demand_i`` to ``lookup_route_o``, from 210.7 ps to
+145.1 ps, both at the slow corner.

@@ -101,8 +101,9 @@ current job fields of the spatial engine, listed below.
        demand's
      - Read only by a training in *n*\+2, so reloaded in its *n*\+1
    * - ``alloc_index_q``, ``write_index_q``, ``write_word_q``,
-       ``retire_index_q``, ``retire_word_q``
-     - The selected tracker and the trained word in *n*\+2
+       ``write_error_q``, ``retire_index_q``, ``retire_word_q``
+     - The selected tracker, the trained word and its parity check in
+       *n*\+2
      - Read only behind ``alloc_valid_q``, ``write_valid_q`` or
        ``retire_valid_q``
    * - ``next_q``
@@ -123,8 +124,8 @@ current job fields of the spatial engine, listed below.
      - The PC hash of the record
      - Read only by the assertion ``train_after_read`` for a training in
        *n*\+2, so reloaded in its *n*\+1
-   * - ``write_index_q``, ``write_entry_q``
-     - The routed demand and the table entry in *n*\+2
+   * - ``write_index_q``, ``write_entry_q``, ``write_error_q``
+     - The routed demand, the table entry and its parity check in *n*\+2
      - Read only behind ``write_valid_q``
    * - ``retire_valid_q``, ``retire_index_q``, ``retire_entry_q``
      - The write register
@@ -164,6 +165,13 @@ current job fields of the spatial engine, listed below.
        (``u_pattern``)
      - The update at the head of the conflict buffer, or the arrival
      - Read only behind ``write_pending_q``
+
+The parity ports of the stride, stream and spatial engines add no term. A
+flip is taken only by a register file write, and a report comes only with a
+rewrite or with a waiting stride job that is dropped, all of which need the
+engine's gate open. A flip armed for a closed engine stays armed, and the
+new flops (``write_error_q`` of the stride and stream engines) are read only
+behind ``write_valid_q``.
 
 The temporal engine has no record term, so a record never opens its gate.
 The stream engine's unit testbench enables the engine only for a lookup train
@@ -302,7 +310,7 @@ its flops hold in a cycle that follows one with the gate enable low.
    * -
      - Progress of the job on the output
      - 1
-     - A candidate is on the output or a training arrives
+     - A candidate is on the output, a job waits, or a training arrives
    * -
      - Bypass register of the waiting jobs
      - 1

@@ -2,10 +2,11 @@ Event counters
 --------------
 
 The 32 event counters are 48 bits wide and live in one ``yd_ram_1r1w`` of
-64 x 64 (words 0 to 31, bits 47:0). Small pre-counters in flops take the
-events, and a sweep adds them into the register file. The register file is
-not reset, so a zero flag per counter stands in for its word until the sweep
-first writes it. The counter list and the read rules seen through APB are in
+64 x 48 with parity (words 0 to 31), whose parity bit sits in a spare column
+of its 64x64 macro. Small pre-counters in flops take the events, and a sweep
+adds them into the register file. The register file is not reset, so a zero
+flag per counter stands in for its word until the sweep first writes it.
+The parity flag of a word acts only while its zero flag is clear. The counter list and the read rules seen through APB are in
 the interface specification.
 
 The counters are the module ``yd_event_counters``, instanced as
@@ -39,6 +40,20 @@ data one cycle later.
      - out
      - Counter read data in the cycle after ``read_i``, which ``yd_regs``
        registers for PRDATA
+   * - ``read_error_o``
+     - out
+     - The word of that read fails its parity check, valid with
+       ``image_o``. ``yd_regs`` then answers with PSLVERR and zero data.
+   * - ``par_inject_i``
+     - in
+     - A flip of the counter table is armed (PARITY_INJECT)
+   * - ``par_inject_taken_o``
+     - out
+     - The sweep write of this cycle carries the flip
+   * - ``par_error_o``
+     - out
+     - Parity report (``yd_par_error_t``), table
+       ``YD_PAR_EVENT_COUNTERS``, index = counter
 
 Events
 ~~~~~~
@@ -193,6 +208,30 @@ through reset, therefore starts in the first cycle after reset, and a counter
 read started there returns zero, because every zero flag is set and every
 pre-counter is empty.
 
+Parity errors
+~~~~~~~~~~~~~
+
+The adder takes a word whose parity fails and whose zero flag is clear as
+zero, so the sum is the pre-counter alone. A sweep write of that sum
+restarts the counter and drops the lost count. The report leaves with that
+write (``par_error_o.valid`` with ``sweep_write``), so a word counts once
+however often it is read before the sweep reaches it. A held write that
+meets a counter read restarts the word from the read's sum, and reports in
+the same way.
+
+A counter read whose word fails sets ``read_error_o`` in *a*\+1, and the
+read answers with PSLVERR in *a*\+2, so its wait states are unchanged. A
+failing low read does not load the high latch and empties it. The read
+itself does not write the word, because the sweep's read of the next word
+in *a*\+1 could fall on the same address, so the word fails every read
+until the sweep's next write of it, at most 65 cycles later.
+
+``par_inject_i`` is high while PARITY_INJECT is armed for the counters. The
+next sweep write flips its parity bit through ``wr_inject_i`` and raises
+``par_inject_taken_o``, which clears the arm at the same edge. The sweep
+writes in nearly every cycle, so the flip lands on whichever word the sweep
+writes next.
+
 Register-file collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -264,7 +303,9 @@ through the address compare. The latch enable comes from the registered read
 and half flags, and reset is the output of the reset synchronizer. Every word
 is mapped and writable, so no error decode lies on the write enables.
 Assertions check that every group holds while its gate is closed and that one
-word at most is written in a cycle.
+word at most is written in a cycle. The parity registers (status, first error, count,
+interrupt enables and inject) are plain flops without a gate, because most
+of them change on reports from the units rather than on APB writes.
 
 Unit synthesis of ``yd_regs`` with its counters (``YD_TOP=yd_regs`` with
 ``syn/run_synth.sh``) gives 3,281 standard cells, 540 flops and 8 clock
@@ -272,3 +313,5 @@ gates, with a worst register to register slack of 2,157 ps at 320 MHz at
 the slow corner. OpenSTA finds no path from any input port of the unit to
 any of its output ports. Most of the cells are the 32 pre-counters with their
 registered steps, which change in every cycle and gain nothing from a gate.
+These figures were taken before the parity registers and the counter parity
+were added and have not been measured again.

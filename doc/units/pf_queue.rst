@@ -8,11 +8,13 @@ always run from 0 upwards, and a slot mask marks the slots in use. An entry
 that leaves closes the gap by shifting the younger positions down by one, and
 a push is appended after the youngest.
 
-The payload of a slot (line, PC hash, engine and sandbox location, 70 bits)
-is held in two ``yd_ram_1r1w`` of 32 x 46, with the unused upper bits of the
-second written as zero. A third register file of 32 x 46 holds another copy of
-the engine and sandbox location, because a drop must report the oldest entry
-in the cycle of the push while the other two are busy reading the next pick.
+The line and PC hash of a slot (60 bits) are held in two ``yd_ram_1r1w`` of
+32 x 45 and 32 x 15 with parity, each in one 32x46 macro with its parity bit
+in a spare column. The engine and sandbox location of each slot (10 bits) are
+held in flops. A drop must report the oldest entry in the cycle of the push
+while the two files are busy reading the next pick, and every entry that
+leaves must release its sandbox way even when its payload word fails, so
+these fields never go through a register file.
 
 .. list-table:: Queue state
    :header-rows: 1
@@ -29,13 +31,16 @@ in the cycle of the push while the other two are busy reading the next pick.
      - Positions and slots that hold an entry, cleared at reset
    * - Payload
      - Two register files
-     - Line, PC hash, engine and sandbox location of each slot
+     - Line and PC hash of each slot
    * - Release copy
-     - One register file
-     - Engine and sandbox location of each slot
+     - 32 x 10 flops
+     - Engine and sandbox location of each slot, written by the push
    * - Staging register
-     - 70 flops
-     - Payload of the cycle's push
+     - 60 flops
+     - Line and PC hash of the cycle's push
+   * - Failed release
+     - 1 flop, cleared at reset
+     - A pick whose payload failed left in the last cycle
    * - Output register
      - 71 flops
      - Payload and fill level of the request on the issue port
@@ -54,8 +59,9 @@ The push of the cycle becomes the next pick when the queue holds no entry that
 stays, or when the push has a higher level than the next pick found above. Its
 payload is then taken straight into the staging register. In every other case
 the next pick's word is read from the payload register files. In the following
-cycle the output register loads from the staging register or from the read
-data, whichever the previous cycle chose.
+cycle the output register loads the line and PC hash from the staging
+register or from the read data, whichever the previous cycle chose, and the
+engine and location from the release flops of the pick's slot.
 
 .. list-table:: Survivor that outranks every waiting entry, record in cycle *n*
    :header-rows: 1
@@ -85,9 +91,8 @@ A push takes the lowest free slot. When the queue is full, it takes the slot
 that leaves in the same cycle, either the slot of the pick that moves to the
 output register or the slot of the oldest entry that is dropped. The read of
 the next pick always names an entry that stays, so a slot is never read and
-written in one cycle. The release copy is read a cycle ahead for the entry
-that will be the oldest, and the staging register stands in for it when that
-entry is the push of the previous cycle.
+written in one cycle. The drop report takes the oldest entry's engine and
+location straight from the release flops of its slot.
 
 Drop report
 ~~~~~~~~~~~
@@ -110,13 +115,60 @@ Register-file collisions
 The queue avoids every read collision instead of forwarding. The pick read
 names an entry that stays, and the push takes a free slot or the slot that
 leaves in its cycle, so the two payload files are never read and written at
-one slot in one cycle. The release copy is read for the entry that will be
-the oldest, which is never the slot of the push. Assertions
-(``read_write_same_slot``, ``oldest_read_write_same_slot``) check both outside
-reset. In the top-level tests ``+ram_collisions`` reports one collision of
-``u_release`` at the first clock edge, while the reset is asserted and the
-flops still hold their random start values. That word is never used, because
-the release copy is read again for every entry that becomes the oldest.
+one slot in one cycle. An assertion (``read_write_same_slot``) checks this
+outside reset.
+
+Parity
+~~~~~~
+
+Both payload files store even parity. The check runs on the read word at the
+start of the pick's cycle, beside the load of the output register, so the
+pick, the load and the issue cycles do not move. A pick taken from the
+staging register has no error, because it is forwarded from the write port.
+
+.. list-table:: Parity ports of ``yd_pf_queue``
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``par_inject_i[1:0]``
+     - in
+     - Flip armed for the payload (bit 0) or the release copy (bit 1).
+   * - ``par_inject_taken_o[1:0]``
+     - out
+     - Bit 0 is high with the push that carries the payload flip, into both
+       files. Bit 1 is never high, because the release copy is held in
+       flops, so a flip armed for it stays armed until it is cancelled.
+   * - ``par_error_o[1:0]``
+     - out
+     - Reports of ``YD_PAR_QUEUE_PAYLOAD`` (entry 0), with the slot as the
+       index, and of ``YD_PAR_QUEUE_RELEASE`` (entry 1), which is never
+       valid.
+
+A pick whose word fails in either file leaves the queue as a take does and
+frees its slot, but the output register stays empty, so ``pf_valid_o`` is low
+in the next cycle and the entry is never issued. The failure is reported in
+the cycle of that take, which happens only once per entry. A pick that fails
+while the output register waits on a stalled port stays the pick until the
+register empties. The output register loads only the engine and location of
+a failed pick and keeps its line and PC hash, so the failing word never
+reaches ``pf_o``.
+
+In the next cycle the queue invalidates the failed entry's sandbox way
+(``invalidate_valid_o`` with ``invalidate_loc_o`` from the output register)
+and counts it in ``evt_queue_drop_o`` for its engine. The output register is
+empty in that cycle, so the take of that cycle leaves the queue short of
+full and no drop or handshake can meet the release. ``drop_armed_o`` is low
+in that cycle for the same reason. A failing pick costs one cycle of the
+issue port.
+
+Assertions check that a failed pick is not on the port in the next cycle
+(``failed_word_not_issued``), that an invalidate has a drop or a failed
+release as its cause and that the release meets neither a drop nor a
+handshake (``invalidate_has_cause``, ``failed_release_meets_drop``), and
+that a report comes only with a take of a word read from the files.
 
 Clock gates
 ~~~~~~~~~~~
@@ -161,5 +213,8 @@ Unit synthesis of ``yd_pf_queue`` (``YD_TOP=yd_pf_queue make synth``) gave
 x 46, against a share of 5,000 cells, with a worst register to register slack
 of 1,720 ps at 320 MHz at the slow corner. With ``take`` as the gate enable
 and no hold multiplexer the unit gave 4,483 cells, and with a hold multiplexer
-and no gate 4,820 cells. These runs predate the drop report, which has not
-been synthesized.
+and no gate 4,820 cells. These runs predate the drop report and the release
+flops, which have not been synthesized. The release flops replace a 32 x 46
+macro with 320 flops, their write enables and two 10-bit multiplexers over
+the 32 slots, an estimate of roughly 1,300 cells that no synthesis has
+checked.

@@ -78,6 +78,19 @@ holds the evaluation queue.
      - out
      - 1, 1, 1
      - Event strobes (a close pulses with each pushed snapshot)
+   * - ``state_lost_i``
+     - in
+     - [64]
+     - Entries whose allocation states failed parity, each cleared as by an
+       allocation in that cycle
+   * - ``par_inject_i``, ``par_inject_taken_o``
+     - in, out
+     - [3], [3]
+     - Parity flips of tables 1 to 3, bit 0 for table 1
+   * - ``par_error_o``
+     - out
+     - [3] x ``yd_par_error_t``
+     - Parity reports of tables 1 to 3
 
 An entry holds, per engine, an 8-bit issued and an 8-bit confirmed count, and
 for the PC an 8-bit demand counter, an 8-bit dead counter and a filter flag.
@@ -158,10 +171,12 @@ Storage
 ~~~~~~~
 
 The counts, the demand and dead counters and the counts of queued snapshots
-are held in eight ``yd_ram_1r1w`` register files of 64 words by 64 bits. None
-of them is reset. The timing at the ports is the same as with flops, so the
-rules above describe the unit completely, and you need the organisation below
-only to read the RTL or its assertions.
+are held in eight ``yd_ram_1r1w`` register files of 64 words, 16 bits wide for
+the demand and dead counters and 64 bits for the others. None of them is
+reset. The timing at the ports is the same as with flops, so the rules above
+describe the unit completely apart from parity, and you need the organisation
+below only to read the RTL or its assertions and to know when a flipped word
+is found (see Parity).
 
 .. list-table:: Register files
    :header-rows: 1
@@ -182,7 +197,7 @@ only to read the RTL or its assertions.
    * - ``u_demand_state`` (in ``u_epoch``)
      - every demand in *n*\+2
      - ``lookup_entry_i`` in *n*\+1
-     - Demand and dead counter in bits 15:0
+     - Demand and dead counter, 16 bits
    * - ``u_slot_counts`` (in ``u_queue``)
      - an epoch close, at the free slot
      - the slot that will be the head in the next cycle
@@ -277,6 +292,65 @@ forwards every one whose word it needs:
   the word.
 
 A read of an entry with a pending clear may also collide, and reads as zero.
+
+Parity
+~~~~~~
+
+Every register file of the unit stores even parity, one bit per word. The
+count copies and the queued counts fill their 64 columns, so each takes a
+second 64 x 64 macro for its parity bit. The demand and dead counters are
+stored 16 bits wide, and their parity fits the spare columns. A flag acts only
+on a word the unit holds and reads from its register file: a count word
+without a pending clear, read from its entry's latest bank and not taken from
+a forward register, a demand state word without its clear bit, and the row of
+a valid queue slot that is not supplied by the push register. A word that
+fails reads as zero and is never used.
+
+.. list-table:: Parity outcomes of the sample table
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Failing word
+     - Outcome
+   * - Count word read by a lane
+     - The lane writes the cycle's own increments, so the counts restart,
+       and the entry's epoch restarts: the next demand of the entry counts
+       from zero, including a demand in the cycle of the lane's write.
+   * - Count word read for the demand's snapshot
+     - The demand counts from zero, takes no close and postpones none, and
+       the entry's counts clear as at a close.
+   * - Demand and dead counters
+     - Both read as zero, the demand counts from there and takes no close,
+       and the entry's counts clear as at a close.
+   * - Queued counts at the head
+     - The head is not offered (``snap_valid_o`` low) and leaves the queue,
+       so no verdict is taken from it. If the entry still holds the
+       snapshot's PC, its counts clear and its epoch restarts after the
+       demand of that cycle. An allocation of the entry to another PC since
+       the push leaves the entry alone.
+
+An entry in ``state_lost_i`` clears its counts, its demand and dead counters
+and its filter flag at the end of the cycle, after the demand and the reports
+of that cycle, and its queued snapshots stay.
+
+Each table reports on its own entry of ``par_error_o``, in the cycle of the
+write that rewrites the word: the lane write, the pending clear of the
+snapshot's entry, the demand write, or the slot leaving. The index is the
+entry, or the slot for the queued counts. The two lanes and the snapshot can
+find three failing count words in one cycle, and the report then names the
+issue lane's entry, else the confirmation lane's, else the demand's. An armed
+flip rides on the next write of its table: a lane write (the issue lane's
+when both write, in the three copies of its bank), a demand write, or a push.
+
+A flipped word is found only when it is read from the register file. A count
+word written by the lanes in cycle *t* carries the reports of *t*\-1. A
+report of that entry in *t* or a demand's snapshot in *t*\+1 takes the word
+from the forward register, so a lane fails from a report in *t*\+1 on and a
+snapshot from a demand in *t*\+2 on, and every later write of the entry
+replaces the word. A demand state word written in *t* fails for a demand in
+*t*\+2 or later, and a demand in *t*\+1 takes it from the forward register
+and writes it again. A snapshot pushed into an emptied queue is offered first
+from the push register, and fails in the next cycle if it is still waiting.
 
 Assertions
 ~~~~~~~~~~
@@ -380,3 +454,12 @@ been repeated.
    * - ``yd_sample_lookup`` (each)
      - 662
      - 0
+
+Parity took ``yd_sample_table`` from 7,531 to 9,235 standard cells in a unit
+synthesis of this tree before and after the change, and added seven 64 x 64
+macros. The worst register-to-register slack went from 1,764.3 ps to
+1,519.2 ps and the worst path overall from 184.9 ps to 179.7 ps. The epoch
+restart selects between two compares of the demand counter instead of
+zeroing the adder's input, because the restart is known only after the
+snapshot's parity check, and through the adder it missed the port budget of
+the injection take by 53.4 ps.

@@ -72,8 +72,11 @@ each compare masks them in where its rule orders them first.
   one.
 
 The insert and the invalidate of a reused way meet in the update, where the
-insert wins. Assertions check that the queue invalidates exactly when a
-survivor meets an armed drop (``invalidate_follows_survivor``), that the
+insert wins. The queue also invalidates the way of an entry whose payload
+failed, one cycle after that entry left the queue, and such an invalidate
+never meets an armed drop. The filter compare of that cycle sees the way
+valid and pinned. Assertions check that, while a drop is armed, the queue
+invalidates exactly when a survivor arrives (``invalidate_follows_survivor``), that the
 armed location is pinned (``armed_names_pinned``), that a candidate of the
 dropped line passes and takes an invalid way (``reuse_passes``,
 ``reuse_takes_invalid_way``), that a hit on a way unpinned in the cycle
@@ -108,6 +111,65 @@ read normally. ``+ram_collisions`` can therefore report collisions of
 ``u_confirm_ram``, ``u_filter_ram`` and ``u_plru_ram``. Assertions
 (``filter_collision_forwarded``, ``confirm_collision_forwarded``,
 ``plru_collision_forwarded``) check that every collided word is replaced.
+
+Parity
+~~~~~~
+
+The eight way files and the tree file store even parity (``PARITY`` of
+``yd_ram_1r1w``), one bit per word in a spare column of each macro. The
+check runs on the read word beside the tag compare, so the compare cycles
+do not move. A word taken from the insert register in place of a collided
+read has no error.
+
+.. list-table:: Parity ports of ``yd_sandbox``
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``par_inject_i[1:0]``
+     - in
+     - Flip armed for the ways (bit 0) or the trees (bit 1).
+   * - ``par_inject_taken_o[1:0]``
+     - out
+     - High with the insert that carries the flip. A way flip goes into both
+       copies of the victim way, and a tree flip into the tree of the set.
+   * - ``par_error_o[1:0]``
+     - out
+     - Reports of ``YD_PAR_SANDBOX_WAYS`` (entry 0) and
+       ``YD_PAR_SANDBOX_PLRU`` (entry 1), with ``{bank, set}`` as the index.
+
+The filter compare acts on a failing word of a valid way. Such a way has no
+tag to compare, so it counts as a hit and the candidate is dropped as a
+duplicate (``evt_filter_dup_o``). This covers a line that still waits in the
+queue under a failing way, which would otherwise pass again and issue twice.
+An unpinned failing way is invalidated in that cycle and reported. A pinned
+one stays valid and unreported, and the first compare of its set after its
+queue entry leaves invalidates and reports it. The confirmation of that
+cycle sees a way invalidated by the filter as invalid, because the filter is
+ordered first.
+
+The confirmation compare acts on a failing word of a fresh way. The way is
+a miss, counts nothing and is marked used, which ends its confirmation
+life, and the failure is reported. In a cycle in which the filter also
+reports, the confirmation failure changes nothing and is left for the next
+read of that way, so that each report names one word. The filter and
+confirmation copies are separate words, so one way flip can give two
+reports, one from each port.
+
+A tree fails only where all four ways of its set are valid. A failing tree
+is read as all zero, which makes the victim the first unpinned way, and a
+set with every way pinned drops the candidate as before. The insert
+rewrites the whole tree and reports the failure. A failing tree whose
+candidate is dropped is not rewritten, and the next read of it acts again.
+
+Assertions check that a failing way never lets a candidate pass
+(``failing_way_passes``) or a demand confirm (``failing_word_confirms``),
+that an unpinned failing way is invalid in the next cycle and a pinned one
+stays valid (``failing_way_invalidated``, ``failing_pinned_way_kept``), that
+a failing tree gives the first unpinned way (``failing_tree_victim``), and
+that every report comes with its state change or insert.
 
 Clock gates
 ~~~~~~~~~~~

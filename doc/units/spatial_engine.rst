@@ -58,6 +58,17 @@ offset and pattern bank from that lookup.
    * - ``busy_o``
      - out
      - Work pending, which holds the engine enable high
+   * - ``par_inject_i[1:0]``
+     - in
+     - A parity flip of the region words [0] or the pattern rows [1] is
+       armed
+   * - ``par_inject_taken_o[1:0]``
+     - out
+     - A write of that table in this cycle carries the flip
+   * - ``par_error_o[1:0]``
+     - out
+     - Parity reports of the region words [0] and the pattern rows [1]
+       (see Parity)
 
 Structure
 ~~~~~~~~~
@@ -94,7 +105,7 @@ reads, and reports its drops, writes and pending work.
    * - ``predict_data_o``
      - out
      - Row read by the prediction of the last cycle's lookup, zero when
-       the row is invalid
+       the row is invalid or fails its parity check
    * - ``issue_on_hit_o``, ``issue_on_miss_o``
      - out
      - An update reads in the cycle if the lookup hits, and if it misses
@@ -107,6 +118,10 @@ reads, and reports its drops, writes and pending work.
    * - ``busy_o``
      - out
      - An update is in the buffer or has a write due
+   * - ``par_inject_i``, ``par_inject_taken_o``, ``par_error_o``
+     - in, out, out
+     - Parity flip and report of the pattern rows, passed through the
+       engine's ports [1]
 
 The two update read outputs let the engine choose its activity count last,
 after its tag compare, which keeps the compare off the activity path. The
@@ -117,7 +132,9 @@ Accumulation table
 
 Tags, valid bits and ages are held in flops, so a lookup compares all 32 tags
 in one cycle. The other fields of an entry are one 46-bit word of a
-``yd_ram_1r1w`` of 32 x 46, at the address of the entry. The ages are not
+``yd_ram_1r1w`` of 32 x 46 with parity, at the address of the entry. The
+word fills its macro, so the parity bit takes an added 32x46 macro. The ages
+are not
 stored per entry. The engine keeps a recency order instead, 32 positions of a
 5-bit entry index with the most recently used entry in position 0, and the age
 of an entry is its position.
@@ -213,8 +230,9 @@ Pattern history
 The pattern history has 512 rows of 32 two-bit counters, one counter per
 line of a region (counter *i* in row bits 2\ *i*\+1:2\ *i*). Row *P* is
 address *P*\[8:2] of bank *P*\[1:0], each bank one ``yd_ram_1r1w`` of 128 x
-64. A row is valid once an update has written it since reset or the last
-flush. An invalid row reads as all counters zero.
+64 with parity in an added 128x64 macro. A row is valid once an update has
+written it since reset or the last flush. An invalid row reads as all
+counters zero, and so does a valid row whose read fails its parity check.
 
 The register files are not reset, so validity is kept in 128 flops, one per
 row index *P*\[8:2], each shared by the four rows at that index. The flop is
@@ -293,8 +311,9 @@ a word that is used, and neither of them uses the undefined word.
      - Avoided. The bank's read is not made (``predict_forward``). The
        bank's read port then still holds the word that the update read of
        *P* returned in the cycle before, which is row *P* as it stood at the
-       end of that cycle. If that update read found the row index invalid,
-       the prediction reads the row as zero.
+       end of that cycle, with its parity flag. If that update read found
+       the row index invalid or the row failing, the prediction reads the
+       row as zero.
    * - Prediction read of a row at index *P*\[8:2] in another bank
      - Zero write of the first update of that index
      - Not used. The index was invalid at the start of the cycle, so the
@@ -310,6 +329,60 @@ activity like any other prediction read, although its bank is not enabled.
 With ``+ram_collisions`` the register file model prints every collision, so
 the word read collisions and the zero write collisions are still reported in
 simulation.
+
+Parity
+~~~~~~
+
+Both tables of the engine store even parity, and each check acts in the
+stage that uses its word.
+
+A region word is checked in *n*\+2 when the training uses it, that is on a
+hit and on the allocation of a valid victim, unless it is forwarded from
+``word_q``. A hit whose word fails is allocated again in place. The entry
+keeps its tag and valid bit, becomes the most recently used, and gets a
+fresh word with the demand's PC hash, its line as trigger and an empty
+footprint. A hit reads no prediction, so no candidate comes from it. A
+victim whose word fails is overwritten by its allocation as usual but sends
+no pattern update, so its row keeps its counters. A dropped training uses no
+word and is not checked.
+
+A pattern row is checked on the prediction read and on the update read of a
+valid row index. A failing prediction reads as zero and makes no job. A
+failing update read is taken as zero, so the update writes the row from
+zero counters, as a row that was not valid, and only its own bank is
+written.
+
+.. list-table:: Spatial parity reports
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Table
+     - Report on ``par_error_o``
+     - Flip on ``par_inject_i``
+   * - Region words, entry 0 (``YD_PAR_SPATIAL_WORDS``)
+     - In *n*\+2 with the word write of the failing entry, index = entry
+     - The next word write
+   * - Pattern rows, entry 1 (``YD_PAR_SPATIAL_PATTERN``)
+     - In the cycle of the update write of the failing row, index =
+       *P*\[8:2]. A failure seen only by prediction reads is not reported.
+     - The next update write, in every bank it writes (four on the first
+       write of an index)
+
+Both reports are formed in the cycle of the write, from the register file
+flag, and go to ``yd_regs`` without a register. Assertions check that a
+failing word is rewritten fresh, sends no update and makes no job, that a
+failing prediction reads zero, and that a failing update starts from zero
+and is not a filling write.
+
+The unit testbench keeps its own record of the words and rows that hold a
+flip, from the write that took it, including the three rows that a filling
+write zeroes. Its model takes a word written in the cycle before from
+``word_q`` and every other word and row from the macro. Directed cases flip
+an allocated word that a hit then reads, the word of a victim whose update
+would have lowered its row, and a row update whose prediction and next
+update then fail. A patterned random run of 30,000 cycles arms a flip of
+either table at random. Every candidate, drop, activity count, report and
+take is checked against the model.
 
 Generation
 ~~~~~~~~~~
@@ -492,4 +565,7 @@ Cost
 Unit synthesis of ``yd_spatial_engine``
 (``YD_TOP=yd_spatial_engine make synth``) gave 7,519 standard cells with 1,305
 flops and 70 clock gates, and 5 register file macros, with a worst register to
-register slack of 1,729 ps at 320 MHz at the slow corner.
+register slack of 1,729 ps at 320 MHz at the slow corner. With parity on the
+region words and the pattern rows it gave 8,139 standard cells and 10
+macros, the five added ones holding the parity columns, with a worst register
+to register slack of 1,599 ps.

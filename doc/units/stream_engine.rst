@@ -5,7 +5,8 @@ The stream engine follows sequential streams in up to 32 regions at once. A
 region is the 4 KB page of the demand (64 lines), or its 2 MB page (32,768
 lines) when ``huge`` is set. Each tracker holds one region. Its tag, page size
 and valid bit are flops, so that all 32 tags are compared in one cycle, and
-its training fields are one word of a ``yd_ram_1r1w`` of 32 x 46. Each
+its training fields are one word of a ``yd_ram_1r1w`` of 32 x 22 with
+parity. Each
 tracker's tag and page size sit behind their own clock gate (see Clock gates).
 A tracker learns a direction from three accesses that move the same way. Once
 trained, it keeps a prefetch frontier ``degree`` lines ahead of the latest
@@ -56,8 +57,8 @@ first.
      - Lines already generated beyond ``last`` in the trained direction, 0 to
        9
 
-Word bits 45:22 are written as zero. The word of tracker *i* is at address
-*i*.
+The word of tracker *i* is at address *i*. Its parity bit sits in a spare
+column of the 32x46 macro.
 
 Region and tag
 ~~~~~~~~~~~~~~
@@ -271,7 +272,7 @@ for scan. The port has no default value, so a testbench must drive it.
      - Enable
    * - Valid bits, order, next victim, lookup, write and forwarding
        registers, page cut, job distance, buffer pointers
-     - 357
+     - 310
      - ``clk_en_i``
    * - Tag and page size of tracker *i*, one gate each
      - 32 x 17
@@ -297,6 +298,50 @@ are counted in ``activity_o``, so ``yd_pf`` checks them against
 ``clk_en_i``. The engine also asserts that a read, a write, a training and a
 flush come only with ``clk_en_i`` high. ``busy_o`` is an OR of five flops.
 
+Parity
+~~~~~~
+
+The parity check of a word arrives with the word in *n*\+2 and acts in the
+same stage. A hit whose word comes from the macro and fails is taken as an
+allocation of the same tracker. Its tag and page size stay, so no other
+tracker can match the region, and the word is written in *n*\+3 with last =
+*p*, run 0, down 0 and ahead 0, as for any allocation. The tracker becomes
+the most recently used, and it generates no candidate and no page cut. A
+word taken from the write or retire register is not checked, because it did
+not come from the macro. A miss uses no field of the word, so its check is
+ignored.
+
+.. list-table:: Stream parity ports
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Use
+   * - ``par_inject_i``
+     - in
+     - A flip of the tracker words (``YD_PAR_STREAM_WORDS``) is armed
+   * - ``par_inject_taken_o``
+     - out
+     - The word write of this cycle carries the flip
+   * - ``par_error_o``
+     - out
+     - Report in *n*\+3 with the rewrite of the failing word, index =
+       tracker
+
+The flag of the training is registered with the write as ``write_error_q``,
+so the report leaves from flops. Assertions check that a failing word
+generates nothing and is rewritten with run 0 in the next cycle, and that a
+report comes only with a write.
+
+The unit testbench keeps its own record of which trackers hold a flip, from
+the write that took it, and reads a tracker trained in one of the two cycles
+before from the write registers in its model. A directed case flips a
+trained tracker, a tracker read back through the write registers and a
+tracker cleared by a flush, and a random run of 20,000 cycles over 8 streams
+arms a flip at random. Every candidate, write, report and take is checked
+against the model.
+
 Register-file collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -321,4 +366,6 @@ The next victim register accounts for 124 of these cells, because the same
 unit with the victim decoded from the valid bits and the order in the cycle
 of the allocation gave 4,476. The unit gave 4,344 cells with the group gates
 under an engine gate in ``yd_pf``, and 6,144 cells in the hierarchical run
-of ``make synth`` before the group gates.
+of ``make synth`` before the group gates. With parity on the tracker words
+the unit gave 4,677 standard cells, one macro and 1,137 flops, with a worst
+register-to-register slack of 1,717 ps.

@@ -52,7 +52,8 @@ Training table
 ~~~~~~~~~~~~~~
 
 The training table has 64 entries at index ``pc_hash``\[5:0], in two
-``yd_ram_1r1w`` of 64 x 64 read together in *n*\+2. The valid bit of each
+``yd_ram_1r1w`` read together in *n*\+2: the prev words in one of 64 x 64 and
+the walk words in one of 64 x 61, which leaves out the zero field. The valid bit of each
 entry is a flop, cleared at reset and by ``flush_i``.
 
 .. list-table:: Training entry
@@ -70,7 +71,7 @@ entry is a flop, cleared at reset and by ``flush_i``.
      - Key of the PC's previous trigger
    * - (zero)
      - walk word 63:61
-     - Written as zero
+     - Not stored, read as zero
    * - pred valid
      - walk word 60
      - A predicted successor is held
@@ -186,7 +187,9 @@ that applies:
 #. a fill (see Tracker and requests), which makes the line valid;
 #. a recorded pair into a valid clean line, which makes it dirty;
 #. an allocation;
-#. a cancelled read (see Tracker and requests).
+#. a cancelled read (see Tracker and requests);
+#. the drop of a line whose state or pair failed its parity check (see
+   Parity).
 
 A pair recorded into a dirty or a pending line changes no state, because the
 fill of a pending line takes its dirty bit from the slot's mask.
@@ -200,7 +203,8 @@ Written-line map
 One ``yd_ram_1r1w`` of 64 x 64 holds a bit per metadata index (row
 *i*\[11:6], bit *i*\[5:0]). The sweep after reset writes every row as zeros.
 A bit is set when index *i* is allocated without a read (see Allocation), and
-never cleared. A map read in a cycle returns every earlier map write. Only the
+never cleared, except that a row failing its parity check is rewritten as
+zeros (see Parity). A map read in a cycle returns every earlier map write. Only the
 record stage sets map bits, in state MAP, and no map read is made in that
 cycle. The miss unit reads one row a cycle, and the record stage has it
 before the walk.
@@ -468,8 +472,9 @@ cycle after it. Each of these counts one:
   word of an entry taken over;
 * a line-state read and a line-state write, except the writes of the clear
   after reset;
-* a map read, including those of the walk's probes, and a map write, except
-  the writes of the clear after reset;
+* a map read, including those of the walk's probes, and a map write,
+  including the rewrite of a failing row, except the writes of the clear
+  after reset;
 * a pair read of a probe or a lookup, and the eight reads of a WB_READ start;
 * a pair written by the record stage, and each slot written by a read
   response or an empty fill.
@@ -492,8 +497,9 @@ the end of its cycle.
 
 ``busy_o`` is high while the sweep runs, the record stage holds a trigger, a
 walk runs, a candidate is on ``cand_valid_o``, a tracker slot is in use, the
-request register holds a request, the response register holds a response or
-``activity_o`` is not zero. It is formed from flops with a few gates. With
+request register holds a request, the response register holds a response,
+a failing line or map row waits for its rewrite or ``activity_o`` is not
+zero. It is formed from flops with a few gates. With
 ``busy_o`` low and ``clk_en_i`` low, nothing in the engine changes. An
 assertion checks that, with ``busy_o`` low and no trigger taken in the cycle
 or the one before, the engine shows no candidate, enables no macro and has no
@@ -575,8 +581,109 @@ keep hold multiplexers for a dropped demand. The request payload (tag,
 write, index) keeps hold multiplexers as well, because it loads in the cycle
 in which ``md_req_ready_i`` transfers the request before it.
 
+Parity
+~~~~~~
+
+The five register-file tables of the engine store even parity, and each is
+one table of ``yd_par_table_e`` (11 to 15). The engine checks a word beside
+its first use and cancels that use in the same cycle, so the routing in
+*n*\+2, the first candidate in *n*\+4 and the training rate do not change.
+A flag acts only on a word that its table holds as written, so nothing is
+reported after reset until a flip or an upset is read.
+
+.. list-table:: Parity ports
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``par_inject_i``
+     - in
+     - ``yd_tp_par_inject_t``, bit 0 for table 11 (prev words) up to bit 4
+       for table 15 (map). A set bit flips the parity of the table's next
+       write.
+   * - ``par_inject_taken_o``
+     - out
+     - High in the cycle of the write that carries the flip.
+   * - ``par_error_o``
+     - out
+     - ``yd_tp_par_errors_t``, one report per table in the same order, with
+       the entry, line or row in ``index``.
+
+The write that takes a flip is the prev-word write, the walk-word write
+(the zero word of an entry taken over included), the line-state write (the
+sweep's included), the pair write (every slot file written in the cycle) and
+the map write (the sweep's clear included).
+
+.. list-table:: Checks, outcomes and reports
+   :header-rows: 1
+   :widths: 18 28 30 24
+
+   * - Table
+     - Checked
+     - Outcome
+     - Reported
+   * - Prev words, walk words
+     - In *n*\+3 for a valid entry, unless the word was forwarded from its
+       writer
+     - The entry counts as a miss. It records no pair, its walk starts
+       fresh, and its prev word and walk word are rewritten in *n*\+3.
+     - In *n*\+3, with the entry
+   * - Line states
+     - In the cycle after the read, for a line the sweep has written and
+       that the read cycle did not write
+     - The reader gets the rebuilt state, and the line is dropped.
+     - When the line's state is rewritten, with the line
+   * - Pairs, walk read
+     - In the cycle the walk uses the pair
+     - The pair does not match, so no candidate and no pred come from it,
+       and the line is dropped.
+     - When the line's state is rewritten, with the line
+   * - Pairs, write-back read
+     - In the capture cycle, all eight words of the victim
+     - The victim is sent as an empty line.
+     - In the capture cycle, with the line
+   * - Map rows
+     - In the cycle after the read
+     - The row reads as zero while it is held, and is rewritten.
+     - When the row is rewritten, with the row
+
+The rebuilt state of a line comes from the tracker. A line is pending
+exactly while a busy slot holds its index, so the rebuilt state is pending
+for that slot's index, or else not valid and not pending. A pending line
+therefore keeps its reservation, and any other line loses its pairs.
+
+From the cycle after a failure the dropped line counts as not valid for
+both readers, and an allocation of the line makes no write-back. Its state
+is rewritten with the rebuilt state in the first cycle with no other
+line-state write, no WB_READ start and no write-back capture. A fill, an
+allocation or a cancellation of the line that comes first rewrites it
+instead, and the report moves to that write. A recorded pair's write does
+not count. One line waits at a time. A second failing line found meanwhile
+is handed to its reader as rebuilt and waits until it is read again (see
+the known issues).
+
+A failing map row is rewritten by the record stage's set of a bit in it,
+which then writes the bit into a zero row, or else as zeros in the first
+cycle with no map read, set or clear. A record stage that waits in state MAP
+on a failing row keeps reading it as zero and reports it once.
+
+A victim whose write-back read fails is written as an empty line rather
+than left out. Its index may have its map bit set with no earlier write to
+the L2 (a line filled empty), and the engine must write an index before it
+reads it (see Metadata format). The empty line carries none of the
+victim's pairs, and the failing words are rewritten by the line's next fill.
+
 Cost
 ~~~~
+
+Parity adds ten 64 x 64 macros: one for the prev words, one for the map
+and one for each of the eight pair slots. The walk words and the line
+states keep their parity in spare columns. The engine was not synthesized
+with parity. From the wrapper figures the generation and check trees of the
+713 stored data bits come to about 1,400 cells, and the line rebuild, the
+drop register and the map rewrite add an estimated few hundred.
 
 The figures below were taken before the response register, the write data
 register and the flat gates were added, which add 1,062 flops, and before the

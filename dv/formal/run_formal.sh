@@ -11,7 +11,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${FORMAL_BUILD:-$root/build/formal}
 jobs=${FORMAL_JOBS:-${JOBS:-2}}
 
-# The seven proofs and the covers that show each trigger can be reached, the
+# The eight proofs and the covers that show each trigger can be reached, the
 # longest first by their last times, so that the short ones fill the other jobs
 runs=(
   ib_release:cover
@@ -27,6 +27,8 @@ runs=(
   eval_verdict:ready
   eval_verdict:cover
   queue_token:cover
+  queue_parity:prove
+  queue_parity:cover
 )
 if [ $# -gt 0 ]; then
   runs=("$@")

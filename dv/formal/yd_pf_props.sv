@@ -40,7 +40,14 @@ module yd_pf_props
     input yd_sb_loc_t invalidate_loc_i,
     input logic [YD_NUM_ENGINES-1:0] evt_queue_drop_i,
     input logic [YD_QUEUE_DEPTH-1:0] queue_occupied_i,
-    input yd_engine_e queue_head_engine_i
+    input yd_engine_e queue_head_engine_i,
+    // Entry whose payload failed, waiting one cycle for its release
+    input logic queue_failed_i,
+    input yd_engine_e queue_failed_engine_i,
+    // Ways of the filter's set that the sandbox invalidates for parity
+    input logic [YD_SB_WAYS-1:0] sandbox_scrub_i,
+    input logic sandbox_scrub_bank_i,
+    input logic [YD_SB_SET_W-1:0] sandbox_scrub_set_i
 );
 
   localparam int unsigned Entries = YD_ALLOC_ENTRIES;
@@ -410,7 +417,8 @@ module yd_pf_props
   `YD_ASSERT_NEVER(blocked_after_nine, ib_overdue)
 
   // Check that no line issues twice while its sandbox entry lives. A queue
-  // drop ends an entry ahead of the insert of its cycle.
+  // drop ends an entry ahead of the insert of its cycle, and a parity
+  // invalidate of the sandbox ends it as well.
 
   logic [Locs-1:0] entry_live_q;
   logic [Locs-1:0] entry_issued_q;
@@ -459,6 +467,11 @@ module yd_pf_props
       if (invalidate_valid_i) begin
         entry_live_q[loc_index(invalidate_loc_i)] <= 1'b0;
       end
+      for (int w = 0; w < YD_SB_WAYS; w++) begin
+        if (sandbox_scrub_i[w]) begin
+          entry_live_q[{sandbox_scrub_bank_i, sandbox_scrub_set_i, YD_SB_WAY_W'(w)}] <= 1'b0;
+        end
+      end
       if (survivor_valid_i) begin
         entry_live_q[loc_index(survivor_i.loc)] <= 1'b1;
         entry_issued_q[loc_index(survivor_i.loc)] <= 1'b0;
@@ -480,7 +493,7 @@ module yd_pf_props
   logic drop_known;
 
   always_comb begin
-    held = HeldW'(pf_valid_i);
+    held = HeldW'(pf_valid_i) + HeldW'(queue_failed_i);
     for (int slot = 0; slot < YD_QUEUE_DEPTH; slot++) begin
       held = held + HeldW'(queue_occupied_i[slot]);
     end
@@ -517,7 +530,8 @@ module yd_pf_props
   `YD_ASSERT(queue_drop_queued, drop_known)
   `YD_ASSERT(
       queue_drop_counted,
-      invalidate_valid_i ? (evt_queue_drop_i == (Engines'(1) << queue_head_engine_i)) : (evt_queue_drop_i == '0))
+      invalidate_valid_i ? (evt_queue_drop_i == (Engines'(1) << (queue_failed_i ?
+          queue_failed_engine_i : queue_head_engine_i))) : (evt_queue_drop_i == '0))
 
 endmodule
 
@@ -550,5 +564,10 @@ bind yd_pf yd_pf_props u_props (
     .invalidate_loc_i   (invalidate_loc),
     .evt_queue_drop_i   (evt_queue_drop),
     .queue_occupied_i   (u_pf_queue.occupied_q),
-    .queue_head_engine_i(u_pf_queue.entry_q[0].engine)
+    .queue_head_engine_i(u_pf_queue.entry_q[0].engine),
+    .queue_failed_i       (u_pf_queue.failed_q),
+    .queue_failed_engine_i(u_pf_queue.out_q.engine),
+    .sandbox_scrub_i      (u_sandbox.filter_scrub),
+    .sandbox_scrub_bank_i (u_sandbox.filter_bank),
+    .sandbox_scrub_set_i  (u_sandbox.filter_set)
 );

@@ -56,6 +56,7 @@ module tb_gls;
   logic pready_o;
   logic [31:0] prdata_o;
   logic pslverr_o;
+  logic err_irq_o;
 
   yd_pf dut (
       .clk_i(clk),
@@ -83,7 +84,8 @@ module tb_gls;
       .pprot_i(pprot_i),
       .pready_o(pready_o),
       .prdata_o(prdata_o),
-      .pslverr_o(pslverr_o)
+      .pslverr_o(pslverr_o),
+      .err_irq_o(err_irq_o)
   );
 
   // Clock and cycle count. Inputs are driven and outputs sampled at the falling
@@ -123,6 +125,7 @@ module tb_gls;
                        pf_valid_o, md_req_valid_o, md_rsp_ready_o, pready_o, pslverr_o));
       end
       if (md_req_valid_o) fail("metadata request with the temporal engine disabled");
+      if (err_irq_o !== 1'b0) fail($sformatf("err_irq_o %b without a parity injection", err_irq_o));
       if (pready_o && !(psel_i && penable_i)) fail("PREADY high outside an access phase");
       if (pslverr_o && !pready_o) fail("PSLVERR high outside a PREADY cycle");
       if (prdata_o !== 32'd0 && !(pready_o && !pwrite_i && !pslverr_o)) begin

@@ -55,6 +55,7 @@ module tb_top;
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
+  logic err_irq;
 
   // Merge the L2 model's bits into the record
   always_comb begin
@@ -89,7 +90,8 @@ module tb_top;
       .pprot_i       (pprot),
       .pready_o      (pready),
       .prdata_o      (prdata),
-      .pslverr_o     (pslverr)
+      .pslverr_o     (pslverr),
+      .err_irq_o     (err_irq)
   );
 
   yd_scoreboard u_scoreboard (
@@ -165,9 +167,12 @@ module tb_top;
   longint test_start_cycle;
   logic [YD_ASID_W-1:0] asid_now;
 
+  bit par_watch;
+
   initial begin
     test_start_cycle = 0;
     asid_now = 16'h0001;
+    par_watch = 1'b0;
   end
 
   // Every call site inlines this, so it stays short; port-rule violations print when seen
@@ -357,6 +362,7 @@ module tb_top;
                    pslverr
                    ));
       end
+      if (clock_started && err_irq !== 1'b0) port_error($sformatf("err_irq_o %b during reset", err_irq));
       congestion_seen[2'(cycle)] = '0;
       pf_waiting = 1'b0;
     end else begin
@@ -364,6 +370,14 @@ module tb_top;
 
       // Port rules that hold in every cycle outside reset
       if (md_rsp_ready !== 1'b1) port_error("md_rsp_ready_o low outside reset");
+
+      // Outside the parity tests nothing injects a parity error, and a word
+      // never written must not report one, so the interrupt and every status
+      // bit stay low. The parity tests check both against their own model.
+      if (!par_watch && (err_irq !== 1'b0 || u_dut.u_regs.status_q !== '0)) begin
+        port_error($sformatf("parity error without injection: err_irq_o %b, status %h", err_irq,
+                             u_dut.u_regs.status_q));
+      end
       if ($isunknown(md_req_valid)) port_error("md_req_valid_o unknown");
       if ($isunknown(pf_valid) || (pf_valid && $isunknown(pf))) port_error("issue port unknown");
       if (pslverr === 1'b1 && !(psel && penable))
@@ -861,6 +875,7 @@ module tb_top;
   `include "yd_tests_traces.sv"
   `include "yd_tests_apb.sv"
   `include "yd_tests_release.sv"
+  `include "yd_tests_parity.sv"
 
   // Read the plusargs, seed the generator and apply power-on reset; each test then runs in
   // its own process, which keeps the generated code of one test apart from the others

@@ -26,6 +26,7 @@
 module yd_scoreboard
   import yd_pkg::*;
   import yd_model_pkg::*;
+  import yd_reg_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni
@@ -548,6 +549,11 @@ module yd_scoreboard
       issued_alive.delete(sandbox_key(model.now.dropped.line));
       events["queue drop"]++;
     end
+    if (model.now.par_dropped_valid) begin
+      trace(model.now.par_dropped.pc_hash, $sformatf(
+            "queue parity drop line %h", model.now.par_dropped.line));
+      events["queue drop for a failing payload"]++;
+    end
     if (model.now.accepted) events["prefetch issued"]++;
   endfunction
 
@@ -797,10 +803,10 @@ module yd_scoreboard
 
     // Apply the design's dead reset and epoch result after the lookup
     if (updates[2].valid && model.alloc.holds(32'(updates[2].entry), updates[2].pc_hash)) begin
-      model.alloc.set_states(32'(updates[2].entry), all_ui());
+      model.alloc.write_states(32'(updates[2].entry), all_ui());
     end
     if (updates[1].valid && model.alloc.holds(32'(updates[1].entry), updates[1].pc_hash)) begin
-      model.alloc.set_states(32'(updates[1].entry), update_states(updates[1].new_state));
+      model.alloc.write_states(32'(updates[1].entry), update_states(updates[1].new_state));
     end
   endfunction
 
@@ -1301,6 +1307,7 @@ module yd_scoreboard
         caps_cycle(tb_top.u_dut.u_alloc_table.degree_cap_i);
         model.flush_active = tb_top.u_dut.u_intake.flush_active_i === 1'b1;
         lookup = model.lookup();
+        if (lookup.valid && model.alloc.par_miss) events["allocation entry failing its parity"]++;
         update_cycle(lookup, sample_out, updates);
         routed_cycle(tb_top.u_dut.u_alloc_table.routed_o,
                      tb_top.u_dut.u_stride_engine.train_drop_o);
@@ -1345,6 +1352,11 @@ module yd_scoreboard
         if (tb_top.u_apb.first_access() && tb_top.u_dut.pwrite_i) begin
           model.cfg = cfg_write(model.cfg, tb_top.u_dut.paddr_i, tb_top.u_dut.pwdata_i,
                                 tb_top.u_dut.pstrb_i);
+
+          // PARITY_INJECT arms or cancels a flip for the model's next write of the table
+          if ({tb_top.u_dut.paddr_i[11:2], 2'b00} == YD_REG_PARITY_INJECT && tb_top.u_dut.pstrb_i[3]) begin
+            model.parity.arm(32'(tb_top.u_dut.pwdata_i[4:0]), tb_top.u_dut.pwdata_i[31]);
+          end
         end
       end
     end

@@ -38,7 +38,16 @@ module yd_alloc_table
     output logic              [    YD_ALLOC_ENTRIES-1:0]                     tag_valid_o,
     output logic              [    YD_ALLOC_ENTRIES-1:0][YD_ALLOC_TAG_W-1:0] tag_o,
     output logic                                                             evt_alloc_miss_o,
-    output logic                                                             evt_dead_reset_o
+    output logic                                                             evt_dead_reset_o,
+
+    // Entries whose states failed parity on the update read. Each is reset to
+    // all UI here, and the sample table clears it as after an allocation.
+    output logic              [    YD_ALLOC_ENTRIES-1:0]                     state_lost_o,
+
+    // Parity of the state words
+    input  logic                                                             par_inject_i,
+    output logic                                                             par_inject_taken_o,
+    output yd_par_error_t                                                    par_error_o
 );
 
   localparam int unsigned AgeW = 2;
@@ -153,6 +162,7 @@ module yd_alloc_table
   logic              [YD_ALLOC_ENTRIES-1:0][YD_ALLOC_TAG_W-1:0] tag_q;
   set_ages_t         [   YD_ALLOC_SETS-1:0]                     age_q;
   logic              [YD_ALLOC_ENTRIES-1:0]                     ui_q;
+  logic              [YD_ALLOC_ENTRIES-1:0]                     ui_d;
 
   // State words and the forward of last cycle's write
   logic                                                         state_we;
@@ -160,6 +170,11 @@ module yd_alloc_table
   set_word_t                                                    state_wr_word;
   logic              [           WordW-1:0]                     lookup_rd_word;
   logic              [           WordW-1:0]                     update_rd_word;
+  logic              [   YD_ALLOC_WAYS-1:0]                     lookup_rd_error;
+  logic              [   YD_ALLOC_WAYS-1:0]                     update_rd_error;
+  logic              [   YD_ALLOC_WAYS-1:0]                     state_inject;
+  logic                                                         lookup_forwarded;
+  logic                                                         update_forwarded;
   set_word_t                                                    lookup_word;
   set_word_t                                                    update_word;
   logic                                                         fwd_valid_q;
@@ -210,6 +225,7 @@ module yd_alloc_table
   yd_alloc_idx_t                                                lookup_entry;
   engine_states_t                                               lookup_state;
   logic                                                         lookup_has_ia;
+  logic                                                         hit_lost;
   logic                                                         allocate;
 
   // Routing
@@ -224,6 +240,8 @@ module yd_alloc_table
   engine_states_t                                               eval_next;
   logic                                                         eval_match;
   logic                                                         dead_match;
+  logic              [   YD_ALLOC_WAYS-1:0]                     update_lost;
+  logic                                                         eval_lost;
   logic                                                         eval_apply;
   logic                                                         dead_apply;
 
@@ -240,42 +258,54 @@ module yd_alloc_table
   assign next_hash = pc_fold(next_pc_i);
   assign next_set  = next_hash[YD_ALLOC_SET_W-1:0];
 
-  // Read both state copies a cycle ahead of their use
+  // Read both state copies a cycle ahead of their use. Each way's states
+  // carry their own parity bit.
   yd_ram_1r1w #(
-      .DEPTH(YD_ALLOC_SETS),
-      .WIDTH(WordW)
+      .DEPTH      (YD_ALLOC_SETS),
+      .WIDTH      (WordW),
+      .PARITY     (1'b1),
+      .ENTRY_WIDTH(StatesW)
   ) u_state_lookup (
-      .clk_i    (clk_i),
-      .rd_en_i  (next_valid_i),
-      .rd_addr_i(next_set),
-      .rd_data_o(lookup_rd_word),
-      .wr_en_i  (state_we),
-      .wr_addr_i(state_wr_set),
-      .wr_data_i(state_wr_word)
+      .clk_i      (clk_i),
+      .rd_en_i    (next_valid_i),
+      .rd_addr_i  (next_set),
+      .rd_data_o  (lookup_rd_word),
+      .rd_error_o (lookup_rd_error),
+      .wr_en_i    (state_we),
+      .wr_addr_i  (state_wr_set),
+      .wr_data_i  (state_wr_word),
+      .wr_inject_i(state_inject)
   );
 
   yd_ram_1r1w #(
-      .DEPTH(YD_ALLOC_SETS),
-      .WIDTH(WordW)
+      .DEPTH      (YD_ALLOC_SETS),
+      .WIDTH      (WordW),
+      .PARITY     (1'b1),
+      .ENTRY_WIDTH(StatesW)
   ) u_state_update (
-      .clk_i    (clk_i),
-      .rd_en_i  (eval_next_valid_i),
-      .rd_addr_i(eval_next_entry_i[YD_ALLOC_IDX_W-1:YD_ALLOC_WAY_W]),
-      .rd_data_o(update_rd_word),
-      .wr_en_i  (state_we),
-      .wr_addr_i(state_wr_set),
-      .wr_data_i(state_wr_word)
+      .clk_i      (clk_i),
+      .rd_en_i    (eval_next_valid_i),
+      .rd_addr_i  (eval_next_entry_i[YD_ALLOC_IDX_W-1:YD_ALLOC_WAY_W]),
+      .rd_data_o  (update_rd_word),
+      .rd_error_o (update_rd_error),
+      .wr_en_i    (state_we),
+      .wr_addr_i  (state_wr_set),
+      .wr_data_i  (state_wr_word),
+      .wr_inject_i(state_inject)
   );
 
   // A read of the set written in the same cycle returns no defined word, so
   // the whole written word is forwarded from the write port instead
+  assign lookup_forwarded = fwd_valid_q && (fwd_set_q == lookup_set);
+  assign update_forwarded = fwd_valid_q && (fwd_set_q == eval_set);
+
   always_comb begin
     lookup_word = set_word_t'(lookup_rd_word);
-    if (fwd_valid_q && (fwd_set_q == lookup_set)) begin
+    if (lookup_forwarded) begin
       lookup_word = fwd_word_q;
     end
     update_word = set_word_t'(update_rd_word);
-    if (fwd_valid_q && (fwd_set_q == eval_set)) begin
+    if (update_forwarded) begin
       update_word = fwd_word_q;
     end
   end
@@ -351,7 +381,12 @@ module yd_alloc_table
     lookup_way = hit ? hit_way : victim_way;
   end
 
-  assign allocate = demand_i.valid && !hit;
+  // A hit whose states fail parity is taken as a miss of its own way: it
+  // routes as all UI and allocates the way again. The flag counts only for a
+  // way that holds a written word, and a forwarded word has none.
+  assign hit_lost = demand_i.valid && !lookup_forwarded
+      && |(way_hit & ~way_ui & lookup_rd_error);
+  assign allocate = demand_i.valid && (!hit || hit_lost);
 
   // Mark the way that an allocation installs
   always_comb begin
@@ -367,7 +402,7 @@ module yd_alloc_table
   always_comb begin
     lookup_state = '{default: YD_ST_UI};
     for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
-      if (way_hit[w]) begin
+      if (way_hit[w] && !hit_lost) begin
         lookup_state = way_state[w];
       end
     end
@@ -452,10 +487,38 @@ module yd_alloc_table
       && (dead_reset_i.entry[YD_ALLOC_IDX_W-1:YD_ALLOC_WAY_W]
           == dead_reset_i.pc_hash[YD_ALLOC_SET_W-1:0]);
 
+  // Check every way of the update read, because the write puts the other
+  // ways back as read. A failing way that holds a written word is reset to
+  // all UI, and a result for it is dropped.
+  always_comb begin
+    for (int w = 0; w < YD_ALLOC_WAYS; w++) begin
+      update_lost[w] = eval_result_i.valid && !update_forwarded && update_rd_error[w]
+          && valid_q[{eval_set, way_idx_t'(w)}] && !ui_q[{eval_set, way_idx_t'(w)}];
+    end
+  end
+
+  assign eval_lost = update_lost[eval_way];
+
+  always_comb begin
+    for (int i = 0; i < YD_ALLOC_ENTRIES; i++) begin
+      state_lost_o[i] = (eval_set == set_idx_t'(i / YD_ALLOC_WAYS))
+          && update_lost[i%YD_ALLOC_WAYS];
+    end
+  end
+
   // Allocation wins over both updates, and a dead reset over an evaluation
   assign dead_apply = dead_match && !(allocate && (lookup_entry == dead_reset_i.entry));
-  assign eval_apply = eval_match && !(allocate && (lookup_entry == eval_result_i.entry))
+  assign eval_apply = eval_match && !eval_lost && !(allocate && (lookup_entry == eval_result_i.entry))
       && !(dead_match && (dead_reset_i.entry == eval_result_i.entry));
+
+  // Report one failing word a cycle, the lookup copy's first. Both copies
+  // share the table number, and the index is the set.
+  always_comb begin
+    par_error_o = '0;
+    par_error_o.table_id = YD_PAR_ALLOC_STATE;
+    par_error_o.valid = hit_lost || (|update_lost);
+    par_error_o.index = YD_PAR_INDEX_W'(hit_lost ? lookup_set : eval_set);
+  end
 
   assign eval_next = next_states(eval_current, eval_result_i.verdict);
 
@@ -470,6 +533,14 @@ module yd_alloc_table
     state_wr_word = update_word;
     state_wr_word[eval_way] = eval_next;
   end
+
+  // Flip the parity of the changed way in both copies while a flip is armed
+  always_comb begin
+    state_inject = '0;
+    state_inject[eval_way] = par_inject_i && state_we;
+  end
+
+  assign par_inject_taken_o = par_inject_i && state_we;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -488,22 +559,27 @@ module yd_alloc_table
     end
   end
 
-  // An allocation or an applied dead reset makes its entry all UI, and an
-  // applied evaluation makes it read its word again. The two never meet on
-  // one entry.
+  // An allocation, an applied dead reset or a lost word makes its entry all
+  // UI, and an applied evaluation makes it read its word again. The two never
+  // meet on one entry.
+  always_comb begin
+    ui_d = ui_q | state_lost_o;
+    if (eval_apply) begin
+      ui_d[eval_result_i.entry] = 1'b0;
+    end
+    if (dead_apply) begin
+      ui_d[dead_reset_i.entry] = 1'b1;
+    end
+    if (allocate) begin
+      ui_d[lookup_entry] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ui_q <= '1;
     end else begin
-      if (eval_apply) begin
-        ui_q[eval_result_i.entry] <= 1'b0;
-      end
-      if (dead_apply) begin
-        ui_q[dead_reset_i.entry] <= 1'b1;
-      end
-      if (allocate) begin
-        ui_q[lookup_entry] <= 1'b1;
-      end
+      ui_q <= ui_d;
     end
   end
 
@@ -543,7 +619,9 @@ module yd_alloc_table
     end
   end
 
-  assign tag_load = (allocate && !flush_i) ? lookup_tag : way_tag[victim_way];
+  // A lost hit allocates its own way, which keeps its tag, so only a miss
+  // loads the demand's tag into the victim
+  assign tag_load = (demand_i.valid && !hit && !flush_i) ? lookup_tag : way_tag[victim_way];
 
   for (genvar s = 0; s < YD_ALLOC_SETS; s++) begin : g_set
     set_ages_t                ages_q;
@@ -760,7 +838,8 @@ module yd_alloc_table
   `YD_ASSERT(lru_permutation, &ages_permuted)
   `YD_ASSERT(states_are_legal, states_legal)
   `YD_ASSERT(state_copies_agree, copies_agree)
-  `YD_ASSERT(forward_matches_word, fwd_valid_q |-> u_state_lookup.mem_q[fwd_set_q] == fwd_word_q)
+  `YD_ASSERT(forward_matches_word,
+             fwd_valid_q |-> u_state_lookup.mem_q[fwd_set_q][WordW-1:0] == fwd_word_q)
   `YD_ASSERT_ONEHOT0(single_hit, way_hit)
   `YD_ASSERT(alloc_installs, allocate && !flush_i |=> tag_valid_o[$past(lookup_entry)] && (tag_o[$past
                              (lookup_entry)] == $past(lookup_tag)))
@@ -771,7 +850,7 @@ module yd_alloc_table
   // The gate enables come from the registered record, which must name the
   // demand's set, and they open every group that a demand or a result writes
   `YD_ASSERT(record_set_is_lookup_set, next_valid_q |-> next_set_q == lookup_set)
-  `YD_ASSERT(alloc_tag_gate_open, allocate && !flush_i |-> tag_en[lookup_entry])
+  `YD_ASSERT(alloc_tag_gate_open, allocate && !hit && !flush_i |-> tag_en[lookup_entry])
   `YD_ASSERT(alloc_valid_gate_open, allocate |-> valid_en[lookup_set])
   `YD_ASSERT(demand_age_gate_open, demand_i.valid |-> age_en[lookup_set])
   `YD_ASSERT(routed_gate_open, demand_i.valid |-> next_valid_q)
@@ -846,7 +925,51 @@ module yd_alloc_table
   `YD_ASSERT(sample_demand_known, sample_demand_o.valid |-> !$isunknown(sample_demand_o))
   `YD_ASSERT(sample_alloc_with_demand, sample_alloc_o |-> sample_demand_o.valid)
 
+  // Every way that holds a written word passes parity in both copies while
+  // no flip is injected and no stored bit is upset. The proofs, which tie
+  // the injection off, hold this as an invariant.
+  // Read by the formal wrappers only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [YD_ALLOC_ENTRIES-1:0] entry_parity_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int i = 0; i < YD_ALLOC_ENTRIES; i++) begin
+      logic [StatesW:0] lookup_entry_bits;
+      logic [StatesW:0] update_entry_bits;
+      lookup_entry_bits = {
+        u_state_lookup.mem_q[i/YD_ALLOC_WAYS][WordW+(i%YD_ALLOC_WAYS)],
+        u_state_lookup.mem_q[i/YD_ALLOC_WAYS][(i%YD_ALLOC_WAYS)*StatesW+:StatesW]
+      };
+      update_entry_bits = {
+        u_state_update.mem_q[i/YD_ALLOC_WAYS][WordW+(i%YD_ALLOC_WAYS)],
+        u_state_update.mem_q[i/YD_ALLOC_WAYS][(i%YD_ALLOC_WAYS)*StatesW+:StatesW]
+      };
+      entry_parity_ok[i] = !valid_q[i] || ui_q[i]
+          || (!(^lookup_entry_bits) && !(^update_entry_bits));
+    end
+  end
+
+  // Parity outcomes. A lost hit routes as all UI and allocates its own way,
+  // a lost update word resets its ways and drops their result, and no lost
+  // word is written back.
+  engine_states_t all_ui_states;
+  assign all_ui_states = '{default: YD_ST_UI};
+
+  `YD_ASSERT(lost_hit_allocates,
+             hit_lost |-> allocate && (lookup_way == hit_way) && (lookup_state == all_ui_states))
+  `YD_ASSERT(lost_result_dropped, eval_lost |-> !eval_apply && !state_we)
+  `YD_ASSERT(lost_entries_become_ui, |state_lost_o |=> (($past(state_lost_o) & ~ui_q) == '0))
+  `YD_ASSERT(lost_hit_becomes_ui, hit_lost |=> ui_q[$past(lookup_entry)])
+  `YD_ASSERT(report_with_loss, par_error_o.valid == (hit_lost || (|update_lost)))
+  `YD_ASSERT(report_names_table, par_error_o.table_id == YD_PAR_ALLOC_STATE)
+  `YD_ASSERT(taken_with_write, par_inject_taken_o |-> state_we && par_inject_i)
+  `YD_ASSERT_KNOWN(parity_known, {par_error_o.valid, par_inject_taken_o, state_lost_o})
+
   // Corner cases
+  `YD_COVER(cover_lookup_lost, hit_lost)
+  `YD_COVER(cover_result_lost, eval_lost)
+  `YD_COVER(cover_other_way_lost, |(update_lost & ~(YD_ALLOC_WAYS'(1) << eval_way)))
   `YD_COVER(cover_alloc_eval_same_entry,
             allocate && eval_match && (lookup_entry == eval_result_i.entry))
   `YD_COVER(cover_alloc_dead_same_entry,
@@ -855,7 +978,7 @@ module yd_alloc_table
             dead_match && eval_match && (dead_reset_i.entry == eval_result_i.entry))
   `YD_COVER(cover_hit_after_alloc, allocate ##1 demand_i.valid && hit && (lookup_entry == $past
                                    (lookup_entry)))
-  `YD_COVER(cover_evict_valid, allocate && (&way_valid))
+  `YD_COVER(cover_evict_valid, allocate && !hit && (&way_valid))
   `YD_COVER(cover_lookup_forwarded, demand_i.valid && fwd_valid_q && (fwd_set_q == lookup_set))
   `YD_COVER(cover_eval_forwarded, eval_apply && fwd_valid_q && (fwd_set_q == eval_set))
 `endif

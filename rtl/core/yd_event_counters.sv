@@ -6,18 +6,22 @@ module yd_event_counters
   import yd_pkg::*;
   import yd_reg_pkg::*;
 (
-    input  logic                                  clk_i,
+    input  logic                                   clk_i,
     // The assertions sample the reset that also clears the flops
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                  rst_ni,
+    input  logic                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                  test_en_i,
-    input  yd_events_t                            events_i,
-    input  logic                                  read_i,
-    input  logic                                  clear_i,
-    input  logic         [YD_COUNTER_INDEX_W-1:0] index_i,
-    input  logic                                  hi_i,
-    output yd_reg_data_t                          image_o
+    input  logic                                   test_en_i,
+    input  yd_events_t                             events_i,
+    input  logic                                   read_i,
+    input  logic                                   clear_i,
+    input  logic          [YD_COUNTER_INDEX_W-1:0] index_i,
+    input  logic                                   hi_i,
+    output yd_reg_data_t                           image_o,
+    output logic                                   read_error_o,
+    input  logic                                   par_inject_i,
+    output logic                                   par_inject_taken_o,
+    output yd_par_error_t                          par_error_o
 );
 
   // Counter storage. The sweep reads one word in every cycle in which no
@@ -26,7 +30,7 @@ module yd_event_counters
   // meets a read of its own word is held one cycle, so a pre-counter is
   // emptied at least once in SweepPeriod cycles.
   localparam int unsigned RamDepth = 64;
-  localparam int unsigned RamWidth = 64;
+  localparam int unsigned RamWidth = YD_COUNTER_W;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned SweepPeriod = 2 * YD_COUNTER_NUM + 1;
   localparam int unsigned SweepAgeW = $clog2(SweepPeriod + 1);
@@ -58,6 +62,9 @@ module yd_event_counters
   /* verilator lint_on SYNCASYNCNET */
   logic           [       RamAddrW-1:0]                ram_read_addr;
   logic           [       RamWidth-1:0]                ram_read_data;
+  logic                                                ram_read_error;
+  logic                                                word_fails;
+  logic                                                ram_inject;
   counter_index_t                                      sum_index;
   counter_t                                            sum_base;
   counter_t                                            counter_sum;
@@ -187,24 +194,44 @@ module yd_event_counters
     end
   end
 
+  // Flip the parity of the next sweep write while an injection is armed
+  assign ram_inject = par_inject_i && sweep_write;
+
   yd_ram_1r1w #(
-      .DEPTH(RamDepth),
-      .WIDTH(RamWidth)
+      .DEPTH (RamDepth),
+      .WIDTH (RamWidth),
+      .PARITY(1'b1)
   ) u_counter_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (ram_read_en),
-      .rd_addr_i(ram_read_addr),
-      .rd_data_o(ram_read_data),
-      .wr_en_i  (sweep_write),
-      .wr_addr_i(RamAddrW'(sweep_slot_q)),
-      .wr_data_i(RamWidth'(counter_sum))
+      .clk_i      (clk_i),
+      .rd_en_i    (ram_read_en),
+      .rd_addr_i  (ram_read_addr),
+      .rd_data_o  (ram_read_data),
+      .rd_error_o (ram_read_error),
+      .wr_en_i    (sweep_write),
+      .wr_addr_i  (RamAddrW'(sweep_slot_q)),
+      .wr_data_i  (counter_sum),
+      .wr_inject_i(ram_inject)
   );
 
   // Add the stored word and the pre-counter. A zero flag stands for a word
-  // never written since reset or clear.
+  // never written since reset or clear, whose parity flag is meaningless. A
+  // held word that fails counts as zero, so the next write restarts it.
   assign sum_index = read_q ? read_index_q : sweep_slot_q;
-  assign sum_base = zero_q[sum_index] ? '0 : ram_read_data[YD_COUNTER_W-1:0];
+  assign word_fails = ram_read_error && !zero_q[sum_index];
+  assign sum_base = (zero_q[sum_index] || ram_read_error) ? '0 : ram_read_data;
   assign counter_sum = sum_base + YD_COUNTER_W'(pre_count[sum_index]);
+
+  // Report a failing word with the write that restarts it, so each failure
+  // counts once however often it is read before the sweep reaches it
+  always_comb begin
+    par_error_o          = '0;
+    par_error_o.table_id = YD_PAR_EVENT_COUNTERS;
+    par_error_o.valid    = sweep_write && word_fails;
+    par_error_o.index    = YD_PAR_INDEX_W'(sweep_slot_q);
+  end
+
+  assign par_inject_taken_o = ram_inject;
+  assign read_error_o = read_q && word_fails;
 
   // Mark words written by the sweep, and every word zero at a clear
   always_comb begin
@@ -225,11 +252,12 @@ module yd_event_counters
     end
   end
 
-  // Latch the high half at a low read
+  // Latch the high half at a low read. A low read of a failing word empties
+  // the latch, so that no later high read pairs with the lost value.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       latch_valid_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (clear_i || (read_q && !read_hi_q && word_fails)) begin
       latch_valid_q <= 1'b0;
     end else if (latch_load) begin
       latch_valid_q <= 1'b1;
@@ -239,7 +267,7 @@ module yd_event_counters
   // Clock the latched index and half only in the sum cycle of a low read, and
   // during reset. A clear cannot fall in that cycle, so the gate needs no term
   // for it.
-  assign latch_load = read_q && !read_hi_q;
+  assign latch_load = read_q && !read_hi_q && !word_fails;
   assign latch_gate_en = latch_load || !rst_ni;
 
   yd_clock_gate u_latch_gate (
@@ -271,10 +299,6 @@ module yd_event_counters
     end
   end
 
-  // The spare bits of the register file carry no meaning here
-  logic unused_bits;
-  assign unused_bits = ^ram_read_data[RamWidth-1:YD_COUNTER_W];
-
   // Counter sweep. A stolen read slot is always followed by a sweep read,
   // and a held write always lands in the next cycle, which bounds the sweep
   // period used to size the pre-counters.
@@ -286,6 +310,11 @@ module yd_event_counters
                    ram_read_en && sweep_write && ram_read_addr == RamAddrW'(sweep_slot_q))
   `YD_ASSERT_KNOWN(counter_sum_known, counter_sum)
   `YD_ASSERT_KNOWN(zero_flags_known, zero_q)
+  `YD_ASSERT_KNOWN(report_known, {par_error_o.valid, read_error_o, par_inject_taken_o})
+  `YD_ASSERT(report_with_write, par_error_o.valid |-> sweep_write)
+  `YD_ASSERT(taken_with_write, par_inject_taken_o |-> sweep_write && par_inject_i)
+  `YD_COVER(cover_read_error, read_error_o)
+  `YD_COVER(cover_held_write_error, par_error_o.valid && read_q)
   `YD_COVER(cover_held_write, sweep_delay)
   `YD_COVER(cover_clear_while_sweeping, clear_i && sweep_write)
 

@@ -4,6 +4,7 @@
 
 module yd_pf
   import yd_pkg::*;
+  import yd_temporal_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -45,8 +46,15 @@ module yd_pf
     input  logic [ 2:0] pprot_i,
     output logic        pready_o,
     output logic [31:0] prdata_o,
-    output logic        pslverr_o
+    output logic        pslverr_o,
+
+    // Parity error interrupt
+    output logic        err_irq_o
 );
+
+  // Parity table range of each unit with parity
+  localparam int unsigned TemporalParFirst = int'(YD_PAR_TEMPORAL_PREV);
+  localparam int unsigned TemporalParLast = int'(YD_PAR_MD_MAP);
 
   // The synchronized reset clears the flops and also drives the ready
   // outputs and the assertions' disable condition.
@@ -133,6 +141,20 @@ module yd_pf
   logic                                                            dead_fire;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Parity reports and injection requests, one entry per table. The
+  // register block forms the event counters' entries itself, so their
+  // entries here are tied off.
+  /* verilator lint_off UNUSEDSIGNAL */
+  yd_par_inject_t                                                  par_inject;
+  /* verilator lint_on UNUSEDSIGNAL */
+  yd_par_errors_t                                                  par_error;
+  yd_par_inject_t                                                  par_inject_taken;
+  logic                 [YD_ALLOC_ENTRIES-1:0]                     alloc_state_lost;
+
+  // Tie off the counters' own entry
+  assign par_error[YD_PAR_EVENT_COUNTERS] = '0;
+  assign par_inject_taken[YD_PAR_EVENT_COUNTERS] = 1'b0;
+
   // Synchronize reset deassertion
   yd_reset_sync u_reset_sync (
       .clk_i    (clk_i),
@@ -144,24 +166,28 @@ module yd_pf
 
   // Register block
   yd_regs u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .psel_i        (psel_i),
-      .penable_i     (penable_i),
-      .pwrite_i      (pwrite_i),
-      .paddr_i       (paddr_i),
-      .pwdata_i      (pwdata_i),
-      .pstrb_i       (pstrb_i),
-      .pprot_i       (pprot_i),
-      .pready_o      (pready_o),
-      .prdata_o      (prdata_o),
-      .pslverr_o     (pslverr_o),
-      .md_tag_error_i(md_tag_error),
-      .flush_active_i(flush_active),
-      .strobes_i     (event_strobes),
-      .throttle_i    (throttle_status),
-      .cfg_o         (cfg)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .pready_o          (pready_o),
+      .prdata_o          (prdata_o),
+      .pslverr_o         (pslverr_o),
+      .md_tag_error_i    (md_tag_error),
+      .flush_active_i    (flush_active),
+      .strobes_i         (event_strobes),
+      .throttle_i        (throttle_status),
+      .par_error_i       (par_error),
+      .par_inject_taken_i(par_inject_taken),
+      .par_inject_o      (par_inject),
+      .err_irq_o         (err_irq_o),
+      .cfg_o             (cfg)
   );
 
   // Congestion and feedback entry registers and the feedback throttle
@@ -239,7 +265,11 @@ module yd_pf
       .tag_valid_o       (alloc_tag_valid),
       .tag_o             (alloc_tag),
       .evt_alloc_miss_o  (evt_alloc_miss),
-      .evt_dead_reset_o  (evt_dead_reset)
+      .evt_dead_reset_o  (evt_dead_reset),
+      .state_lost_o      (alloc_state_lost),
+      .par_inject_i      (par_inject[YD_PAR_ALLOC_STATE]),
+      .par_inject_taken_o(par_inject_taken[YD_PAR_ALLOC_STATE]),
+      .par_error_o       (par_error[YD_PAR_ALLOC_STATE])
   );
 
   // Sample table
@@ -261,10 +291,14 @@ module yd_pf
       .snap_ready_i         (snap_ready),
       .snap_valid_o         (snap_valid),
       .snap_o               (snap),
+      .state_lost_i         (alloc_state_lost),
       .dead_reset_o         (dead_reset),
       .evt_epoch_close_o    (evt_epoch_close),
       .evt_epoch_postponed_o(evt_epoch_postponed),
-      .evt_dead_reset_o     (dead_fire)
+      .evt_dead_reset_o     (dead_fire),
+      .par_inject_i         (par_inject[YD_PAR_SAMPLE_QUEUE:YD_PAR_SAMPLE_COUNTS]),
+      .par_inject_taken_o   (par_inject_taken[YD_PAR_SAMPLE_QUEUE:YD_PAR_SAMPLE_COUNTS]),
+      .par_error_o          (par_error[YD_PAR_SAMPLE_QUEUE:YD_PAR_SAMPLE_COUNTS])
   );
 
   // Epoch evaluator
@@ -284,78 +318,90 @@ module yd_pf
 
   // Stream engine
   yd_stream_engine u_stream_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_STREAM]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .demand_i      (demand),
-      .lookup_train_i(lookup_route.eng[YD_ENG_STREAM].train),
-      .routed_i      (routed),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_STREAM]),
-      .cand_o        (cand[YD_ENG_STREAM]),
-      .train_drop_o  (engine_train_drop[YD_ENG_STREAM]),
-      .page_cut_o    (stream_page_cut),
-      .activity_o    (engine_activity[YD_ENG_STREAM]),
-      .busy_o        (engine_busy[YD_ENG_STREAM])
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_STREAM]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .demand_i          (demand),
+      .lookup_train_i    (lookup_route.eng[YD_ENG_STREAM].train),
+      .routed_i          (routed),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_STREAM]),
+      .cand_o            (cand[YD_ENG_STREAM]),
+      .train_drop_o      (engine_train_drop[YD_ENG_STREAM]),
+      .page_cut_o        (stream_page_cut),
+      .activity_o        (engine_activity[YD_ENG_STREAM]),
+      .busy_o            (engine_busy[YD_ENG_STREAM]),
+      .par_inject_i      (par_inject[YD_PAR_STREAM_WORDS]),
+      .par_inject_taken_o(par_inject_taken[YD_PAR_STREAM_WORDS]),
+      .par_error_o       (par_error[YD_PAR_STREAM_WORDS])
   );
 
   // Stride engine
   yd_stride_engine u_stride_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_STRIDE]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .demand_i      (demand),
-      .lookup_train_i(lookup_route.eng[YD_ENG_STRIDE].train),
-      .routed_i      (routed),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_STRIDE]),
-      .cand_o        (cand[YD_ENG_STRIDE]),
-      .train_drop_o  (engine_train_drop[YD_ENG_STRIDE]),
-      .page_cut_o    (stride_page_cut),
-      .activity_o    (engine_activity[YD_ENG_STRIDE]),
-      .busy_o        (engine_busy[YD_ENG_STRIDE])
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_STRIDE]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .demand_i          (demand),
+      .lookup_train_i    (lookup_route.eng[YD_ENG_STRIDE].train),
+      .routed_i          (routed),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_STRIDE]),
+      .cand_o            (cand[YD_ENG_STRIDE]),
+      .train_drop_o      (engine_train_drop[YD_ENG_STRIDE]),
+      .page_cut_o        (stride_page_cut),
+      .activity_o        (engine_activity[YD_ENG_STRIDE]),
+      .busy_o            (engine_busy[YD_ENG_STRIDE]),
+      .par_inject_i      (par_inject[YD_PAR_STRIDE_WAIT:YD_PAR_STRIDE_TABLE]),
+      .par_inject_taken_o(par_inject_taken[YD_PAR_STRIDE_WAIT:YD_PAR_STRIDE_TABLE]),
+      .par_error_o       (par_error[YD_PAR_STRIDE_WAIT:YD_PAR_STRIDE_TABLE])
   );
 
   // Spatial pattern engine
   yd_spatial_engine u_spatial_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_SPATIAL]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .demand_i      (demand),
-      .lookup_train_i(lookup_route.eng[YD_ENG_SPATIAL].train),
-      .routed_i      (routed),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_SPATIAL]),
-      .cand_o        (cand[YD_ENG_SPATIAL]),
-      .train_drop_o  (engine_train_drop[YD_ENG_SPATIAL]),
-      .update_drop_o (spatial_update_drop),
-      .activity_o    (engine_activity[YD_ENG_SPATIAL]),
-      .busy_o        (engine_busy[YD_ENG_SPATIAL])
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_SPATIAL]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .demand_i          (demand),
+      .lookup_train_i    (lookup_route.eng[YD_ENG_SPATIAL].train),
+      .routed_i          (routed),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_SPATIAL]),
+      .cand_o            (cand[YD_ENG_SPATIAL]),
+      .train_drop_o      (engine_train_drop[YD_ENG_SPATIAL]),
+      .update_drop_o     (spatial_update_drop),
+      .activity_o        (engine_activity[YD_ENG_SPATIAL]),
+      .busy_o            (engine_busy[YD_ENG_SPATIAL]),
+      .par_inject_i      (par_inject[YD_PAR_SPATIAL_PATTERN:YD_PAR_SPATIAL_WORDS]),
+      .par_inject_taken_o(par_inject_taken[YD_PAR_SPATIAL_PATTERN:YD_PAR_SPATIAL_WORDS]),
+      .par_error_o       (par_error[YD_PAR_SPATIAL_PATTERN:YD_PAR_SPATIAL_WORDS])
   );
 
   // Temporal engine and metadata port
   yd_temporal_engine u_temporal_engine (
-      .clk_i         (clk_i),
-      .clk_en_i      (engine_clk_en[YD_ENG_TEMPORAL]),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en_i),
-      .routed_i      (routed),
-      .flush_active_i(flush_active),
-      .flush_i       (flush_clear),
-      .cand_valid_o  (cand_valid[YD_ENG_TEMPORAL]),
-      .cand_o        (cand[YD_ENG_TEMPORAL]),
-      .train_drop_o  (engine_train_drop[YD_ENG_TEMPORAL]),
-      .activity_o    (engine_activity[YD_ENG_TEMPORAL]),
-      .busy_o        (engine_busy[YD_ENG_TEMPORAL]),
-      .md_req_valid_o(md_req_valid_o),
-      .md_req_ready_i(md_req_ready_i),
-      .md_req_o      (md_req_o),
-      .md_rsp_valid_i(md_rsp_valid_i),
-      .md_rsp_i      (md_rsp_i),
-      .md_tag_error_o(md_tag_error)
+      .clk_i             (clk_i),
+      .clk_en_i          (engine_clk_en[YD_ENG_TEMPORAL]),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en_i),
+      .routed_i          (routed),
+      .flush_active_i    (flush_active),
+      .flush_i           (flush_clear),
+      .cand_valid_o      (cand_valid[YD_ENG_TEMPORAL]),
+      .cand_o            (cand[YD_ENG_TEMPORAL]),
+      .train_drop_o      (engine_train_drop[YD_ENG_TEMPORAL]),
+      .activity_o        (engine_activity[YD_ENG_TEMPORAL]),
+      .busy_o            (engine_busy[YD_ENG_TEMPORAL]),
+      .md_req_valid_o    (md_req_valid_o),
+      .md_req_ready_i    (md_req_ready_i),
+      .md_req_o          (md_req_o),
+      .md_rsp_valid_i    (md_rsp_valid_i),
+      .md_rsp_i          (md_rsp_i),
+      .md_tag_error_o    (md_tag_error),
+      .par_inject_i      (par_inject[TemporalParLast:TemporalParFirst]),
+      .par_inject_taken_o(par_inject_taken[TemporalParLast:TemporalParFirst]),
+      .par_error_o       (par_error[TemporalParLast:TemporalParFirst])
   );
 
   // Every metadata response has a reserved line, so the ready is the
@@ -395,7 +441,10 @@ module yd_pf
       .survivor_valid_o   (survivor_valid),
       .survivor_o         (survivor),
       .evt_filter_dup_o   (evt_filter_dup),
-      .evt_filter_pinned_o(evt_filter_pinned)
+      .evt_filter_pinned_o(evt_filter_pinned),
+      .par_inject_i       (par_inject[YD_PAR_SANDBOX_PLRU:YD_PAR_SANDBOX_WAYS]),
+      .par_inject_taken_o (par_inject_taken[YD_PAR_SANDBOX_PLRU:YD_PAR_SANDBOX_WAYS]),
+      .par_error_o        (par_error[YD_PAR_SANDBOX_PLRU:YD_PAR_SANDBOX_WAYS])
   );
 
   // Prefetch queue
@@ -417,7 +466,10 @@ module yd_pf
       .drop_armed_o      (drop_armed),
       .issue_report_o    (issue_report),
       .evt_queue_drop_o  (evt_queue_drop),
-      .evt_issued_o      (evt_issued)
+      .evt_issued_o      (evt_issued),
+      .par_inject_i      (par_inject[YD_PAR_QUEUE_RELEASE:YD_PAR_QUEUE_PAYLOAD]),
+      .par_inject_taken_o(par_inject_taken[YD_PAR_QUEUE_RELEASE:YD_PAR_QUEUE_PAYLOAD]),
+      .par_error_o       (par_error[YD_PAR_QUEUE_RELEASE:YD_PAR_QUEUE_PAYLOAD])
   );
 
   // Gather the event strobes for the counter block
@@ -446,6 +498,7 @@ module yd_pf
              rst_n)
   `YD_ASSERT_KNOWN(pf_valid_known, pf_valid_o, clk_i, rst_n)
   `YD_ASSERT_KNOWN(pready_known, pready_o, clk_i, rst_n)
+  `YD_ASSERT_KNOWN(err_irq_known, err_irq_o, clk_i, rst_n)
   `YD_ASSERT(md_req_payload_stable,
              md_req_valid_o && !md_req_ready_i |=> md_req_valid_o && $stable(md_req_o), clk_i,
              rst_n)

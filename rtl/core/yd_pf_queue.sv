@@ -33,28 +33,31 @@ module yd_pf_queue
     output logic                                      drop_armed_o,
     output yd_pc_engine_report_t                      issue_report_o,
     output logic                 [YD_NUM_ENGINES-1:0] evt_queue_drop_o,
-    output logic                 [YD_NUM_ENGINES-1:0] evt_issued_o
+    output logic                 [YD_NUM_ENGINES-1:0] evt_issued_o,
+
+    // Parity of the payload (entry 0) and of the release copy (entry 1). The
+    // release copy is held in flops, so its inject bit is never taken.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          [1:0] par_inject_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          [1:0] par_inject_taken_o,
+    output yd_par_error_t [1:0] par_error_o
 );
 
+  localparam int unsigned ParPayload = 0;
+  localparam int unsigned ParRelease = 1;
   localparam int unsigned NumLevels = 2 ** YD_LEVEL_W;
   localparam int unsigned SlotW = $clog2(DEPTH);
   localparam int unsigned RamDepth = 2 ** SlotW;
-  localparam int unsigned RamW = YD_SB_DATA_W;
-  localparam int unsigned PayloadW = $bits(
-      yd_line_t
-  ) + $bits(
-      yd_pc_hash_t
-  ) + $bits(
-      yd_engine_e
-  ) + $bits(
-      yd_sb_loc_t
-  );
-  localparam int unsigned HighW = PayloadW - RamW;
+  localparam int unsigned WordW = $bits(yd_line_t) + $bits(yd_pc_hash_t);
+  // The low file keeps one column of its 46 for its parity bit
+  localparam int unsigned LowW = YD_SB_DATA_W - 1;
+  localparam int unsigned HighW = WordW - LowW;
 
   typedef logic [DEPTH-1:0] slot_mask_t;
   typedef logic [SlotW-1:0] slot_t;
 
-  // Payload held in the register files, one word per slot
+  // Payload of one entry
   typedef struct packed {
     yd_line_t    line;
     yd_pc_hash_t pc_hash;
@@ -62,13 +65,20 @@ module yd_pf_queue
     yd_sb_loc_t  loc;
   } payload_t;
 
+  // Part of the payload held in the register files, one word per slot
+  typedef struct packed {
+    yd_line_t    line;
+    yd_pc_hash_t pc_hash;
+  } word_t;
+
   // Age-ordered record of one queued entry
   typedef struct packed {
     yd_level_t level;
     slot_t     slot;
   } order_t;
 
-  // Part of the payload that a drop of the oldest entry reports
+  // Part of the payload held in flops, so that every entry that leaves
+  // releases its sandbox way whatever its word holds
   typedef struct packed {
     yd_engine_e engine;
     yd_sb_loc_t loc;
@@ -108,12 +118,16 @@ module yd_pf_queue
   slot_mask_t                 used_d;
 
   // Payload of the next pick, staged from the push or read from the RAMs
-  payload_t                   staged_q;
+  word_t                      staged_q;
   logic                       staged_push_q;
-  logic                       oldest_push_q;
+  release_t                   release_q           [DEPTH];
   release_t                   oldest;
-  payload_t                   ram_payload;
+  release_t                   pick_release;
+  word_t                      ram_word;
+  word_t                      pick_word;
   payload_t                   pick_payload;
+  logic                       pick_fail;
+  logic                       failed_q;
 
   // Output register
   logic                       out_valid_q;
@@ -155,22 +169,17 @@ module yd_pf_queue
   slot_mask_t                 occupied_kept;
   slot_mask_t                 push_position;
   order_t                     push_order;
-  payload_t                   push_payload;
   yd_fill_e                   fill;
 
   // RAM ports
   logic                       ram_rd_en;
-  logic       [     RamW-1:0] ram_rd_low;
-  // The spare upper bits of the RAM words are written as zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [     RamW-1:0] ram_rd_high;
-  logic       [     RamW-1:0] oldest_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [     RamW-1:0] ram_wr_low;
-  logic       [     RamW-1:0] ram_wr_high;
-  logic                       oldest_rd_en;
-  slot_t                      oldest_rd_slot;
-  logic       [     RamW-1:0] oldest_wr_data;
+  logic       [     LowW-1:0] ram_rd_low;
+  logic       [    HighW-1:0] ram_rd_high;
+  logic                       ram_rd_low_error;
+  logic                       ram_rd_high_error;
+  logic       [     LowW-1:0] ram_wr_low;
+  logic       [    HighW-1:0] ram_wr_high;
+  logic                       ram_inject;
 
   // Match every position against every level
   always_comb begin
@@ -301,95 +310,92 @@ module yd_pf_queue
       occupied_q    <= '0;
       used_q        <= '0;
       staged_push_q <= 1'b0;
-      oldest_push_q <= 1'b0;
+      failed_q      <= 1'b0;
     end else begin
       order_q       <= order_d;
       occupied_q    <= occupied_d;
       used_q        <= used_d;
       staged_push_q <= push_next;
-      oldest_push_q <= push_valid_i && !occupied_kept[0];
+      failed_q      <= take && pick_fail;
     end
   end
 
   // Stage the push every cycle. It is used only when it is the next pick.
-  assign push_payload = '{
-          line: push_i.line,
-          pc_hash: push_i.pc_hash,
-          engine: push_i.engine,
-          loc: push_i.loc
-      };
-
   always_ff @(posedge clk_i) begin
-    staged_q <= push_payload;
+    staged_q <= '{line: push_i.line, pc_hash: push_i.pc_hash};
   end
 
-  // Keep the payload in two register files
-  assign {ram_wr_high[HighW-1:0], ram_wr_low} = push_payload;
-  assign ram_wr_high[RamW-1:HighW] = '0;
+  // Keep the engine and location of each slot in flops
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (push_valid_i && (push_slot == slot_t'(slot))) begin
+        release_q[slot] <= '{engine: push_i.engine, loc: push_i.loc};
+      end
+    end
+  end
+
+  assign oldest = release_q[order_q[0].slot];
+  assign pick_release = release_q[select_slot];
+
+  // Keep the line and PC hash in two register files with parity
+  assign {ram_wr_high, ram_wr_low} = {push_i.line, push_i.pc_hash};
+  assign ram_inject = push_valid_i && par_inject_i[ParPayload];
 
   yd_ram_1r1w #(
-      .DEPTH(RamDepth),
-      .WIDTH(RamW)
+      .DEPTH (RamDepth),
+      .WIDTH (LowW),
+      .PARITY(1'b1)
   ) u_payload_low (
-      .clk_i    (clk_i),
-      .rd_en_i  (ram_rd_en),
-      .rd_addr_i(next_slot),
-      .rd_data_o(ram_rd_low),
-      .wr_en_i  (push_valid_i),
-      .wr_addr_i(push_slot),
-      .wr_data_i(ram_wr_low)
+      .clk_i      (clk_i),
+      .rd_en_i    (ram_rd_en),
+      .rd_addr_i  (next_slot),
+      .rd_data_o  (ram_rd_low),
+      .rd_error_o (ram_rd_low_error),
+      .wr_en_i    (push_valid_i),
+      .wr_addr_i  (push_slot),
+      .wr_data_i  (ram_wr_low),
+      .wr_inject_i(ram_inject)
   );
 
   yd_ram_1r1w #(
-      .DEPTH(RamDepth),
-      .WIDTH(RamW)
+      .DEPTH (RamDepth),
+      .WIDTH (HighW),
+      .PARITY(1'b1)
   ) u_payload_high (
-      .clk_i    (clk_i),
-      .rd_en_i  (ram_rd_en),
-      .rd_addr_i(next_slot),
-      .rd_data_o(ram_rd_high),
-      .wr_en_i  (push_valid_i),
-      .wr_addr_i(push_slot),
-      .wr_data_i(ram_wr_high)
+      .clk_i      (clk_i),
+      .rd_en_i    (ram_rd_en),
+      .rd_addr_i  (next_slot),
+      .rd_data_o  (ram_rd_high),
+      .rd_error_o (ram_rd_high_error),
+      .wr_en_i    (push_valid_i),
+      .wr_addr_i  (push_slot),
+      .wr_data_i  (ram_wr_high),
+      .wr_inject_i(ram_inject)
   );
 
-  // Keep a third copy of the engine and location, read a cycle ahead for
-  // the entry that will be the oldest. A drop reports them in its own cycle,
-  // and the two payload RAMs have no read port to spare for it.
-  assign oldest_rd_en   = occupied_kept[0];
-  assign oldest_rd_slot = shift[0] ? order_q[1].slot : order_q[0].slot;
-  assign oldest_wr_data = RamW'({push_payload.engine, push_payload.loc});
-
-  yd_ram_1r1w #(
-      .DEPTH(RamDepth),
-      .WIDTH(RamW)
-  ) u_release (
-      .clk_i    (clk_i),
-      .rd_en_i  (oldest_rd_en),
-      .rd_addr_i(oldest_rd_slot),
-      .rd_data_o(oldest_rd_data),
-      .wr_en_i  (push_valid_i),
-      .wr_addr_i(push_slot),
-      .wr_data_i(oldest_wr_data)
-  );
-
-  assign oldest = oldest_push_q ?
-      '{engine: staged_q.engine, loc: staged_q.loc}
-      : release_t'(oldest_rd_data[$bits(
-          release_t
-      )-1:0]);
-
-  assign ram_payload = {ram_rd_high[HighW-1:0], ram_rd_low};
-  assign pick_payload = staged_push_q ? staged_q : ram_payload;
+  // A pick read from the files fails when either word does. The staged push
+  // is forwarded from the write port and never fails.
+  assign ram_word = {ram_rd_high, ram_rd_low};
+  assign pick_word = staged_push_q ? staged_q : ram_word;
+  assign pick_fail = !staged_push_q && (ram_rd_low_error || ram_rd_high_error);
+  assign pick_payload = '{
+          line: pick_word.line,
+          pc_hash: pick_word.pc_hash,
+          engine: pick_release.engine,
+          loc: pick_release.loc
+      };
 
   // Load the output register and fix its fill level
   assign fill = (congestion_i >= cfg_i.llc_threshold) ? YD_FILL_LLC : YD_FILL_L2;
 
+  // A failing pick leaves the queue like a take, but the output register
+  // stays empty and only its location and engine load, for the release in
+  // the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else if (out_load) begin
-      out_valid_q <= occupied_q[0];
+      out_valid_q <= occupied_q[0] && !pick_fail;
     end
   end
 
@@ -405,8 +411,13 @@ module yd_pf_queue
 
   always_ff @(posedge out_clk) begin
     if (take) begin
-      out_q      <= pick_payload;
-      out_fill_q <= fill;
+      out_q.engine <= pick_payload.engine;
+      out_q.loc    <= pick_payload.loc;
+    end
+    if (take && !pick_fail) begin
+      out_q.line    <= pick_payload.line;
+      out_q.pc_hash <= pick_payload.pc_hash;
+      out_fill_q    <= fill;
     end
   end
 
@@ -414,19 +425,36 @@ module yd_pf_queue
   assign pf_valid_o = out_valid_q;
   assign pf_o = '{line: out_q.line, fill: out_fill_q, engine: out_q.engine};
 
+  // A failed entry is released by an invalidate in the cycle after its take.
+  // The output register is empty then, so the queue is not full after the
+  // cycle's take and drops nothing, and no handshake unpins.
   assign unpin_valid_o = handshake;
   assign unpin_loc_o = out_q.loc;
-  assign invalidate_valid_o = drop;
-  assign invalidate_loc_o = oldest.loc;
+  assign invalidate_valid_o = drop || failed_q;
+  assign invalidate_loc_o = failed_q ? out_q.loc : oldest.loc;
   assign drop_armed_o = occupied_q[DEPTH-1] && !take;
   assign issue_report_o = '{valid: handshake, pc_hash: out_q.pc_hash, engine: out_q.engine};
 
   always_comb begin
     for (int unsigned engine = 0; engine < YD_NUM_ENGINES; engine++) begin
       evt_issued_o[engine] = handshake && (out_q.engine == yd_engine_e'(engine));
-      evt_queue_drop_o[engine] = drop && (oldest.engine == yd_engine_e'(engine));
+      evt_queue_drop_o[engine] = (drop && (oldest.engine == yd_engine_e'(engine)))
+                                 || (failed_q && (out_q.engine == yd_engine_e'(engine)));
     end
   end
+
+  // Report a failing payload word when its entry leaves. The release copy
+  // is held in flops and has no word to fail.
+  always_comb begin
+    par_error_o = '0;
+    par_error_o[ParPayload].table_id = YD_PAR_QUEUE_PAYLOAD;
+    par_error_o[ParPayload].valid = take && pick_fail;
+    par_error_o[ParPayload].index = YD_PAR_INDEX_W'(select_slot);
+    par_error_o[ParRelease].table_id = YD_PAR_QUEUE_RELEASE;
+  end
+
+  assign par_inject_taken_o[ParPayload] = ram_inject;
+  assign par_inject_taken_o[ParRelease] = 1'b0;
 
   // The collapse and the push position need two positions at least
   if (DEPTH < 2) begin : g_bad_depth
@@ -440,8 +468,10 @@ module yd_pf_queue
              !$past(occupied_q[0]) && !$past(test_en_i) |-> $stable({out_q, out_fill_q}))
   `YD_ASSERT(out_loads_only_on_take, !$past(take) |-> $stable({out_q, out_fill_q}))
 
-  // A new prefetch always comes from a queued entry
-  `YD_ASSERT(load_from_entry, out_load |=> (pf_valid_o == $past(occupied_q[0])))
+  // A new prefetch always comes from a queued entry whose word passed
+  `YD_ASSERT(load_from_entry,
+             out_load |=> (pf_valid_o == ($past(occupied_q[0]) && !$past(pick_fail))))
+  `YD_ASSERT(failed_word_not_issued, take && pick_fail |=> !pf_valid_o && failed_q)
   `YD_ASSERT(select_one, occupied_q[0] |-> $onehot(select))
   `YD_ASSERT_NEVER(select_empty_position, |(select & ~occupied_q))
   `YD_ASSERT_NEVER(runner_up_is_select, |(runner_up & select))
@@ -457,18 +487,22 @@ module yd_pf_queue
   // The push never lands on a slot still in use or on the slot being read
   `YD_ASSERT_NEVER(push_on_used_slot, push_valid_i && used_q[push_slot] && !freed[push_slot])
   `YD_ASSERT_NEVER(read_write_same_slot, ram_rd_en && push_valid_i && (next_slot == push_slot))
-  `YD_ASSERT_NEVER(oldest_read_write_same_slot,
-                   oldest_rd_en && push_valid_i && (oldest_rd_slot == push_slot))
 
   // The staged or read payload belongs to the pick of the next cycle
   `YD_ASSERT(staged_slot, push_next |=> occupied_q[0] && (select_slot == $past(push_slot)))
   `YD_ASSERT(read_slot, ram_rd_en |=> occupied_q[0] && (select_slot == $past(next_slot)))
   `YD_ASSERT(pick_prepared, occupied_q[0] && $past(rst_ni) |-> $past(ram_rd_en || push_next))
 
-  // Releases come one at a time with their cause
+  // Releases come one at a time with their cause. The release of a failed
+  // entry meets neither a drop nor a handshake.
   `YD_ASSERT(unpin_on_issue, unpin_valid_o |-> pf_valid_o)
-  `YD_ASSERT(invalidate_on_push, invalidate_valid_o |-> push_valid_i && occupied_q[DEPTH-1])
-  `YD_ASSERT(invalidate_when_armed, invalidate_valid_o == (push_valid_i && drop_armed_o))
+  `YD_ASSERT(drop_on_push, drop |-> push_valid_i && occupied_q[DEPTH-1])
+  `YD_ASSERT(invalidate_when_armed, drop == (push_valid_i && drop_armed_o))
+  `YD_ASSERT(invalidate_has_cause, invalidate_valid_o == (drop || failed_q))
+  `YD_ASSERT_NEVER(failed_release_meets_drop, failed_q && (drop_armed_o || handshake))
+  `YD_ASSERT(payload_report_on_take, par_error_o[ParPayload].valid |-> take && !staged_push_q)
+  `YD_ASSERT(payload_inject_on_push, par_inject_taken_o[ParPayload] |-> par_inject_i[ParPayload])
+  `YD_ASSERT_KNOWN(par_report_known, {par_error_o[ParPayload].valid, par_inject_taken_o})
   `YD_ASSERT(armed_loc_known, drop_armed_o |-> !$isunknown(invalidate_loc_o))
   `YD_ASSERT_ONEHOT0(issued_onehot, evt_issued_o)
   `YD_ASSERT_ONEHOT0(drop_onehot, evt_queue_drop_o)
@@ -497,60 +531,60 @@ module yd_pf_queue
   /* verilator lint_off UNUSEDSIGNAL */
   yd_queue_entry_t entry_q        [DEPTH];
   /* verilator lint_on UNUSEDSIGNAL */
-  payload_t        slot_payload   [DEPTH];
-  release_t        slot_release   [DEPTH];
+  word_t           slot_word      [DEPTH];
   slot_mask_t      used_by_order;
   logic            slots_unique;
-  logic            order_matches;
   logic            pick_matches;
   logic            select_checked;
 
   always_comb begin
     for (int unsigned p = 0; p < DEPTH; p++) begin
-      slot_payload[p] = {
-        u_payload_high.mem_q[order_q[p].slot][HighW-1:0], u_payload_low.mem_q[order_q[p].slot]
+      slot_word[p] = {
+        u_payload_high.mem_q[order_q[p].slot][HighW-1:0],
+        u_payload_low.mem_q[order_q[p].slot][LowW-1:0]
       };
-      slot_release[p] = release_t'(u_release.mem_q[order_q[p].slot][$bits(release_t)-1:0]);
       entry_q[p] = '{
-          line: slot_payload[p].line,
-          engine: slot_release[p].engine,
-          pc_hash: slot_payload[p].pc_hash,
+          line: slot_word[p].line,
+          engine: release_q[order_q[p].slot].engine,
+          pc_hash: slot_word[p].pc_hash,
           level: order_q[p].level,
-          loc: slot_release[p].loc
+          loc: release_q[order_q[p].slot].loc
       };
     end
   end
 
   // Check the slot bookkeeping: every held entry has a slot of its own, the
-  // in-use mask names exactly those slots, the RAM copies agree, and the
-  // pick and the oldest entry read ahead are the words of their slots
+  // in-use mask names exactly those slots, a staged pick is the word of its
+  // slot, and a pick read from the files is the whole stored word of its
+  // slot, parity bits included
   always_comb begin
     used_by_order = '0;
     slots_unique  = 1'b1;
-    order_matches = 1'b1;
     for (int unsigned p = 0; p < DEPTH; p++) begin
       if (occupied_q[p]) begin
         if (used_by_order[order_q[p].slot]) begin
           slots_unique = 1'b0;
         end
         used_by_order[order_q[p].slot] = 1'b1;
-        if ((slot_payload[p].engine != slot_release[p].engine)
-            || (slot_payload[p].loc != slot_release[p].loc)) begin
-          order_matches = 1'b0;
-        end
       end
     end
-    pick_matches = !occupied_q[0] || (pick_payload == {
-      u_payload_high.mem_q[select_slot][HighW-1:0], u_payload_low.mem_q[select_slot]
-    });
+    if (!occupied_q[0]) begin
+      pick_matches = 1'b1;
+    end else if (staged_push_q) begin
+      pick_matches = staged_q == {
+        u_payload_high.mem_q[select_slot][HighW-1:0], u_payload_low.mem_q[select_slot][LowW-1:0]
+      };
+    end else begin
+      pick_matches = (u_payload_high.rd_word_q == u_payload_high.mem_q[select_slot])
+                     && (u_payload_low.rd_word_q == u_payload_low.mem_q[select_slot]);
+    end
   end
 
   // These are immediate assertions so that the proofs read them as well
   always_comb begin
     if (rst_ni) begin
-      slots_consistent : assert (slots_unique && (used_by_order == used_q) && order_matches);
+      slots_consistent : assert (slots_unique && (used_by_order == used_q));
       pick_payload_ready : assert (pick_matches);
-      oldest_ready : assert (!occupied_q[0] || (oldest == slot_release[0]));
     end
   end
 
@@ -584,5 +618,7 @@ module yd_pf_queue
   `YD_COVER(cover_llc, take && (fill == YD_FILL_LLC))
   `YD_COVER(cover_push_next_over_waiting, push_next && next_valid)
   `YD_COVER(cover_drop_of_pick, drop && select[0])
+  `YD_COVER(cover_failed_pick, take && pick_fail)
+  `YD_COVER(cover_failed_pick_after_stall, take && pick_fail && out_valid_q)
 
 endmodule

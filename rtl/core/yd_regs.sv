@@ -29,6 +29,13 @@ module yd_regs
     input  yd_event_strobes_t         strobes_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  yd_throttle_status_t       throttle_i,
+    // The event counters' entries are formed inside the block
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  yd_par_errors_t            par_error_i,
+    input  yd_par_inject_t            par_inject_taken_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output yd_par_inject_t            par_inject_o,
+    output logic                      err_irq_o,
     output yd_cfg_t                   cfg_o
 );
 
@@ -132,6 +139,44 @@ module yd_regs
   logic                                  counter_read;
   logic                                  counter_clear;
   yd_reg_data_t                          counter_image;
+  logic                                  counter_read_error;
+
+  // Parity reporting
+  localparam int unsigned CountW = YD_PARITY_ERROR_COUNT_W;
+  localparam int unsigned HitsW = $clog2(YD_PAR_TABLES + 1);
+  localparam logic [CountW-1:0] CountMax = '1;
+
+  yd_par_errors_t                      par_errors;
+  yd_par_inject_t                      par_taken;
+  yd_par_inject_t                      par_hits;
+  yd_par_error_t                       counter_par_error;
+  logic                                counter_inject_taken;
+  yd_par_inject_t                      status_clear;
+  yd_par_inject_t                      status_kept;
+  yd_par_inject_t                      status_d;
+  yd_par_inject_t                      status_q;
+  // The valid bit of the pick is implied by the hits
+  /* verilator lint_off UNUSEDSIGNAL */
+  yd_par_error_t                       first_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  yd_par_table_e                       first_table_d;
+  yd_par_table_e                       first_table_q;
+  logic           [YD_PAR_INDEX_W-1:0] first_index_d;
+  logic           [YD_PAR_INDEX_W-1:0] first_index_q;
+  logic           [         HitsW-1:0] hit_count;
+  logic           [        CountW-1:0] count_base;
+  logic           [          CountW:0] count_sum;
+  logic           [        CountW-1:0] count_d;
+  logic           [        CountW-1:0] count_q;
+  yd_par_inject_t                      irq_en_d;
+  yd_par_inject_t                      irq_en_q;
+  logic                                err_irq_d;
+  logic                                err_irq_q;
+  logic           [YD_PAR_TABLE_W-1:0] inject_table_d;
+  logic           [YD_PAR_TABLE_W-1:0] inject_table_q;
+  logic                                inject_armed_d;
+  logic                                inject_armed_q;
+  logic                                inject_taken;
 
   // Clamp helpers
   function automatic logic [YD_THRESH_FIELD_W-1:0] clamp_thresh(
@@ -209,6 +254,22 @@ module yd_regs
         reg_image[YD_STATUS_FLUSH_ACTIVE_BIT] = flush_active_i;
       end
       YD_REG_COUNTER_CTRL: begin
+      end
+      YD_REG_PARITY_STATUS: begin
+        reg_image[YD_PARITY_TABLES_LSB+:YD_PARITY_TABLES_W] = status_q;
+      end
+      YD_REG_PARITY_ERROR: begin
+        reg_image[YD_PARITY_ERROR_INDEX_LSB+:YD_PARITY_ERROR_INDEX_W] = first_index_q;
+        reg_image[YD_PARITY_ERROR_TABLE_LSB+:YD_PARITY_ERROR_TABLE_W] = first_table_q;
+        reg_image[YD_PARITY_ERROR_COUNT_LSB+:YD_PARITY_ERROR_COUNT_W] = count_q;
+        reg_read_only = 1'b1;
+      end
+      YD_REG_PARITY_IRQ_EN: begin
+        reg_image[YD_PARITY_TABLES_LSB+:YD_PARITY_TABLES_W] = irq_en_q;
+      end
+      YD_REG_PARITY_INJECT: begin
+        reg_image[YD_PARITY_INJECT_TABLE_LSB+:YD_PARITY_INJECT_TABLE_W] = inject_table_q;
+        reg_image[YD_PARITY_INJECT_ARMED_BIT] = inject_armed_q;
       end
       YD_REG_THROTTLE_STATE0, YD_REG_THROTTLE_STATE1, YD_REG_THROTTLE_STATE2,
           YD_REG_THROTTLE_STATE3: begin
@@ -463,26 +524,144 @@ module yd_regs
 
   // Count the events and read the counters
   yd_event_counters u_counters (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .test_en_i(test_en_i),
-      .events_i (events),
-      .read_i   (counter_read),
-      .clear_i  (counter_clear),
-      .index_i  (counter_index),
-      .hi_i     (counter_hi),
-      .image_o  (counter_image)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .test_en_i         (test_en_i),
+      .events_i          (events),
+      .read_i            (counter_read),
+      .clear_i           (counter_clear),
+      .index_i           (counter_index),
+      .hi_i              (counter_hi),
+      .image_o           (counter_image),
+      .read_error_o      (counter_read_error),
+      .par_inject_i      (par_inject_o[YD_PAR_EVENT_COUNTERS]),
+      .par_inject_taken_o(counter_inject_taken),
+      .par_error_o       (counter_par_error)
   );
 
-  // Pick the read data of the response
+  // Pick the read data of the response. A counter word that fails its
+  // parity check answers with PSLVERR and zero data.
   always_comb begin
     prdata_d = '0;
     if (count_wait_q) begin
-      prdata_d = counter_image;
+      prdata_d = counter_read_error ? '0 : counter_image;
     end else if (start && !bus_q.write && !reg_error && !counter_space) begin
       prdata_d = reg_image;
     end
   end
+
+  // Gather the parity reports and takes, the counters' own among them
+  always_comb begin
+    par_errors = par_error_i;
+    par_errors[YD_PAR_EVENT_COUNTERS] = counter_par_error;
+    par_taken = par_inject_taken_i;
+    par_taken[YD_PAR_EVENT_COUNTERS] = counter_inject_taken;
+    for (int t = 0; t < YD_PAR_TABLES; t++) begin
+      par_hits[t] = par_errors[t].valid;
+    end
+  end
+
+  // Clear status bits written with one, then set the bits of this cycle
+  always_comb begin
+    status_clear = '0;
+    if (write_en && reg_addr == YD_REG_PARITY_STATUS) begin
+      status_clear = bus_q.wdata[YD_PARITY_TABLES_LSB+:YD_PARITY_TABLES_W] &
+          strobe_mask[YD_PARITY_TABLES_LSB+:YD_PARITY_TABLES_W];
+    end
+  end
+
+  assign status_kept = status_q & ~status_clear;
+  assign status_d    = status_kept | par_hits;
+
+  // Pick the lowest-numbered table among the errors of the cycle
+  always_comb begin
+    first_pick = '0;
+    for (int t = YD_PAR_TABLES - 1; t >= 0; t--) begin
+      if (par_hits[t]) begin
+        first_pick = par_errors[t];
+      end
+    end
+  end
+
+  // Count the errors of the cycle
+  always_comb begin
+    hit_count = '0;
+    for (int t = 0; t < YD_PAR_TABLES; t++) begin
+      hit_count = hit_count + HitsW'(par_hits[t]);
+    end
+  end
+
+  // The first error and the count describe the errors since the status was
+  // last all clear, and read zero while it is
+  always_comb begin
+    if (status_kept != '0) begin
+      first_table_d = first_table_q;
+      first_index_d = first_index_q;
+      count_base    = count_q;
+    end else begin
+      first_table_d = first_pick.table_id;
+      first_index_d = first_pick.index;
+      count_base    = '0;
+    end
+    count_sum = {1'b0, count_base} + (CountW + 1)'(hit_count);
+    count_d   = count_sum[CountW] ? CountMax : count_sum[CountW-1:0];
+  end
+
+  // Take the interrupt enables
+  assign irq_en_d = (write_en && reg_addr == YD_REG_PARITY_IRQ_EN) ?
+      merged[YD_PARITY_TABLES_LSB+:YD_PARITY_TABLES_W] : irq_en_q;
+
+  // Raise the interrupt in the same cycle as the status bit it reflects
+  assign err_irq_d = |(status_d & irq_en_d);
+
+  // Arm or cancel an injection. ARMED follows PWDATA when its byte is
+  // written, so a write that arms again in the cycle of a take is kept. A
+  // table number outside the list arms nothing.
+  assign inject_taken = |(par_taken & par_inject_o);
+
+  always_comb begin
+    inject_table_d = inject_table_q;
+    inject_armed_d = inject_armed_q && !inject_taken;
+    if (write_en && reg_addr == YD_REG_PARITY_INJECT) begin
+      inject_table_d = merged[YD_PARITY_INJECT_TABLE_LSB+:YD_PARITY_INJECT_TABLE_W];
+      if (bus_q.strb[YD_PARITY_INJECT_ARMED_BIT/8]) begin
+        inject_armed_d = bus_q.wdata[YD_PARITY_INJECT_ARMED_BIT];
+      end
+      inject_armed_d = inject_armed_d && (32'(inject_table_d) < YD_PAR_TABLES);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q       <= '0;
+      first_table_q  <= yd_par_table_e'('0);
+      first_index_q  <= '0;
+      count_q        <= '0;
+      irq_en_q       <= YD_RST_PARITY_IRQ_EN;
+      err_irq_q      <= 1'b0;
+      inject_table_q <= '0;
+      inject_armed_q <= 1'b0;
+    end else begin
+      status_q       <= status_d;
+      first_table_q  <= first_table_d;
+      first_index_q  <= first_index_d;
+      count_q        <= count_d;
+      irq_en_q       <= irq_en_d;
+      err_irq_q      <= err_irq_d;
+      inject_table_q <= inject_table_d;
+      inject_armed_q <= inject_armed_d;
+    end
+  end
+
+  // Request the flip of the armed table until its unit takes it
+  always_comb begin
+    par_inject_o = '0;
+    if (inject_armed_q) begin
+      par_inject_o[inject_table_q] = 1'b1;
+    end
+  end
+
+  assign err_irq_o = err_irq_q;
 
   // Respond one cycle after the start, or two for a counter read
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -496,7 +675,7 @@ module yd_regs
       count_wait_q <= counter_read;
       pready_q     <= (start && !counter_read) || count_wait_q;
       tail_q       <= pready_q;
-      pslverr_q    <= start && reg_error;
+      pslverr_q    <= (start && reg_error) || (count_wait_q && counter_read_error);
       prdata_q     <= prdata_d;
     end
   end
@@ -529,6 +708,24 @@ module yd_regs
   `YD_ASSERT(counter_read_waits_two, counter_read |=> !pready_o ##1 pready_o)
   `YD_ASSERT_ONEHOT0(one_phase, {count_wait_q, pready_q, tail_q})
   `YD_ASSERT_KNOWN(response_known, {pready_o, pslverr_o, prdata_o})
+
+  // Parity reports and injection
+  for (genvar t = 0; t < YD_PAR_TABLES; t++) begin : g_par_checks
+    `YD_ASSERT(report_in_own_slot,
+               par_errors[t].valid |-> par_errors[t].table_id == yd_par_table_e'(t))
+    `YD_ASSERT(take_only_when_armed, par_taken[t] |-> par_inject_o[t])
+  end
+  `YD_ASSERT_KNOWN(par_hits_known, par_hits)
+  `YD_ASSERT_KNOWN(err_irq_known, err_irq_o)
+  `YD_ASSERT(err_irq_follows_status, err_irq_o == |(status_q & irq_en_q))
+  `YD_ASSERT(
+      error_record_cleared,
+      status_q == '0 |-> count_q == '0 && first_index_q == '0 && first_table_q == yd_par_table_e'('0))
+  `YD_ASSERT(count_with_status, status_q != '0 |-> count_q != '0)
+  `YD_ASSERT_ONEHOT0(one_inject_request, par_inject_o)
+  `YD_ASSERT(armed_table_known, inject_armed_q |-> 32'(inject_table_q) < YD_PAR_TABLES)
+  `YD_COVER(cover_two_tables_at_once, $countones(par_hits) > 1)
+  `YD_COVER(cover_count_saturated, count_q == CountMax)
 
   // Gated words hold while their gates are closed
   `YD_ASSERT(ctrl_holds, !$past(cfg_gate_en[CfgCtrl]) && !$past(test_en_i) |-> $stable(ctrl_q))

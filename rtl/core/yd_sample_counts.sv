@@ -28,9 +28,25 @@ module yd_sample_counts
     input logic          alloc_i,
     input logic          entry_clear_i,
 
+    // Restarts of entries that another table lost to a parity error
+    input logic [YD_ALLOC_ENTRIES-1:0] state_lost_i,
+    input logic                        restart_i,
+    input yd_alloc_idx_t               restart_entry_i,
+
     // Counts of the demand's entry as they stand in its cycle
     output yd_count_t [YD_NUM_ENGINES-1:0] snap_issued_o,
-    output yd_count_t [YD_NUM_ENGINES-1:0] snap_confirmed_o
+    output yd_count_t [YD_NUM_ENGINES-1:0] snap_confirmed_o,
+
+    // Count words that failed parity: a lane's entry, which the lane restarts
+    // from its own increments, and the demand's snapshot
+    output logic          [1:0] lane_lost_o,
+    output yd_alloc_idx_t [1:0] lane_lost_entry_o,
+    output logic                snap_lost_o,
+
+    // Parity of the count words
+    input  logic          par_inject_i,
+    output logic          par_inject_taken_o,
+    output yd_par_error_t par_error_o
 );
 
   localparam yd_count_t CountMax = '1;
@@ -87,6 +103,11 @@ module yd_sample_counts
   logic [NumReaders-1:0] read_en;
   yd_alloc_idx_t [NumReaders-1:0] read_entry;
   count_word_t [NumReaders-1:0][NumLanes-1:0] read_word;
+  logic [NumReaders-1:0][NumLanes-1:0] read_error;
+  logic [NumReaders-1:0] view_lost;
+  logic [NumLanes-1:0] write_inject;
+  logic snap_from_lane;
+  logic [YD_ALLOC_ENTRIES-1:0] restart_clear;
   yd_alloc_idx_t [NumReaders-1:0] view_entry;
   logic [NumReaders-1:0] view_bank;
   logic [NumReaders-1:0] view_forward;
@@ -179,34 +200,41 @@ module yd_sample_counts
   for (genvar reader = 0; reader < NumReaders; reader++) begin : gen_reader
     for (genvar bank = 0; bank < NumLanes; bank++) begin : gen_bank
       yd_ram_1r1w #(
-          .DEPTH(YD_ALLOC_ENTRIES),
-          .WIDTH(CountWordW)
+          .DEPTH (YD_ALLOC_ENTRIES),
+          .WIDTH (CountWordW),
+          .PARITY(1'b1)
       ) u_counts (
-          .clk_i    (clk_i),
-          .rd_en_i  (read_en[reader]),
-          .rd_addr_i(read_entry[reader]),
-          .rd_data_o(read_word[reader][bank]),
-          .wr_en_i  (write_en[bank]),
-          .wr_addr_i(lane_q[bank].entry),
-          .wr_data_i(result_word[bank])
+          .clk_i      (clk_i),
+          .rd_en_i    (read_en[reader]),
+          .rd_addr_i  (read_entry[reader]),
+          .rd_data_o  (read_word[reader][bank]),
+          .rd_error_o (read_error[reader][bank]),
+          .wr_en_i    (write_en[bank]),
+          .wr_addr_i  (lane_q[bank].entry),
+          .wr_data_i  (result_word[bank]),
+          .wr_inject_i(write_inject[bank])
       );
 
       // Check that the last write reached every copy of its bank
-      `YD_ASSERT(
-          forward_matches_bank,
-          forward_valid_q[bank] |-> u_counts.mem_q[forward_entry_q[bank]] == forward_word_q[bank])
+      `YD_ASSERT(forward_matches_bank,
+                 forward_valid_q[bank] |->
+                 u_counts.mem_q[forward_entry_q[bank]][CountWordW-1:0] == forward_word_q[bank])
     end
   end
 
   // Take each reader's word from the bank holding the entry's latest write.
   // The read returns the word before last cycle's write, so that write is
-  // forwarded, and a pending clear overrides both.
+  // forwarded, and a pending clear overrides both. A read word that fails
+  // parity reads as zero. Only the latest bank's flag counts, because the
+  // other bank's word is never used.
   always_comb begin
     for (int reader = 0; reader < NumReaders; reader++) begin
       view_bank[reader] = latest_bank_q[view_entry[reader]];
       view_forward[reader] = forward_valid_q[view_bank[reader]] &&
           forward_entry_q[view_bank[reader]] == view_entry[reader];
-      if (clear_pending_q[view_entry[reader]]) begin
+      view_lost[reader] = !clear_pending_q[view_entry[reader]] && !view_forward[reader] &&
+          read_error[reader][view_bank[reader]];
+      if (clear_pending_q[view_entry[reader]] || view_lost[reader]) begin
         view_word[reader] = '0;
       end else if (view_forward[reader]) begin
         view_word[reader] = forward_word_q[view_bank[reader]];
@@ -237,6 +265,14 @@ module yd_sample_counts
     end
   end
 
+  // Restart the entries lost to the allocation states and the queue
+  always_comb begin
+    restart_clear = state_lost_i;
+    if (restart_i) begin
+      restart_clear[restart_entry_i] = 1'b1;
+    end
+  end
+
   // Record the latest bank and the pending clears. A clear in the cycle of a
   // write to its entry wins, because that write holds increments from before
   // the clear.
@@ -253,8 +289,10 @@ module yd_sample_counts
           latest_bank_q[lane_q[l].entry]   <= 1'(l);
         end
       end
-      if (entry_clear_i) begin
-        clear_pending_q[demand_entry_i] <= 1'b1;
+      for (int entry = 0; entry < YD_ALLOC_ENTRIES; entry++) begin
+        if (restart_clear[entry] || (entry_clear_i && demand_entry_i == yd_alloc_idx_t'(entry))) begin
+          clear_pending_q[entry] <= 1'b1;
+        end
       end
     end
   end
@@ -263,9 +301,11 @@ module yd_sample_counts
   // includes the lane write of this cycle
   always_comb begin
     snap_word = view_word[ReaderSnap];
+    snap_from_lane = 1'b0;
     for (int l = 0; l < NumLanes; l++) begin
       if (write_en[l] && lane_q[l].entry == demand_entry_i) begin
         snap_word = result_word[l];
+        snap_from_lane = 1'b1;
       end
     end
     if (alloc_i) begin
@@ -276,6 +316,45 @@ module yd_sample_counts
       snap_confirmed_o[engine] = snap_word[engine].confirmed;
     end
   end
+
+  // A lane whose word fails writes its own increments, which restarts the
+  // counts. The snapshot's word is used only when no lane writes its entry
+  // and no allocation clears it.
+  always_comb begin
+    for (int l = 0; l < NumLanes; l++) begin
+      lane_lost_o[l] = write_en[l] && view_lost[l];
+      lane_lost_entry_o[l] = lane_q[l].entry;
+    end
+  end
+
+  assign snap_lost_o = demand_valid_i && !alloc_i && !snap_from_lane && view_lost[ReaderSnap];
+
+  // Report the first failing word of the cycle, the lanes ahead of the
+  // snapshot. The lanes never write one entry together, so the reports of a
+  // cycle name different words.
+  always_comb begin
+    par_error_o = '0;
+    par_error_o.table_id = YD_PAR_SAMPLE_COUNTS;
+    if (lane_lost_o[LaneIssue]) begin
+      par_error_o.valid = 1'b1;
+      par_error_o.index = YD_PAR_INDEX_W'(lane_q[LaneIssue].entry);
+    end else if (lane_lost_o[LaneConfirm]) begin
+      par_error_o.valid = 1'b1;
+      par_error_o.index = YD_PAR_INDEX_W'(lane_q[LaneConfirm].entry);
+    end else if (snap_lost_o) begin
+      par_error_o.valid = 1'b1;
+      par_error_o.index = YD_PAR_INDEX_W'(demand_entry_i);
+    end
+  end
+
+  // Flip the parity of the next lane write, the issue lane's when both write,
+  // in the three copies of its bank
+  always_comb begin
+    write_inject[LaneIssue] = par_inject_i && write_en[LaneIssue];
+    write_inject[LaneConfirm] = par_inject_i && write_en[LaneConfirm] && !write_en[LaneIssue];
+  end
+
+  assign par_inject_taken_o = |write_inject;
 
 `ifndef SYNTHESIS
   // Mirror the count words in flops, to check every register file read and
@@ -296,12 +375,18 @@ module yd_sample_counts
       if (entry_clear_i) begin
         mirror_count_q[demand_entry_i] <= '0;
       end
+      for (int entry = 0; entry < YD_ALLOC_ENTRIES; entry++) begin
+        if (restart_clear[entry]) begin
+          mirror_count_q[entry] <= '0;
+        end
+      end
     end
   end
 
   always_comb begin
     for (int reader = 0; reader < NumReaders; reader++) begin
-      view_used[reader] = reader == ReaderSnap ? demand_valid_i : write_en[reader];
+      view_used[reader] = (reader == ReaderSnap ? demand_valid_i : write_en[reader]) &&
+          !view_lost[reader];
       view_mirrored[reader] = view_word[reader] == mirror_count_q[view_entry[reader]];
     end
   end
@@ -328,7 +413,7 @@ module yd_sample_counts
   always_comb begin
     for (int l = 0; l < NumLanes; l++) begin
       views_agree[l] = !(demand_valid_i && write_en[l] && lane_q[l].entry == demand_entry_i) ||
-          view_word[l] == view_word[ReaderSnap];
+          view_lost[l] || view_lost[ReaderSnap] || view_word[l] == view_word[ReaderSnap];
       restarted[l] = 1'b1;
       for (int engine = 0; engine < YD_NUM_ENGINES; engine++) begin
         halved_together[l][engine] =
@@ -370,6 +455,7 @@ module yd_sample_counts
     `YD_ASSERT(view_matches_snapshot_copy, views_agree[l])
     `YD_ASSERT(write_ends_clear,
                write_en[l] && !(entry_clear_i && demand_entry_i == lane_q[l].entry)
+                   && !restart_clear[lane_q[l].entry]
                |=> !clear_pending_q[$past(
                    lane_q[l].entry
                )] && latest_bank_q[$past(
@@ -378,13 +464,24 @@ module yd_sample_counts
     `YD_ASSERT(forward_holds, !forward_open_q[l] |-> forward_word_q[l] == forward_seen_q[l])
   end
   `YD_ASSERT(clear_beats_write, entry_clear_i |=> clear_pending_q[$past(demand_entry_i)])
+  `YD_ASSERT(restart_clears, |restart_clear |=> ($past(restart_clear) & ~clear_pending_q) == '0)
   for (genvar reader = 0; reader < NumReaders; reader++) begin : gen_reader_checks
     `YD_ASSERT(view_matches_mirror, view_used[reader] |-> view_mirrored[reader])
   end
   `YD_ASSERT(snapshot_read_follows,
              demand_valid_i |-> snap_read_valid_q && snap_read_entry_q == demand_entry_i)
 
+  // Parity outcomes. A failing word never reaches a snapshot or a write.
+  `YD_ASSERT(lost_lane_restarts, lane_lost_o[0] |-> restarted[0])
+  `YD_ASSERT(lost_confirm_lane_restarts, lane_lost_o[1] |-> restarted[1])
+  `YD_ASSERT(lost_snapshot_zero, snap_lost_o |-> snap_word == '0)
+  `YD_ASSERT(report_with_loss, par_error_o.valid == (|lane_lost_o || snap_lost_o))
+  `YD_ASSERT(taken_with_write, par_inject_taken_o |-> par_inject_i && |write_en)
+  `YD_ASSERT_KNOWN(parity_known, {par_error_o.valid, par_inject_taken_o, lane_lost_o, snap_lost_o})
+
   // Coverage
+  `YD_COVER(cover_lane_lost, |lane_lost_o)
+  `YD_COVER(cover_snapshot_lost, snap_lost_o)
   `YD_COVER(
       cover_halve_two_increments,
       write_en[LaneIssue] && |(halve[LaneIssue] & lane_q[LaneIssue].inc_issued & lane_q[LaneIssue].inc_confirmed))

@@ -12,8 +12,10 @@ module yd_sample_queue
     /* verilator lint_on SYNCASYNCNET */
     input logic test_en_i,
 
-    // Snapshot of a closed epoch, which comes only with a demand
+    // Snapshot of a closed epoch, which comes only with a demand, and the
+    // demand's allocation
     input logic                                demand_valid_i,
+    input logic                                alloc_i,
     input logic                                push_i,
     input yd_alloc_idx_t                       push_entry_i,
     input yd_pc_hash_t                         push_pc_hash_i,
@@ -28,7 +30,17 @@ module yd_sample_queue
     input  logic           snap_ready_i,
     output logic           snap_valid_o,
     output yd_epoch_snap_t snap_o,
-    output logic           full_o
+    output logic           full_o,
+
+    // Entry whose queued counts failed parity while it still holds the PC of
+    // the snapshot, so that its counts and epoch restart
+    output logic          restart_o,
+    output yd_alloc_idx_t restart_entry_o,
+
+    // Parity of the queued counts
+    input  logic          par_inject_i,
+    output logic          par_inject_taken_o,
+    output yd_par_error_t par_error_o
 );
 
   localparam int unsigned QueueDepth = YD_EVAL_QUEUE_DEPTH;
@@ -65,6 +77,9 @@ module yd_sample_queue
 
   logic [QueueDepth-1:0] slot_valid_q;
   logic [QueueDepth-1:0] slot_valid_d;
+  logic [QueueDepth-1:0] slot_owned_q;
+  logic [QueueDepth-1:0] slot_owned_d;
+  logic [QueueDepth-1:0] slot_same_entry;
   slot_tag_t [QueueDepth-1:0] slot_q;
   logic head_from_push_q;
   count_word_t push_word;
@@ -83,8 +98,11 @@ module yd_sample_queue
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CountWordW-1:0] slot_read_word;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic slot_read_error;
   count_word_t head_word;
   slot_tag_t head_tag;
+  slot_idx_t head_slot;
+  logic head_lost;
   logic pop;
   logic push_clk;
 
@@ -132,15 +150,20 @@ module yd_sample_queue
     end
   end
 
-  assign snap_valid_o = |slot_valid_q;
+  // A head read from its row that fails parity is not offered and leaves the
+  // queue. The row of a head that a push forwards is not read.
+  assign head_lost = (|slot_valid_q) && !head_from_push_q && slot_read_error;
+  assign snap_valid_o = (|slot_valid_q) && !head_lost;
   assign full_o = &slot_valid_q;
   assign pop = snap_valid_o && snap_ready_i;
 
   // Discard the queued snapshots of a dead entry
   always_comb begin
     for (int slot = 0; slot < QueueDepth; slot++) begin
-      slot_discard[slot] = discard_i && slot_q[slot].entry == discard_entry_i;
-      slot_left[slot] = slot_valid_q[slot] && !(pop && head_onehot[slot]) && !slot_discard[slot];
+      slot_same_entry[slot] = slot_q[slot].entry == discard_entry_i;
+      slot_discard[slot] = discard_i && slot_same_entry[slot];
+      slot_left[slot] = slot_valid_q[slot] && !((pop || head_lost) && head_onehot[slot])
+          && !slot_discard[slot];
       slot_write[slot] = push_i && free_onehot[slot];
       slot_load[slot] = demand_valid_i && free_onehot[slot];
     end
@@ -161,12 +184,24 @@ module yd_sample_queue
     end
   end
 
+  // A slot holds its PC's entry from its push until an allocation gives the
+  // entry another PC. The discard entry is the demand's.
+  always_comb begin
+    for (int slot = 0; slot < QueueDepth; slot++) begin
+      slot_owned_d[slot] = slot_write[slot] || (slot_owned_q[slot]
+          && !(demand_valid_i && alloc_i && slot_same_entry[slot]
+               && slot_q[slot].pc_hash != push_pc_hash_i));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
+      slot_owned_q <= '0;
       before_q <= '0;
     end else begin
       slot_valid_q <= slot_valid_d;
+      slot_owned_q <= slot_owned_d;
       for (int slot = 0; slot < QueueDepth; slot++) begin
         for (int other = slot + 1; other < QueueDepth; other++) begin
           before_q[slot][other] <= before_d[slot][other];
@@ -226,17 +261,22 @@ module yd_sample_queue
   assign push_word.confirmed = push_confirmed_i;
 
   yd_ram_1r1w #(
-      .DEPTH(YD_ALLOC_ENTRIES),
-      .WIDTH(CountWordW)
+      .DEPTH (YD_ALLOC_ENTRIES),
+      .WIDTH (CountWordW),
+      .PARITY(1'b1)
   ) u_slot_counts (
-      .clk_i    (clk_i),
-      .rd_en_i  (1'b1),
-      .rd_addr_i(yd_alloc_idx_t'(next_head_slot)),
-      .rd_data_o(slot_read_word),
-      .wr_en_i  (push_i),
-      .wr_addr_i(yd_alloc_idx_t'(free_slot)),
-      .wr_data_i(push_word)
+      .clk_i      (clk_i),
+      .rd_en_i    (1'b1),
+      .rd_addr_i  (yd_alloc_idx_t'(next_head_slot)),
+      .rd_data_o  (slot_read_word),
+      .rd_error_o (slot_read_error),
+      .wr_en_i    (push_i),
+      .wr_addr_i  (yd_alloc_idx_t'(free_slot)),
+      .wr_data_i  (push_word),
+      .wr_inject_i(par_inject_i && push_i)
   );
+
+  assign par_inject_taken_o = par_inject_i && push_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,10 +306,12 @@ module yd_sample_queue
 
   // Drive the head snapshot
   always_comb begin
-    head_tag = '0;
+    head_tag  = '0;
+    head_slot = '0;
     for (int slot = 0; slot < QueueDepth; slot++) begin
       if (head_onehot[slot]) begin
-        head_tag = slot_q[slot];
+        head_tag  = slot_q[slot];
+        head_slot = slot_idx_t'(slot);
       end
     end
     head_word = head_from_push_q ? push_word_q : count_word_t'(slot_read_word);
@@ -279,6 +321,18 @@ module yd_sample_queue
     snap_o.pc_hash = head_tag.pc_hash;
     snap_o.issued = head_word.issued;
     snap_o.confirmed = head_word.confirmed;
+  end
+
+  // Restart the lost head's entry if it still holds the PC, and report the
+  // row once, in the cycle the slot leaves
+  assign restart_o = head_lost && |(head_onehot & slot_owned_q);
+  assign restart_entry_o = head_tag.entry;
+
+  always_comb begin
+    par_error_o = '0;
+    par_error_o.table_id = YD_PAR_SAMPLE_QUEUE;
+    par_error_o.valid = head_lost;
+    par_error_o.index = YD_PAR_INDEX_W'(head_slot);
   end
 
 `ifndef SYNTHESIS
@@ -363,6 +417,14 @@ module yd_sample_queue
   logic head_waits;
   assign head_waits = snap_valid_o && !snap_ready_i && !(discard_i && snap_o.entry == discard_entry_i);
 
+  // A waiting head that came from the push register is read from its row
+  // next, so it can still be lost
+  logic head_from_push_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    head_from_push_seen_q <= head_from_push_q;
+  end
+
   // Closed gates hold their flops
   logic [QueueDepth-1:0] slot_open_q;
   slot_tag_t [QueueDepth-1:0] slot_seen_q;
@@ -385,14 +447,23 @@ module yd_sample_queue
   `YD_ASSERT_ONEHOT0(queue_head_onehot, head_onehot)
   `YD_ASSERT(queue_head_present, snap_valid_o |-> $onehot(head_onehot))
   `YD_ASSERT(queue_order, pop && pop_seen_q |-> head_seq > pop_seq_q)
-  `YD_ASSERT(queue_snap_stable, head_waits |=> snap_valid_o && $stable(snap_o))
+  `YD_ASSERT(queue_snap_stable,
+             head_waits |=> (snap_valid_o && $stable(snap_o)) || (head_lost && head_from_push_seen_q))
   `YD_ASSERT(queue_head_counts, snap_valid_o |-> head_word == mirror_head)
   `YD_ASSERT_NEVER(discarded_entry_left_queued, discard_seen_q && |discard_entry_slots)
   for (genvar slot = 0; slot < QueueDepth; slot++) begin : gen_slot_checks
     `YD_ASSERT(slot_holds, !slot_open_q[slot] |-> slot_q[slot] == slot_seen_q[slot])
   end
 
+  // Parity outcomes. A lost head is never offered and always leaves.
+  `YD_ASSERT(lost_head_leaves, head_lost |=> !slot_valid_q[$past(head_slot)])
+  `YD_ASSERT(lost_head_not_offered, head_lost |-> !snap_valid_o && !pop)
+  `YD_ASSERT(taken_with_push, par_inject_taken_o |-> push_i && par_inject_i)
+  `YD_ASSERT_KNOWN(parity_known, {par_error_o.valid, par_inject_taken_o, restart_o})
+
   // Coverage
+  `YD_COVER(cover_head_lost, head_lost)
+  `YD_COVER(cover_head_lost_unowned, head_lost && !restart_o)
   `YD_COVER(cover_discard_full_queue, discard_i && full_o && |slot_discard)
 
 endmodule

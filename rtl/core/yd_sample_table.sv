@@ -4,7 +4,9 @@
 
 module yd_sample_table
   import yd_pkg::*;
-(
+#(
+    localparam int unsigned ParTables = int'(YD_PAR_SAMPLE_QUEUE) - int'(YD_PAR_SAMPLE_COUNTS) + 1
+) (
     input logic clk_i,
     // The assertions sample the reset that also clears the flops
     /* verilator lint_off SYNCASYNCNET */
@@ -35,11 +37,21 @@ module yd_sample_table
     output logic           snap_valid_o,
     output yd_epoch_snap_t snap_o,
 
+    // Entries whose allocation states were lost to a parity error, each
+    // cleared as by an allocation
+    input logic [YD_ALLOC_ENTRIES-1:0] state_lost_i,
+
     // Dead reset and events
     output yd_dead_reset_t dead_reset_o,
     output logic           evt_epoch_close_o,
     output logic           evt_epoch_postponed_o,
-    output logic           evt_dead_reset_o
+    output logic           evt_dead_reset_o,
+
+    // Parity of the sample counts, the demand and dead counters and the
+    // queued counts, in the order of their table numbers
+    input  logic          [ParTables-1:0] par_inject_i,
+    output logic          [ParTables-1:0] par_inject_taken_o,
+    output yd_par_error_t [ParTables-1:0] par_error_o
 );
 
   logic                                issue_hit;
@@ -55,6 +67,15 @@ module yd_sample_table
   logic                                close_postpone;
   logic                                entry_clear;
   logic                                queue_full;
+  logic           [               1:0] lane_lost;
+  yd_alloc_idx_t  [               1:0] lane_lost_entry;
+  logic                                snap_lost;
+  logic                                queue_restart;
+  yd_alloc_idx_t                       queue_restart_entry;
+
+  localparam int unsigned ParCounts = 0;
+  localparam int unsigned ParDemand = int'(YD_PAR_DEMAND_STATE) - int'(YD_PAR_SAMPLE_COUNTS);
+  localparam int unsigned ParQueue = int'(YD_PAR_SAMPLE_QUEUE) - int'(YD_PAR_SAMPLE_COUNTS);
 
   // Find the reports' entries by PC hash
   yd_sample_lookup u_issue_lookup (
@@ -105,10 +126,19 @@ module yd_sample_table
       .lookup_entry_i  (lookup_entry_i),
       .demand_valid_i  (demand_i.valid),
       .demand_entry_i  (demand_i.entry),
-      .alloc_i         (alloc_i),
-      .entry_clear_i   (entry_clear),
-      .snap_issued_o   (snap_issued),
-      .snap_confirmed_o(snap_confirmed)
+      .alloc_i           (alloc_i),
+      .entry_clear_i     (entry_clear),
+      .state_lost_i      (state_lost_i),
+      .restart_i         (queue_restart),
+      .restart_entry_i   (queue_restart_entry),
+      .snap_issued_o     (snap_issued),
+      .snap_confirmed_o  (snap_confirmed),
+      .lane_lost_o       (lane_lost),
+      .lane_lost_entry_o (lane_lost_entry),
+      .snap_lost_o       (snap_lost),
+      .par_inject_i      (par_inject_i[ParCounts]),
+      .par_inject_taken_o(par_inject_taken_o[ParCounts]),
+      .par_error_o       (par_error_o[ParCounts])
   );
 
   // Count demands toward the epoch close and the dead reset
@@ -126,11 +156,20 @@ module yd_sample_table
       .filter_hit_i    (filter_hit),
       .filter_entry_i  (filter_entry),
       .flush_i         (flush_i),
-      .queue_full_i    (queue_full),
-      .dead_fire_o     (dead_fire),
-      .close_push_o    (close_push),
-      .close_postpone_o(close_postpone),
-      .entry_clear_o   (entry_clear)
+      .queue_full_i      (queue_full),
+      .state_lost_i      (state_lost_i),
+      .lane_lost_i       (lane_lost),
+      .lane_lost_entry_i (lane_lost_entry),
+      .snap_lost_i       (snap_lost),
+      .restart_i         (queue_restart),
+      .restart_entry_i   (queue_restart_entry),
+      .dead_fire_o       (dead_fire),
+      .close_push_o      (close_push),
+      .close_postpone_o  (close_postpone),
+      .entry_clear_o     (entry_clear),
+      .par_inject_i      (par_inject_i[ParDemand]),
+      .par_inject_taken_o(par_inject_taken_o[ParDemand]),
+      .par_error_o       (par_error_o[ParDemand])
   );
 
   // Queue closed epochs for the evaluator
@@ -139,6 +178,7 @@ module yd_sample_table
       .rst_ni          (rst_ni),
       .test_en_i       (test_en_i),
       .demand_valid_i  (demand_i.valid),
+      .alloc_i         (alloc_i),
       .push_i          (close_push),
       .push_entry_i    (demand_i.entry),
       .push_pc_hash_i  (demand_i.pc_hash),
@@ -148,8 +188,13 @@ module yd_sample_table
       .discard_entry_i (demand_i.entry),
       .snap_ready_i    (snap_ready_i),
       .snap_valid_o    (snap_valid_o),
-      .snap_o          (snap_o),
-      .full_o          (queue_full)
+      .snap_o            (snap_o),
+      .full_o            (queue_full),
+      .restart_o         (queue_restart),
+      .restart_entry_o   (queue_restart_entry),
+      .par_inject_i      (par_inject_i[ParQueue]),
+      .par_inject_taken_o(par_inject_taken_o[ParQueue]),
+      .par_error_o       (par_error_o[ParQueue])
   );
 
   // Drive the dead reset and events

@@ -30,8 +30,16 @@ module yd_sandbox
     output logic                 survivor_valid_o,
     output yd_queue_entry_t      survivor_o,
     output logic                 evt_filter_dup_o,
-    output logic                 evt_filter_pinned_o
+    output logic                 evt_filter_pinned_o,
+
+    // Parity of the ways (entry 0) and of the replacement trees (entry 1)
+    input  logic          [1:0] par_inject_i,
+    output logic          [1:0] par_inject_taken_o,
+    output yd_par_error_t [1:0] par_error_o
 );
+
+  localparam int unsigned ParWays = 0;
+  localparam int unsigned ParPlru = 1;
 
   typedef logic [YD_SB_TAG_W-1:0] tag_t;
   typedef logic [YD_SB_SET_W-1:0] set_t;
@@ -92,6 +100,18 @@ module yd_sandbox
     return victim;
   endfunction
 
+  // First way that is not pinned, which a failing tree leaves as the victim
+  function automatic way_t first_unpinned(way_mask_t pinned);
+    way_t way;
+    way = 2'd3;
+    for (int w = YD_SB_WAYS - 1; w >= 0; w--) begin
+      if (!pinned[w]) begin
+        way = way_t'(w);
+      end
+    end
+    return way;
+  endfunction
+
   // Point the tree away from the way just filled
   function automatic plru_t touch_plru(plru_t plru, way_t way);
     plru_t next;
@@ -124,11 +144,14 @@ module yd_sandbox
   way_mask_t invalidate_way;
   way_mask_t victim_way;
   way_mask_t drop_way;
+  logic [YD_SB_BANKS-1:0][YD_SB_SETS-1:0] filter_set_decoded;
 
   // Replacement tree port
   plru_t filter_plru;
   plru_t plru_read;
   plru_t plru_next;
+  logic  plru_rd_error;
+  logic  plru_fail;
 
   // Pipeline registers
   logic           confirm_valid_q;
@@ -142,7 +165,10 @@ module yd_sandbox
   // Macro ports, addressed by bank and set
   word_t                                        confirm_rd_data      [YD_SB_WAYS];
   word_t                                        filter_rd_data       [YD_SB_WAYS];
+  way_mask_t                                    confirm_rd_error;
+  way_mask_t                                    filter_rd_error;
   way_mask_t                                    write_en;
+  way_mask_t                                    write_inject;
   word_t                                        write_word;
 
   // Filter compare
@@ -151,6 +177,9 @@ module yd_sandbox
   tag_t                                         filter_tag;
   logic                                         filter_forward;
   logic                                         insert_tag_hit;
+  way_mask_t                                    filter_forward_way;
+  way_mask_t                                    filter_fail;
+  way_mask_t                                    filter_scrub;
   way_mask_t                                    filter_set_valid;
   way_mask_t                                    filter_set_pinned;
   way_mask_t                                    filter_match;
@@ -172,6 +201,9 @@ module yd_sandbox
   way_mask_t                                    confirm_set_pinned;
   logic                                         confirm_meets_insert;
   logic                                         insert_matches_probe;
+  way_mask_t                                    confirm_fail;
+  way_mask_t                                    confirm_filter_scrub;
+  way_mask_t                                    confirm_scrub;
   way_mask_t                                    confirm_match;
   way_mask_t                                    confirm_pinned;
   yd_engine_e [ YD_SB_WAYS-1:0]                 confirm_engine;
@@ -212,29 +244,35 @@ module yd_sandbox
   // as the top address bit
   for (genvar way = 0; way < YD_SB_WAYS; way++) begin : g_way
     yd_ram_1r1w #(
-        .DEPTH(YD_SB_BANKS * YD_SB_SETS),
-        .WIDTH(YD_SB_DATA_W)
+        .DEPTH (YD_SB_BANKS * YD_SB_SETS),
+        .WIDTH (YD_SB_DATA_W),
+        .PARITY(1'b1)
     ) u_confirm_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (demand_i.valid),
-        .rd_addr_i({demand_i.line[0], demand_i.line[YD_SB_SET_W:1]}),
-        .rd_data_o(confirm_rd_data[way]),
-        .wr_en_i  (write_en[way]),
-        .wr_addr_i({filter_bank, filter_set}),
-        .wr_data_i(write_word)
+        .clk_i      (clk_i),
+        .rd_en_i    (demand_i.valid),
+        .rd_addr_i  ({demand_i.line[0], demand_i.line[YD_SB_SET_W:1]}),
+        .rd_data_o  (confirm_rd_data[way]),
+        .rd_error_o (confirm_rd_error[way]),
+        .wr_en_i    (write_en[way]),
+        .wr_addr_i  ({filter_bank, filter_set}),
+        .wr_data_i  (write_word),
+        .wr_inject_i(write_inject[way])
     );
 
     yd_ram_1r1w #(
-        .DEPTH(YD_SB_BANKS * YD_SB_SETS),
-        .WIDTH(YD_SB_DATA_W)
+        .DEPTH (YD_SB_BANKS * YD_SB_SETS),
+        .WIDTH (YD_SB_DATA_W),
+        .PARITY(1'b1)
     ) u_filter_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (filter_valid_i),
-        .rd_addr_i({filter_i.line[0], filter_i.line[YD_SB_SET_W:1]}),
-        .rd_data_o(filter_rd_data[way]),
-        .wr_en_i  (write_en[way]),
-        .wr_addr_i({filter_bank, filter_set}),
-        .wr_data_i(write_word)
+        .clk_i      (clk_i),
+        .rd_en_i    (filter_valid_i),
+        .rd_addr_i  ({filter_i.line[0], filter_i.line[YD_SB_SET_W:1]}),
+        .rd_data_o  (filter_rd_data[way]),
+        .rd_error_o (filter_rd_error[way]),
+        .wr_en_i    (write_en[way]),
+        .wr_addr_i  ({filter_bank, filter_set}),
+        .wr_data_i  (write_word),
+        .wr_inject_i(write_inject[way])
     );
   end
 
@@ -243,16 +281,19 @@ module yd_sandbox
   // tree is written by the inserts that fill its four ways, and the tree is
   // read only when all four are valid.
   yd_ram_1r1w #(
-      .DEPTH(YD_SB_BANKS * YD_SB_SETS),
-      .WIDTH($bits(plru_t))
+      .DEPTH (YD_SB_BANKS * YD_SB_SETS),
+      .WIDTH ($bits(plru_t)),
+      .PARITY(1'b1)
   ) u_plru_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (filter_valid_i),
-      .rd_addr_i({filter_i.line[0], filter_i.line[YD_SB_SET_W:1]}),
-      .rd_data_o(plru_read),
-      .wr_en_i  (insert_valid),
-      .wr_addr_i({filter_bank, filter_set}),
-      .wr_data_i(plru_next)
+      .clk_i      (clk_i),
+      .rd_en_i    (filter_valid_i),
+      .rd_addr_i  ({filter_i.line[0], filter_i.line[YD_SB_SET_W:1]}),
+      .rd_data_o  (plru_read),
+      .rd_error_o (plru_rd_error),
+      .wr_en_i    (insert_valid),
+      .wr_addr_i  ({filter_bank, filter_set}),
+      .wr_data_i  (plru_next),
+      .wr_inject_i(insert_valid && par_inject_i[ParPlru])
   );
 
   // Locate the candidate
@@ -269,15 +310,25 @@ module yd_sandbox
                           && (insert_q.set == filter_set);
   assign insert_tag_hit = (insert_q.word.tag == filter_tag);
 
+  // A valid way whose read word fails has no tag to compare. It counts as a
+  // hit, so that a line still queued under a failing way cannot pass again.
   always_comb begin
     for (int unsigned way = 0; way < YD_SB_WAYS; way++) begin
-      if (filter_forward && (insert_q.way == way_t'(way))) begin
+      filter_forward_way[way] = filter_forward && (insert_q.way == way_t'(way));
+      filter_fail[way] = filter_valid_q && filter_set_valid[way] && filter_rd_error[way]
+                         && !filter_forward_way[way];
+      if (filter_forward_way[way]) begin
         filter_match[way] = filter_set_valid[way] && insert_tag_hit;
       end else begin
-        filter_match[way] = filter_set_valid[way] && (filter_rd_data[way].tag == filter_tag);
+        filter_match[way] = filter_set_valid[way] && !filter_rd_error[way]
+                            && (filter_rd_data[way].tag == filter_tag);
       end
     end
   end
+
+  // Invalidate an unpinned failing way. A pinned one stays valid until its
+  // queue entry leaves, and a later compare invalidates it.
+  assign filter_scrub = filter_fail & ~filter_set_pinned;
 
   // Find the way that a survivor of this cycle would make the queue drop.
   // That invalidate is ordered ahead of the compare of a candidate of the
@@ -294,9 +345,13 @@ module yd_sandbox
   assign filter_reuse = |(filter_match & filter_drop);
 
   // Decide duplicate, full set or insert
-  assign filter_hit = |(filter_match & ~filter_drop);
+  assign filter_hit = |(filter_match & ~filter_drop) || (|filter_fail);
   assign filter_full = (&filter_set_pinned) && !filter_reuse;
-  assign filter_plru = filter_forward ? insert_q.plru : plru_read;
+
+  // A failing tree of a full set is read as all zero, which makes the victim
+  // the first unpinned way, and the insert then rewrites the whole tree
+  assign plru_fail = filter_valid_q && plru_rd_error && (&filter_set_valid) && !filter_forward;
+  assign filter_plru = filter_forward ? insert_q.plru : (plru_fail ? '0 : plru_read);
   assign victim_kept = pick_victim(filter_set_valid, filter_set_pinned, filter_plru);
   assign victim_reused = pick_victim(filter_set_valid & ~filter_drop, '0, filter_plru);
   assign victim = filter_reuse ? victim_reused : victim_kept;
@@ -307,6 +362,7 @@ module yd_sandbox
   assign write_word = '{tag: filter_tag, pc_hash: filter_q.pc_hash, engine: filter_q.engine};
 
   assign write_en = {YD_SB_WAYS{insert_valid}} & victim_way;
+  assign write_inject = {YD_SB_WAYS{par_inject_i[ParWays]}} & write_en;
 
   // Keep the insert for the reads that were launched beside its write
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,8 +395,12 @@ module yd_sandbox
     end
   end
 
-  // Locate the demand
-  assign confirm_set_fresh = fresh_q[confirm_q.bank][confirm_q.set] & ~confirm_drop;
+  // Locate the demand. A way that the filter invalidates for parity in this
+  // cycle is ordered ahead of the compare, as a queue drop is.
+  assign confirm_filter_scrub = filter_scrub & {YD_SB_WAYS{(filter_bank == confirm_q.bank)
+                                                          && (filter_set == confirm_q.set)}};
+  assign confirm_set_fresh = fresh_q[confirm_q.bank][confirm_q.set] & ~confirm_drop
+                             & ~confirm_filter_scrub;
   // A hit needs a fresh way, which is valid, so the pin bit alone tells
   // whether it is pinned
   assign confirm_set_pinned = pin_q[confirm_q.bank][confirm_q.set] & ~confirm_unpin;
@@ -357,8 +417,10 @@ module yd_sandbox
   assign insert_matches_probe = (filter_tag == confirm_q.tag)
                                 && (filter_q.pc_hash == confirm_q.pc_hash);
 
+  // A fresh way whose read word fails is a miss
   always_comb begin
     for (int unsigned way = 0; way < YD_SB_WAYS; way++) begin
+      confirm_fail[way] = 1'b0;
       if (confirm_meets_insert && (victim == way_t'(way))) begin
         confirm_match[way]  = confirm_valid_q && insert_matches_probe;
         confirm_pinned[way] = 1'b1;
@@ -368,7 +430,8 @@ module yd_sandbox
         confirm_pinned[way] = confirm_set_pinned[way];
         confirm_engine[way] = insert_q.word.engine;
       end else begin
-        confirm_match[way] = confirm_valid_q && confirm_set_fresh[way]
+        confirm_fail[way] = confirm_valid_q && confirm_set_fresh[way] && confirm_rd_error[way];
+        confirm_match[way] = confirm_valid_q && confirm_set_fresh[way] && !confirm_rd_error[way]
                              && (confirm_rd_data[way].tag == confirm_q.tag)
                              && (confirm_rd_data[way].pc_hash == confirm_q.pc_hash);
         confirm_pinned[way] = confirm_set_pinned[way];
@@ -376,6 +439,11 @@ module yd_sandbox
       end
     end
   end
+
+  // Mark a failing fresh way used, so that its copy is reported once and
+  // never confirmed. The filter's report goes first, and a confirmation
+  // failure that meets it is left for the next read of the way.
+  assign confirm_scrub = confirm_fail & {YD_SB_WAYS{!(|filter_scrub)}};
 
   // Count only a prefetch that has already left on the issue port
   assign confirm_count = |(confirm_match & ~confirm_pinned);
@@ -407,8 +475,9 @@ module yd_sandbox
                                && (unpin_loc_i.set == set_t'(set));
         invalidate_set[bank][set] = invalidate_valid_i && (invalidate_loc_i.bank == 1'(bank))
                                     && (invalidate_loc_i.set == set_t'(set));
-        insert_set[bank][set] = insert_valid && (filter_bank == 1'(bank))
-                                && (filter_set == set_t'(set));
+        filter_set_decoded[bank][set] = filter_valid_q && (filter_bank == 1'(bank))
+                                        && (filter_set == set_t'(set));
+        insert_set[bank][set] = insert_valid && filter_set_decoded[bank][set];
         confirm_set[bank][set] = (confirm_q.bank == 1'(bank)) && (confirm_q.set == set_t'(set));
       end
     end
@@ -425,7 +494,8 @@ module yd_sandbox
 
   // Update the way state. The insert lands after an invalidate of the same
   // way, and a confirmation hit after the insert. An unpin never names the
-  // victim, which is unpinned.
+  // victim, which is unpinned. A parity invalidate comes with a filter hit,
+  // which inserts nothing.
   always_comb begin
     for (int unsigned bank = 0; bank < YD_SB_BANKS; bank++) begin
       for (int unsigned set = 0; set < YD_SB_SETS; set++) begin
@@ -433,8 +503,9 @@ module yd_sandbox
         way_mask_t invalidate_hit;
         way_mask_t confirm_hit;
         insert_hit = {YD_SB_WAYS{insert_set[bank][set]}} & victim_way;
-        invalidate_hit = {YD_SB_WAYS{invalidate_set[bank][set]}} & invalidate_way;
-        confirm_hit = {YD_SB_WAYS{confirm_set[bank][set]}} & confirm_match;
+        invalidate_hit = ({YD_SB_WAYS{invalidate_set[bank][set]}} & invalidate_way)
+                         | ({YD_SB_WAYS{filter_set_decoded[bank][set]}} & filter_scrub);
+        confirm_hit = {YD_SB_WAYS{confirm_set[bank][set]}} & (confirm_match | confirm_scrub);
         valid_d[bank][set] = insert_hit | (valid_q[bank][set] & ~invalidate_hit);
         pin_d[bank][set] = insert_hit
                            | (pin_q[bank][set] & ~({YD_SB_WAYS{unpin_set[bank][set]}} & unpin_way));
@@ -472,6 +543,26 @@ module yd_sandbox
   assign filter_report_o = '{valid: filter_valid_q, pc_hash: filter_q.pc_hash};
   assign confirm_o = confirm_report_q;
 
+  // Report each failing way word with the state change that retires it, and
+  // a failing tree with the insert that rewrites it
+  always_comb begin
+    par_error_o = '0;
+    par_error_o[ParWays].table_id = YD_PAR_SANDBOX_WAYS;
+    par_error_o[ParPlru].table_id = YD_PAR_SANDBOX_PLRU;
+    if (|filter_scrub) begin
+      par_error_o[ParWays].valid = 1'b1;
+      par_error_o[ParWays].index = YD_PAR_INDEX_W'({filter_bank, filter_set});
+    end else if (|confirm_scrub) begin
+      par_error_o[ParWays].valid = 1'b1;
+      par_error_o[ParWays].index = YD_PAR_INDEX_W'({confirm_q.bank, confirm_q.set});
+    end
+    par_error_o[ParPlru].valid = insert_valid && plru_fail;
+    par_error_o[ParPlru].index = YD_PAR_INDEX_W'({filter_bank, filter_set});
+  end
+
+  assign par_inject_taken_o[ParWays] = insert_valid && par_inject_i[ParWays];
+  assign par_inject_taken_o[ParPlru] = insert_valid && par_inject_i[ParPlru];
+
   // Four ways under one three-bit tree
   if (YD_SB_WAYS != 4) begin : g_bad_ways
     $error("yd_sandbox: the pseudo-LRU tree is built for four ways");
@@ -503,15 +594,16 @@ module yd_sandbox
   `YD_ASSERT_NEVER(fresh_not_valid, |(fresh_q & ~valid_q))
 
   // The queue drops exactly when a survivor meets an armed drop, and the
-  // armed location is a pinned entry
-  `YD_ASSERT(invalidate_follows_survivor, invalidate_valid_i == (insert_valid && drop_armed_i))
+  // armed location is a pinned entry. An invalidate without an armed drop
+  // releases a queue entry whose payload failed.
+  `YD_ASSERT(invalidate_follows_survivor, drop_armed_i |-> (invalidate_valid_i == insert_valid))
   `YD_ASSERT(
       armed_names_pinned,
       drop_armed_i |-> way_pinned[invalidate_loc_i.bank][invalidate_loc_i.set][invalidate_loc_i.way])
 
   // A candidate of the line being dropped is new, passes, and takes an
   // invalid way
-  `YD_ASSERT(reuse_passes, filter_valid_q && filter_reuse |->
+  `YD_ASSERT(reuse_passes, filter_valid_q && filter_reuse && !(|filter_fail) |->
                                survivor_valid_o && invalidate_valid_i && !evt_filter_dup_o)
   `YD_ASSERT(reuse_takes_invalid_way,
              insert_valid && filter_reuse |-> !filter_set_valid[victim] || filter_drop[victim])
@@ -522,6 +614,31 @@ module yd_sandbox
   `YD_ASSERT_NEVER(
       dropped_way_missed,
       |(confirm_match & confirm_drop & ~({YD_SB_WAYS{confirm_meets_insert}} & victim_way)))
+
+  // A failing way word never lets a candidate pass or a demand confirm, an
+  // unpinned one is invalidated and a pinned one is kept
+  `YD_ASSERT_NEVER(failing_way_passes, |filter_fail && survivor_valid_o)
+  `YD_ASSERT_NEVER(failing_word_confirms, |(confirm_match & confirm_fail))
+  for (genvar way = 0; way < YD_SB_WAYS; way++) begin : g_parity_check
+    `YD_ASSERT(failing_way_invalidated,
+               filter_scrub[way] |=> !valid_q[$past(filter_bank)][$past(filter_set)][way])
+    `YD_ASSERT(failing_pinned_way_kept,
+               filter_fail[way] && filter_set_pinned[way]
+               && !(invalidate_valid_i && (invalidate_loc_i.bank == filter_bank)
+                    && (invalidate_loc_i.set == filter_set) && (invalidate_loc_i.way == way_t'(way)))
+               |=> valid_q[$past(filter_bank)][$past(filter_set)][way])
+  end
+
+  // A failing tree of a full set gives the first unpinned way
+  `YD_ASSERT(failing_tree_victim, insert_valid && plru_fail && !filter_reuse
+                                  |-> victim == first_unpinned(filter_set_pinned))
+
+  // Reports and injections come with their own writes and state changes
+  `YD_ASSERT(way_report_retires, par_error_o[ParWays].valid |-> (|filter_scrub) || (|confirm_scrub))
+  `YD_ASSERT(plru_report_rewrites, par_error_o[ParPlru].valid |-> insert_valid)
+  `YD_ASSERT(inject_taken_when_armed, (par_inject_taken_o & ~par_inject_i) == '0)
+  `YD_ASSERT_KNOWN(par_report_known,
+                   {par_error_o[ParWays].valid, par_error_o[ParPlru].valid, par_inject_taken_o})
 
   // Outputs are known
   `YD_ASSERT_KNOWN(survivor_valid_known, survivor_valid_o)
@@ -543,6 +660,7 @@ module yd_sandbox
   logic confirm_word_current;
   logic tags_unique;
   way_mask_t confirm_set_valid;
+  way_mask_t confirm_forward_way;
 
   assign confirm_set_valid = valid_q[confirm_q.bank][confirm_q.set];
 
@@ -557,17 +675,17 @@ module yd_sandbox
     for (int unsigned way = 0; way < YD_SB_WAYS; way++) begin
       filter_word[way] = (filter_forward && (insert_q.way == way_t'(way))) ?
           insert_q.word : filter_rd_data[way];
-      confirm_word[way] = (confirm_forward && (insert_q.way == way_t'(way))) ?
-          insert_q.word : confirm_rd_data[way];
+      confirm_forward_way[way] = confirm_forward && (insert_q.way == way_t'(way));
+      confirm_word[way] = confirm_forward_way[way] ? insert_q.word : confirm_rd_data[way];
     end
     filter_word_current  = 1'b1;
     confirm_word_current = 1'b1;
     for (int unsigned way = 0; way < YD_SB_WAYS; way++) begin
-      if (filter_set_valid[way] && (filter_word[way] != shadow_q[filter_bank][filter_set][way]))
-      begin
+      if (filter_set_valid[way] && !filter_fail[way]
+          && (filter_word[way] != shadow_q[filter_bank][filter_set][way])) begin
         filter_word_current = 1'b0;
       end
-      if (confirm_set_valid[way]
+      if (confirm_set_valid[way] && !(confirm_rd_error[way] && !confirm_forward_way[way])
           && (confirm_word[way] != shadow_q[confirm_q.bank][confirm_q.set][way])) begin
         confirm_word_current = 1'b0;
       end
@@ -643,5 +761,9 @@ module yd_sandbox
   `YD_COVER(cover_unpin_meets_confirm, |(confirm_match & confirm_unpin))
   `YD_COVER(cover_reuse, filter_valid_q && filter_reuse)
   `YD_COVER(cover_reuse_lower_way, filter_valid_q && filter_reuse && !filter_drop[victim])
+  `YD_COVER(cover_failing_way_invalidated, |filter_scrub)
+  `YD_COVER(cover_failing_way_pinned, |(filter_fail & filter_set_pinned))
+  `YD_COVER(cover_failing_confirm_word, |confirm_scrub)
+  `YD_COVER(cover_failing_tree_rewritten, par_error_o[ParPlru].valid)
 
 endmodule

@@ -27,7 +27,12 @@ module yd_spatial_engine
     output logic         train_drop_o,
     output logic         update_drop_o,
     output yd_activity_t activity_o,
-    output logic         busy_o
+    output logic         busy_o,
+
+    // Parity of the region words [0] and the pattern rows [1]
+    input  logic          [1:0] par_inject_i,
+    output logic          [1:0] par_inject_taken_o,
+    output yd_par_error_t [1:0] par_error_o
 );
 
   // Accumulation table
@@ -143,6 +148,10 @@ module yd_spatial_engine
 
   // Accumulation words
   logic          [        WordW-1:0]               word_read_data;
+  logic                                            word_read_error;
+  logic                                            word_forward;
+  logic                                            word_fails;
+  logic                                            word_inject;
   word_t                                           word;
   logic                                            word_write;
   word_t                                           word_write_data;
@@ -294,20 +303,28 @@ module yd_spatial_engine
 
   // Read the hit or victim word in n+1
   yd_ram_1r1w #(
-      .DEPTH(Entries),
-      .WIDTH(WordW)
+      .DEPTH (Entries),
+      .WIDTH (WordW),
+      .PARITY(1'b1)
   ) u_words (
-      .clk_i    (clk_i),
-      .rd_en_i  (lookup),
-      .rd_addr_i(lookup_entry),
-      .rd_data_o(word_read_data),
-      .wr_en_i  (word_write),
-      .wr_addr_i(entry_q),
-      .wr_data_i(word_write_data)
+      .clk_i      (clk_i),
+      .rd_en_i    (lookup),
+      .rd_addr_i  (lookup_entry),
+      .rd_data_o  (word_read_data),
+      .rd_error_o (word_read_error),
+      .wr_en_i    (word_write),
+      .wr_addr_i  (entry_q),
+      .wr_data_i  (word_write_data),
+      .wr_inject_i(word_inject)
   );
 
   // Forward the word written in the cycle of the read
-  assign word = (word_write_q && (word_entry_q == entry_q)) ? word_q : word_t'(word_read_data);
+  assign word_forward = word_write_q && (word_entry_q == entry_q);
+  assign word = word_forward ? word_q : word_t'(word_read_data);
+
+  // A valid entry whose macro word fails is allocated again in place. A hit
+  // starts a fresh word and makes no job, and a victim sends no update.
+  assign word_fails = take && entry_valid_q[entry_q] && !word_forward && word_read_error;
 
   // Train in n+2 unless the generation buffer is full
   assign allocate = take && !hit_q;
@@ -332,7 +349,7 @@ module yd_spatial_engine
   always_comb begin
     word_write = 1'b0;
     word_write_data = word;
-    if (allocate) begin
+    if (allocate || word_fails) begin
       word_write = 1'b1;
       word_write_data.pc_hash = routed_i.demand.pc_hash;
       word_write_data.trigger = offset;
@@ -469,7 +486,7 @@ module yd_spatial_engine
   assign train_drop_o = train && drop;
 
   // Form the update of an evicted entry
-  assign arrive = evict;
+  assign arrive = evict && !word_fails;
   assign arrive_row = pattern_row(word.pc_hash, word.trigger);
 
   // Read predictions and apply updates in the pattern history
@@ -493,8 +510,23 @@ module yd_spatial_engine
       .issue_on_miss_o   (issue_on_miss),
       .update_drop_o     (update_drop_o),
       .write_o           (pattern_write),
-      .busy_o            (pattern_busy)
+      .busy_o            (pattern_busy),
+      .par_inject_i      (par_inject_i[1]),
+      .par_inject_taken_o(par_inject_taken_o[1]),
+      .par_error_o       (par_error_o[1])
   );
+
+  // Flip the parity of the next word write while armed, and report a
+  // failing word with its rewrite
+  assign word_inject = par_inject_i[0] && word_write;
+  assign par_inject_taken_o[0] = word_inject;
+
+  always_comb begin
+    par_error_o[0] = '0;
+    par_error_o[0].valid = word_fails;
+    par_error_o[0].table_id = YD_PAR_SPATIAL_WORDS;
+    par_error_o[0].index = YD_PAR_INDEX_W'(entry_q);
+  end
 
   // Push the lowest set bit of the current job's order each cycle
   assign cur_rest   = cur_q.order & (cur_q.order - 1'b1);
@@ -677,6 +709,17 @@ module yd_spatial_engine
   `YD_ASSERT(cand_offset_non_zero, cand_valid_o |-> cand_o.offset != '0)
   `YD_ASSERT(activity_in_range, activity_o <= yd_activity_t'(5))
 
+  // A failing word is never used and is rewritten fresh
+  `YD_ASSERT(failed_word_rewritten,
+             word_fails |-> word_write && (word_write_data.footprint == '0) &&
+             (word_write_data.trigger == offset))
+  `YD_ASSERT_NEVER(failed_word_sent, word_fails && arrive)
+  `YD_ASSERT_NEVER(failed_hit_makes_job, word_fails && hit_q && makes_job)
+  `YD_ASSERT(words_taken_when_armed, par_inject_taken_o[0] |-> par_inject_i[0])
+  `YD_ASSERT_KNOWN(report_known, {par_error_o[0].valid, par_error_o[1].valid, par_inject_taken_o})
+
+  `YD_COVER(cover_hit_word_fails, word_fails && hit_q)
+  `YD_COVER(cover_victim_word_fails, word_fails && !hit_q)
   `YD_COVER(cover_drop, train_drop_o)
   `YD_COVER(cover_update_drop, update_drop_o)
   `YD_COVER(cover_word_forward, take && word_write_q && (word_entry_q == entry_q))

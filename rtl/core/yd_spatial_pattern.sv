@@ -2,7 +2,9 @@
 
 `include "yd_assert.svh"
 
-module yd_spatial_pattern #(
+module yd_spatial_pattern
+  import yd_pkg::*;
+#(
     parameter int unsigned Rows        = 512,
     parameter int unsigned RegionLines = 32,
 
@@ -31,7 +33,11 @@ module yd_spatial_pattern #(
     output logic                issue_on_miss_o,
     output logic                update_drop_o,
     output logic                write_o,
-    output logic                busy_o
+    output logic                busy_o,
+
+    input  logic          par_inject_i,
+    output logic          par_inject_taken_o,
+    output yd_par_error_t par_error_o
 );
 
   localparam int unsigned Banks = 4;
@@ -55,6 +61,8 @@ module yd_spatial_pattern #(
   logic    [       Banks-1:0]               bank_read;
   logic    [       Banks-1:0][BankRowW-1:0] bank_read_row;
   logic    [       Banks-1:0][PatternW-1:0] bank_read_data;
+  logic    [       Banks-1:0]               bank_read_error;
+  logic    [       Banks-1:0]               bank_inject;
   logic    [       Banks-1:0]               bank_write;
   logic    [       Banks-1:0][PatternW-1:0] bank_write_data;
   logic    [    BankRows-1:0]               row_valid_q;
@@ -95,6 +103,8 @@ module yd_spatial_pattern #(
   logic    [    PatternW-1:0]               predict_word;
   logic    [    PatternW-1:0]               write_word;
   logic    [    PatternW-1:0]               write_old;
+  logic                                     predict_fails;
+  logic                                     write_fails;
   logic    [    PatternW-1:0]               write_new;
 
   // Flops without a group enable
@@ -186,20 +196,28 @@ module yd_spatial_pattern #(
     end
   end
 
+  // Flip the parity of every bank the next write touches while armed
   for (genvar b = 0; b < Banks; b++) begin : g_bank
+    assign bank_inject[b] = par_inject_i && bank_write[b];
+
     yd_ram_1r1w #(
-        .DEPTH(BankRows),
-        .WIDTH(PatternW)
+        .DEPTH (BankRows),
+        .WIDTH (PatternW),
+        .PARITY(1'b1)
     ) u_pattern (
-        .clk_i    (clk_i),
-        .rd_en_i  (bank_read[b]),
-        .rd_addr_i(bank_read_row[b]),
-        .rd_data_o(bank_read_data[b]),
-        .wr_en_i  (bank_write[b]),
-        .wr_addr_i(write_row),
-        .wr_data_i(bank_write_data[b])
+        .clk_i      (clk_i),
+        .rd_en_i    (bank_read[b]),
+        .rd_addr_i  (bank_read_row[b]),
+        .rd_data_o  (bank_read_data[b]),
+        .rd_error_o (bank_read_error[b]),
+        .wr_en_i    (bank_write[b]),
+        .wr_addr_i  (write_row),
+        .wr_data_i  (bank_write_data[b]),
+        .wr_inject_i(bank_inject[b])
     );
   end
+
+  assign par_inject_taken_o = par_inject_i && write_pending_q;
 
   // Sample the row valid flops with the reads. A read in a flush cycle sees
   // its row invalid. An update also notes whether its row index is written
@@ -233,9 +251,11 @@ module yd_spatial_pattern #(
     end
   end
 
-  // Return the predicted row, zero when it was never written
+  // Return the predicted row, zero when it was never written or fails its
+  // parity check. A forwarded prediction takes the check of the update read.
   assign predict_word   = bank_read_data[predict_bank_q];
-  assign predict_data_o = predict_valid_q ? predict_word : '0;
+  assign predict_fails  = predict_valid_q && bank_read_error[predict_bank_q];
+  assign predict_data_o = (predict_valid_q && !predict_fails) ? predict_word : '0;
 
   // Queue updates that cannot read at once, drop one that finds no room
   assign update_drop = arrive_i && (update_count_q == UpdateCountW'(UpdateDepth)) &&
@@ -313,8 +333,18 @@ module yd_spatial_pattern #(
     write_update_q <= head;
   end
 
-  assign write_word = bank_read_data[write_bank];
-  assign write_old  = update_valid_q ? write_word : '0;
+  // Update a failing row from zero, as one that was never written, and
+  // report it with that write
+  assign write_word  = bank_read_data[write_bank];
+  assign write_fails = write_pending_q && update_valid_q && bank_read_error[write_bank];
+  assign write_old   = (update_valid_q && !write_fails) ? write_word : '0;
+
+  always_comb begin
+    par_error_o = '0;
+    par_error_o.valid = write_fails;
+    par_error_o.table_id = YD_PAR_SPATIAL_PATTERN;
+    par_error_o.index = YD_PAR_INDEX_W'(write_row);
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < RegionLines; i++) begin
@@ -377,6 +407,15 @@ module yd_spatial_pattern #(
   `YD_ASSERT(forward_word_held, predict_forward |=> predict_word == $past(write_word))
   `YD_ASSERT(issue_split, issue == (lookup_hit_i ? issue_on_hit : issue_on_miss))
 
+  // A failing row reads as zero and restarts from zero
+  `YD_ASSERT(failed_row_reads_zero, predict_fails |-> predict_data_o == '0)
+  `YD_ASSERT(failed_row_restarts,
+             write_fails |-> (write_new & CounterHighBits) == '0 && !update_fill_q)
+  `YD_ASSERT(taken_when_armed, par_inject_taken_o |-> par_inject_i)
+  `YD_ASSERT(taken_with_write, par_inject_taken_o == (bank_inject != '0))
+
+  `YD_COVER(cover_predict_fails, predict_fails)
+  `YD_COVER(cover_write_fails, write_fails)
   `YD_COVER(cover_bank_conflict, contender_valid[0] && contender_blocked[0])
   `YD_COVER(cover_pass_blocked, issue && !pick[0] && contender_valid[0])
 

@@ -29,7 +29,12 @@ module yd_stream_engine
     output logic         train_drop_o,
     output yd_degree_t   page_cut_o,
     output yd_activity_t activity_o,
-    output logic         busy_o
+    output logic         busy_o,
+
+    // Parity of the tracker words
+    input  logic          par_inject_i,
+    output logic          par_inject_taken_o,
+    output yd_par_error_t par_error_o
 );
 
   // Engine clock of the flops that load on every engine cycle. The group
@@ -48,12 +53,11 @@ module yd_stream_engine
   localparam int unsigned Trackers = 32;
   localparam int unsigned IndexW = $clog2(Trackers);
   localparam int unsigned TagW = 16;
-  localparam int unsigned WordW = 46;
   localparam int unsigned PosW = YD_PAGE_2M_LINE_BITS;
   localparam int unsigned DeltaW = PosW + 1;
   localparam int unsigned RunW = 2;
   localparam int unsigned AheadW = YD_DEGREE_W;
-  localparam int unsigned PadW = WordW - PosW - RunW - 1 - AheadW;
+  localparam int unsigned WordW = PosW + RunW + 1 + AheadW;
   localparam int unsigned RegionW = YD_LINE_W - YD_PAGE_4K_LINE_BITS;
   localparam int unsigned FoldW = 3 * TagW;
   localparam logic [RunW-1:0] RunTrained = 2'd2;
@@ -69,7 +73,6 @@ module yd_stream_engine
   typedef logic [PosW-1:0] pos_t;
 
   typedef struct packed {
-    logic [PadW-1:0]   pad;
     pos_t              last;
     logic [RunW-1:0]   run;
     logic              down;
@@ -118,6 +121,7 @@ module yd_stream_engine
   logic                            lookup_hit_q;
   index_t                          lookup_index_q;
   logic           [     WordW-1:0] read_data;
+  logic                            read_error;
 
   // Train stage (n+2)
   yd_eng_route_t                   route;
@@ -132,10 +136,9 @@ module yd_stream_engine
   index_t                          hit_index;
   logic                            forward_new;
   logic                            forward_old;
-  // The pad bits of a word are written as zero and never read
-  /* verilator lint_off UNUSEDSIGNAL */
   word_t                           word;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            word_fails;
+  logic                            word_hit;
   logic                            any_invalid;
   index_t                          first_invalid;
   index_t                          victim;
@@ -173,6 +176,8 @@ module yd_stream_engine
   logic                            write_valid_q;
   index_t                          write_index_q;
   word_t                           write_word_q;
+  logic                            write_error_q;
+  logic                            word_inject;
   logic                            retire_valid_q;
   index_t                          retire_index_q;
   word_t                           retire_word_q;
@@ -252,16 +257,19 @@ module yd_stream_engine
   end
 
   yd_ram_1r1w #(
-      .DEPTH(Trackers),
-      .WIDTH(WordW)
+      .DEPTH (Trackers),
+      .WIDTH (WordW),
+      .PARITY(1'b1)
   ) u_words (
-      .clk_i    (clk_i),
-      .rd_en_i  (read_en),
-      .rd_addr_i(lookup_index),
-      .rd_data_o(read_data),
-      .wr_en_i  (write_valid_q),
-      .wr_addr_i(write_index_q),
-      .wr_data_i(write_word_q)
+      .clk_i      (clk_i),
+      .rd_en_i    (read_en),
+      .rd_addr_i  (lookup_index),
+      .rd_data_o  (read_data),
+      .rd_error_o (read_error),
+      .wr_en_i    (write_valid_q),
+      .wr_addr_i  (write_index_q),
+      .wr_data_i  (write_word_q),
+      .wr_inject_i(word_inject)
   );
 
   // Decode the routed demand in n+2
@@ -291,6 +299,11 @@ module yd_stream_engine
       word = word_t'(read_data);
     end
   end
+
+  // Take a hit whose macro word fails as a new allocation of the same
+  // tracker. Its tag stays, and the fresh word rewrites the failing one.
+  assign word_fails = hit && !forward_new && !forward_old && read_error;
+  assign word_hit = hit && !word_fails;
 
   // Pick the victim, the lowest invalid tracker ahead of the LRU one
   assign any_invalid = !(&valid_q);
@@ -324,7 +337,7 @@ module yd_stream_engine
     end
   end
 
-  assign generate_ok = hit && move && (run_new == RunTrained);
+  assign generate_ok = word_hit && move && (run_new == RunTrained);
   assign base = (continuing && (pos_t'(word.ahead) > distance)) ?
       word.ahead - yd_degree_t'(distance) : '0;
 
@@ -336,7 +349,7 @@ module yd_stream_engine
   always_comb begin
     word_new = '0;
     word_new.last = pos;
-    if (hit) begin
+    if (word_hit) begin
       word_new.run  = run_new;
       word_new.down = move_down;
       if (generate_ok) begin
@@ -496,7 +509,7 @@ module yd_stream_engine
       write_valid_q  <= 1'b0;
       retire_valid_q <= 1'b0;
     end else begin
-      write_valid_q  <= take && (!hit || move);
+      write_valid_q  <= take && (!word_hit || move);
       retire_valid_q <= write_valid_q;
     end
   end
@@ -504,6 +517,7 @@ module yd_stream_engine
   always_ff @(posedge engine_clk) begin
     write_index_q  <= select;
     write_word_q   <= word_new;
+    write_error_q  <= word_fails;
     retire_index_q <= write_index_q;
     retire_word_q  <= write_word_q;
   end
@@ -629,6 +643,18 @@ module yd_stream_engine
   assign activity_o = yd_activity_t'(read_en) + yd_activity_t'(write_valid_q);
 
   assign busy_o = read_q || alloc_valid_q || write_valid_q || retire_valid_q || cur_valid_q;
+
+  // Flip the parity of the next word write while armed, and report a
+  // failing word with its rewrite
+  assign word_inject = par_inject_i && write_valid_q;
+  assign par_inject_taken_o = word_inject;
+
+  always_comb begin
+    par_error_o = '0;
+    par_error_o.valid = write_valid_q && write_error_q;
+    par_error_o.table_id = YD_PAR_STREAM_WORDS;
+    par_error_o.index = YD_PAR_INDEX_W'(write_index_q);
+  end
 
 `ifndef SYNTHESIS
 
@@ -779,8 +805,8 @@ module yd_stream_engine
   `YD_ASSERT(engine_pipe_hold,
              hold_armed_q && !$past(clk_en_i || test_en_i) |->
                  $stable({read_q, lookup_hit_q, lookup_index_q, same_region_q, write_valid_q,
-                          write_index_q, write_word_q, retire_valid_q, retire_index_q,
-                          retire_word_q}))
+                          write_index_q, write_word_q, write_error_q, retire_valid_q,
+                          retire_index_q, retire_word_q}))
   `YD_ASSERT(engine_job_hold,
              hold_armed_q && !$past(clk_en_i || test_en_i) |->
                  $stable({page_cut_q, cur_valid_q, next_q, wait_head_q, wait_tail_q,
@@ -819,6 +845,15 @@ module yd_stream_engine
   `YD_ASSERT_KNOWN(activity_known, activity_o)
   `YD_ASSERT_KNOWN(busy_known, busy_o)
 
+  // A failing word is never used and is rewritten
+  `YD_ASSERT_NEVER(failed_word_generates, word_fails && generate_ok)
+  `YD_ASSERT(failed_word_rewritten,
+             train && word_fails |=> write_valid_q && write_error_q && (write_word_q.run == '0))
+  `YD_ASSERT(report_with_write, par_error_o.valid |-> write_valid_q)
+  `YD_ASSERT(taken_when_armed, par_inject_taken_o |-> par_inject_i)
+  `YD_ASSERT_KNOWN(report_known, {par_error_o.valid, par_inject_taken_o})
+
+  `YD_COVER(cover_word_fails, train && word_fails)
   `YD_COVER(cover_engine_gate_closed, !clk_en_i && (|valid_q))
   `YD_COVER(cover_collision_forwarded, train && hit && read_collided_q)
   `YD_COVER(cover_drop, train_drop_o)

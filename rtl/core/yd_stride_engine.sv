@@ -29,18 +29,22 @@ module yd_stride_engine
     output logic         train_drop_o,
     output yd_degree_t   page_cut_o,
     output yd_activity_t activity_o,
-    output logic         busy_o
+    output logic         busy_o,
+
+    // Parity of the training entries [0] and the waiting jobs [1]
+    input  logic          [1:0] par_inject_i,
+    output logic          [1:0] par_inject_taken_o,
+    output yd_par_error_t [1:0] par_error_o
 );
 
   // Table geometry and entry fields
   localparam int unsigned Entries = 128;
   localparam int unsigned IndexW = $clog2(Entries);
-  localparam int unsigned WordW = 64;
   localparam int unsigned TagW = 32;
   localparam int unsigned LastW = 16;
   localparam int unsigned StrideW = 7;
   localparam int unsigned ConfW = 2;
-  localparam int unsigned PadW = WordW - TagW - LastW - StrideW - ConfW - YD_DEGREE_W;
+  localparam int unsigned WordW = TagW + LastW + StrideW + ConfW + YD_DEGREE_W;
   localparam logic signed [LastW-1:0] DeltaMax = 16'sd32;
   localparam logic signed [StrideW-1:0] StrideMax = 7'sd32;
   localparam yd_degree_t MaxDegree = yd_degree_t'(YD_MAX_DEGREE);
@@ -60,7 +64,6 @@ module yd_stride_engine
   typedef logic signed [StrideW-1:0] stride_t;
 
   typedef struct packed {
-    logic [PadW-1:0]  pad;
     logic [TagW-1:0]  tag;
     logic [LastW-1:0] last;
     stride_t          stride;
@@ -93,6 +96,7 @@ module yd_stride_engine
   logic                              read_q;
   index_t                            read_index_q;
   logic           [       WordW-1:0] read_data;
+  logic                              read_error;
 
   // Evaluate stage (n+2)
   yd_eng_route_t                     route;
@@ -102,6 +106,7 @@ module yd_stride_engine
   logic                              forward_new;
   logic                              forward_old;
   entry_t                            entry;
+  logic                              entry_fails;
   logic                              hit;
   logic           [       LastW-1:0] delta;
   logic           [       LastW-1:0] stride_wide;
@@ -132,6 +137,8 @@ module yd_stride_engine
   logic                              write_valid_q;
   index_t                            write_index_q;
   entry_t                            write_entry_q;
+  logic                              write_error_q;
+  logic                              table_inject;
   logic                              retire_valid_q;
   index_t                            retire_index_q;
   entry_t                            retire_entry_q;
@@ -172,6 +179,10 @@ module yd_stride_engine
   logic           [  WaitCountW-1:0] wait_after_pop;
   logic                              wait_read;
   logic           [$bits(job_t)-1:0] wait_data;
+  logic                              wait_error;
+  logic                              wait_head_fails;
+  logic                              wait_drop;
+  logic                              wait_inject;
   job_t                              wait_head;
   logic                              bypass_load;
   logic                              bypass_clk;
@@ -208,16 +219,19 @@ module yd_stride_engine
   end
 
   yd_ram_1r1w #(
-      .DEPTH(Entries),
-      .WIDTH(WordW)
+      .DEPTH (Entries),
+      .WIDTH (WordW),
+      .PARITY(1'b1)
   ) u_table (
-      .clk_i    (clk_i),
-      .rd_en_i  (table_read),
-      .rd_addr_i(read_index),
-      .rd_data_o(read_data),
-      .wr_en_i  (write_valid_q),
-      .wr_addr_i(write_index_q),
-      .wr_data_i(write_entry_q)
+      .clk_i      (clk_i),
+      .rd_en_i    (table_read),
+      .rd_addr_i  (read_index),
+      .rd_data_o  (read_data),
+      .rd_error_o (read_error),
+      .wr_en_i    (write_valid_q),
+      .wr_addr_i  (write_index_q),
+      .wr_data_i  (write_entry_q),
+      .wr_inject_i(table_inject)
   );
 
   // Decode the routed demand in n+2
@@ -242,8 +256,12 @@ module yd_stride_engine
     end
   end
 
+  // Drop a valid entry whose macro word fails its parity check. The
+  // demand then trains it as a miss, which rewrites it.
+  assign entry_fails = entry_valid_q[index] && !forward_new && !forward_old && read_error;
+
   // Compare tag and stride
-  assign hit = entry_valid_q[index] && (entry.tag == routed_i.demand.pc[TagW-1:0]);
+  assign hit = entry_valid_q[index] && !entry_fails && (entry.tag == routed_i.demand.pc[TagW-1:0]);
   assign delta = line[LastW-1:0] - entry.last;
   assign stride_wide = LastW'($signed(entry.stride));
   assign delta_zero = (delta == '0);
@@ -253,7 +271,6 @@ module yd_stride_engine
   // Train the entry
   always_comb begin
     entry_new = entry;
-    entry_new.pad = '0;
     entry_new.last = line[LastW-1:0];
     generated_base = '0;
     if (!hit) begin
@@ -327,11 +344,14 @@ module yd_stride_engine
   assign wait_empty = (wait_count_q == '0);
   assign buffer_full = (cur_valid_q && cur_q.remaining >= 2 &&
                       wait_count_q == WaitCountW'(WaitDepth - 1)) ||
-      (cur_done && wait_count_q == WaitCountW'(WaitDepth) && wait_head.remaining >= 2);
+      (cur_done && wait_count_q == WaitCountW'(WaitDepth) && !wait_head_fails &&
+       wait_head.remaining >= 2);
   assign drop = job_valid && buffer_full;
   assign launch = job_valid && !buffer_full;
 
-  assign train_drop_o = drop;
+  // Count a waiting job dropped for its parity as a dropped job. The head
+  // that fails leaves the buffer, so the same cycle never drops a training.
+  assign train_drop_o = drop || wait_drop;
 
   // Register the table write for n+3
   always_ff @(posedge engine_clk or negedge rst_ni) begin
@@ -347,6 +367,7 @@ module yd_stride_engine
   always_ff @(posedge engine_clk) begin
     write_index_q  <= index;
     write_entry_q  <= entry_new;
+    write_error_q  <= entry_fails;
     retire_index_q <= write_index_q;
     retire_entry_q <= write_entry_q;
   end
@@ -392,6 +413,7 @@ module yd_stride_engine
       cur_d.offset = cur_next_offset;
     end else if (!wait_empty) begin
       cur_d = wait_head;
+      cur_valid_d = !wait_head_fails;
     end else if (!launch) begin
       cur_valid_d = 1'b0;
     end
@@ -407,10 +429,11 @@ module yd_stride_engine
   end
 
   // Clock the job fields when a job can start, and its progress while it runs
-  // or can start. Both enables come from registered state and the routed
-  // demand, so they settle early in the cycle.
+  // or can start. A job can also wait behind an empty output, after the head
+  // before it failed its parity check. Both enables come from registered
+  // state and the routed demand, so they settle early in the cycle.
   assign info_load = cur_done && (train || !wait_empty);
-  assign progress_load = cur_valid_q || train;
+  assign progress_load = cur_valid_q || !wait_empty || train;
   assign info_enable = clk_en_i && info_load;
   assign progress_enable = clk_en_i && progress_load;
 
@@ -467,16 +490,19 @@ module yd_stride_engine
   assign wait_read = (wait_after_pop != '0);
 
   yd_ram_1r1w #(
-      .DEPTH(WaitSlots),
-      .WIDTH($bits(job_t))
+      .DEPTH (WaitSlots),
+      .WIDTH ($bits(job_t)),
+      .PARITY(1'b1)
   ) u_wait (
-      .clk_i    (clk_i),
-      .rd_en_i  (wait_read),
-      .rd_addr_i(wait_head_d),
-      .rd_data_o(wait_data),
-      .wr_en_i  (wait_push),
-      .wr_addr_i(wait_tail_q),
-      .wr_data_i(job)
+      .clk_i      (clk_i),
+      .rd_en_i    (wait_read),
+      .rd_addr_i  (wait_head_d),
+      .rd_data_o  (wait_data),
+      .rd_error_o (wait_error),
+      .wr_en_i    (wait_push),
+      .wr_addr_i  (wait_tail_q),
+      .wr_data_i  (job),
+      .wr_inject_i(wait_inject)
   );
 
   assign bypass_load   = train && (wait_empty || (wait_count_q == WaitCountW'(1) && cur_done));
@@ -503,6 +529,27 @@ module yd_stride_engine
 
   assign wait_head = bypass_valid_q ? bypass_q : job_t'(wait_data);
 
+  // Drop a head read from the register file whose word fails. It is popped
+  // without loading, so the output stays empty for a cycle.
+  assign wait_head_fails = !bypass_valid_q && wait_error;
+  assign wait_drop = wait_pop && wait_head_fails;
+
+  // Flip the parity of the next write of each armed table
+  assign table_inject = par_inject_i[0] && write_valid_q;
+  assign wait_inject = par_inject_i[1] && wait_push;
+  assign par_inject_taken_o = {wait_inject, table_inject};
+
+  // Report a failing entry with its rewrite and a failing job with its drop
+  always_comb begin
+    par_error_o = '0;
+    par_error_o[0].valid = write_valid_q && write_error_q;
+    par_error_o[0].table_id = YD_PAR_STRIDE_TABLE;
+    par_error_o[0].index = YD_PAR_INDEX_W'(write_index_q);
+    par_error_o[1].valid = wait_drop;
+    par_error_o[1].table_id = YD_PAR_STRIDE_WAIT;
+    par_error_o[1].index = YD_PAR_INDEX_W'(wait_head_q);
+  end
+
   // Drive the candidate from the job on the output
   always_comb begin
     cand_o.trigger = cur_q.info.trigger;
@@ -518,7 +565,7 @@ module yd_stride_engine
 
   // Count the read of n+1 and the write of n+3
   assign activity_o = yd_activity_t'(read_en) + yd_activity_t'(write_valid_q);
-  assign busy_o = read_q || write_valid_q || cur_valid_q;
+  assign busy_o = read_q || write_valid_q || cur_valid_q || !wait_empty;
 
 `ifndef SYNTHESIS
 
@@ -577,12 +624,13 @@ module yd_stride_engine
 
   // Collect the flops on the engine clock
   localparam int unsigned EngineBits = Entries + 2 * (WordW + IndexW) + YD_DEGREE_W +
-      2 * WaitPtrW + WaitCountW + 5;
+      2 * WaitPtrW + WaitCountW + 6;
   logic [EngineBits-1:0] engine_bits;
 
   assign engine_bits = {
     entry_valid_q,
     write_entry_q,
+    write_error_q,
     retire_entry_q,
     write_index_q,
     retire_index_q,
@@ -611,7 +659,7 @@ module yd_stride_engine
   // Read and training order
   `YD_ASSERT(train_after_read, train |-> read_q && (read_index_q == index))
   `YD_ASSERT(degree_in_range, train |-> route.degree <= MaxDegree)
-  `YD_ASSERT_NEVER(drop_without_train, train_drop_o && !train)
+  `YD_ASSERT_NEVER(drop_without_train, drop && !train)
 
   // Entry invariants
   `YD_ASSERT(generated_in_range, train && hit |-> entry.generated <= MaxDegree)
@@ -625,8 +673,8 @@ module yd_stride_engine
   `YD_ASSERT(eight_wait_behind_last, wait_count_q == WaitCountW'(WaitDepth) |-> cur_done)
   `YD_ASSERT_NEVER(wait_underflow, wait_pop && wait_empty)
   `YD_ASSERT(wait_fifo_order, wait_pop |-> wait_serial_q[wait_head_q] == pop_serial_q)
-  `YD_ASSERT(wait_read_data, wait_pop |-> wait_head == wait_copy_q[wait_head_q])
-  `YD_ASSERT(wait_behind_current, !wait_empty |-> cur_valid_q)
+  `YD_ASSERT(wait_read_data, wait_pop && !wait_head_fails |-> wait_head == wait_copy_q[wait_head_q])
+  `YD_ASSERT(wait_behind_current, !wait_empty |-> cur_valid_q || $past(wait_drop))
   `YD_ASSERT(current_in_range, cur_valid_q |-> cur_q.remaining < MaxDegree)
   `YD_ASSERT(job_size, launch |-> job_count != '0 && job_count <= MaxDegree)
   `YD_ASSERT(bypass_loaded, wait_push && (wait_count_q == WaitCountW'(wait_pop)) |-> bypass_load)
@@ -670,6 +718,19 @@ module yd_stride_engine
   `YD_ASSERT(cand_within_page, cand_valid_o |-> cand_in_page(cand_o))
   `YD_ASSERT(cand_every_cycle, !cur_done |=> cand_valid_o)
 
+  // A failing word is never used and is rewritten or dropped
+  `YD_ASSERT_NEVER(failed_entry_used, entry_fails && (hit || generate_wanted))
+  `YD_ASSERT(failed_entry_rewritten, train && entry_fails |=> write_valid_q && write_error_q)
+  `YD_ASSERT(failed_job_not_loaded, wait_drop |=> !cand_valid_o)
+  `YD_ASSERT_NEVER(failed_job_with_drop, wait_drop && drop)
+  `YD_ASSERT_NEVER(failed_job_gated, wait_drop && !clk_en_i)
+  `YD_ASSERT(report_with_write, par_error_o[0].valid |-> write_valid_q)
+  `YD_ASSERT(taken_when_armed, (par_inject_taken_o & ~par_inject_i) == '0)
+  `YD_ASSERT_KNOWN(report_known, {par_error_o[0].valid, par_error_o[1].valid, par_inject_taken_o})
+
+  `YD_COVER(cover_entry_fails, train && entry_fails)
+  `YD_COVER(cover_wait_drop, wait_drop)
+  `YD_COVER(cover_wait_drop_with_launch, wait_drop && launch)
   `YD_COVER(cover_drop, train_drop_o)
   `YD_COVER(cover_buffer_full, buffer_full)
   `YD_COVER(cover_eight_waiting, wait_count_q == WaitCountW'(WaitDepth))

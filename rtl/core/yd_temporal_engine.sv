@@ -29,7 +29,12 @@ module yd_temporal_engine
     output yd_md_req_t md_req_o,
     input  logic       md_rsp_valid_i,
     input  yd_md_rsp_t md_rsp_i,
-    output logic       md_tag_error_o
+    output logic       md_tag_error_o,
+
+    // Parity of the training table, the line states, the pairs and the map
+    input  yd_tp_par_inject_t par_inject_i,
+    output yd_tp_par_inject_t par_inject_taken_o,
+    output yd_tp_par_errors_t par_error_o
 );
 
   localparam int unsigned Entries = 64;
@@ -69,7 +74,13 @@ module yd_temporal_engine
   // Training table
   logic                                  train_rd_en;
   yd_tp_word_t                           prev_rd_data;
-  yd_tp_word_t                           walk_rd_data;
+  logic        [YD_TP_WALK_USED_W-1:0]   walk_rd_data;
+  logic                                  prev_rd_error;
+  logic                                  walk_rd_error;
+  logic                                  train_check;
+  logic                                  prev_fail;
+  logic                                  walk_fail;
+  logic                                  entry_fail;
   prev_word_t                            prev_rd_word;
   logic                                  prev_wr_en;
   prev_word_t                            prev_wr_word;
@@ -77,7 +88,10 @@ module yd_temporal_engine
   yd_tp_walk_word_t                      walk_wr_word;
   logic                                  walk_clear;
   logic                                  walk_table_wr_en;
+  // The zero field of the walk word is not stored
+  /* verilator lint_off UNUSEDSIGNAL */
   yd_tp_walk_word_t                      walk_table_wr_word;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                  fwd_clear_q;
   logic                                  fwd_prev_q;
   logic                                  fwd_hit_q;
@@ -139,6 +153,37 @@ module yd_temporal_engine
   yd_tp_line_state_t                     line_wr_state;
   yd_tp_line_state_t                     line_wr_old;
   logic                                  alloc_block;
+
+  // Line state and pair parity, and the line waiting for its drop
+  yd_tp_line_state_t                     line_rd_stored;
+  logic                                  line_rd_error;
+  logic                                  line_check_q;
+  yd_tp_line_t                           line_check_line_q;
+  yd_tp_line_state_t                     line_check_rebuilt;
+  logic                                  line_check_fix;
+  logic                                  line_fail;
+  logic             [ YD_TP_SLOTS-1:0]   slot_rd_error;
+  logic                                  pair_fail;
+  yd_tp_line_t                           pair_fail_line;
+  logic                                  pair_new;
+  logic                                  wb_fail;
+  logic                                  new_fail;
+  logic                                  new_pair;
+  yd_tp_line_t                           new_line;
+  logic                                  new_now;
+  logic                                  fix_q;
+  logic                                  fix_pair_q;
+  yd_tp_line_t                           fix_line_q;
+  yd_tp_line_state_t                     fix_rebuilt;
+  logic                                  fix_write;
+  logic                                  fix_done;
+  logic                                  fix_load;
+  logic                                  line_rewrite;
+  logic                                  alloc_drop;
+  logic                                  map_error;
+  yd_tp_map_row_t                        map_error_row;
+  logic                                  map_fix;
+  yd_tp_line_t                           slot_error_line;
 
   // Cache, map and tracker
   yd_tp_word_t                           cache_rd_data    [YD_TP_SLOTS];
@@ -241,30 +286,49 @@ module yd_temporal_engine
   assign train_rd_en = take;
 
   yd_ram_1r1w #(
-      .DEPTH(Entries),
-      .WIDTH(YD_TP_WORD_W)
+      .DEPTH (Entries),
+      .WIDTH (YD_TP_WORD_W),
+      .PARITY(1'b1)
   ) u_prev_table (
-      .clk_i    (clk_i),
-      .rd_en_i  (train_rd_en),
-      .rd_addr_i(take_entry),
-      .rd_data_o(prev_rd_data),
-      .wr_en_i  (prev_wr_en),
-      .wr_addr_i(rec_entry_q),
-      .wr_data_i(prev_wr_word)
+      .clk_i      (clk_i),
+      .rd_en_i    (train_rd_en),
+      .rd_addr_i  (take_entry),
+      .rd_data_o  (prev_rd_data),
+      .rd_error_o (prev_rd_error),
+      .wr_en_i    (prev_wr_en),
+      .wr_addr_i  (rec_entry_q),
+      .wr_data_i  (prev_wr_word),
+      .wr_inject_i(par_inject_i[YD_TP_PAR_PREV] && prev_wr_en)
   );
 
+  // Store the walk word without its zero field, so that its parity bit
+  // takes a spare column
   yd_ram_1r1w #(
-      .DEPTH(Entries),
-      .WIDTH(YD_TP_WORD_W)
+      .DEPTH (Entries),
+      .WIDTH (YD_TP_WALK_USED_W),
+      .PARITY(1'b1)
   ) u_walk_table (
-      .clk_i    (clk_i),
-      .rd_en_i  (train_rd_en),
-      .rd_addr_i(take_entry),
-      .rd_data_o(walk_rd_data),
-      .wr_en_i  (walk_table_wr_en),
-      .wr_addr_i(rec_entry_q),
-      .wr_data_i(walk_table_wr_word)
+      .clk_i      (clk_i),
+      .rd_en_i    (train_rd_en),
+      .rd_addr_i  (take_entry),
+      .rd_data_o  (walk_rd_data),
+      .rd_error_o (walk_rd_error),
+      .wr_en_i    (walk_table_wr_en),
+      .wr_addr_i  (rec_entry_q),
+      .wr_data_i  (walk_table_wr_word[YD_TP_WALK_USED_W-1:0]),
+      .wr_inject_i(par_inject_i[YD_TP_PAR_WALK] && walk_table_wr_en)
   );
+
+  assign par_inject_taken_o[YD_TP_PAR_PREV] = par_inject_i[YD_TP_PAR_PREV] && prev_wr_en;
+  assign par_inject_taken_o[YD_TP_PAR_WALK] = par_inject_i[YD_TP_PAR_WALK] && walk_table_wr_en;
+
+  // Check both words of a valid entry in n+3, unless the word was taken from
+  // its writer. A failing entry counts as a miss, which rewrites its prev
+  // word and its walk word in that cycle.
+  assign train_check = rec_valid_q && rec_first_q && rec_entry_valid_q;
+  assign prev_fail = train_check && !fwd_prev_q && prev_rd_error;
+  assign walk_fail = train_check && !fwd_walk_q && walk_rd_error;
+  assign entry_fail = prev_fail || walk_fail;
 
   // Take a walk word written in the cycle it is read from the walk registers
   // that wrote it, because the macro returns no defined word for that read.
@@ -321,7 +385,7 @@ module yd_temporal_engine
 
   assign prev_rd_word = prev_word_t'(prev_rd_data);
   assign rec_prev = (rec_first_q && !fwd_prev_q) ? prev_rd_word.prev : rec_prev_q;
-  assign rec_entry_hit = rec_entry_valid_q &&
+  assign rec_entry_hit = rec_entry_valid_q && !entry_fail &&
       (fwd_prev_q ? fwd_hit_q : prev_rd_word.pc_tag == rec_pc_tag_q);
 
   // Keep the state of the last trigger's own line, which its walk read in
@@ -380,7 +444,7 @@ module yd_temporal_engine
     rec_line_q      <= rec_line_written ? line_wr_state : rec_line_now;
   end
 
-  assign rec_line_hit = rec_line_now.valid &&
+  assign rec_line_hit = rec_line_now.valid && !(fix_q && fix_line_q == rec_line) &&
       (rec_line_now.tag == yd_tp_key_cache_tag(rec_target));
   assign rec_line_pending_same = rec_line_now.pending &&
       (rec_line_now.tag == yd_tp_key_cache_tag(rec_target));
@@ -502,8 +566,8 @@ module yd_temporal_engine
   assign alloc_line = alloc_index[YD_TP_LINE_W-1:0];
   assign alloc_written = map_bit;
   assign alloc_victim_tag = rec_alloc ? rec_line_now.tag : walk_victim_tag;
-  assign alloc_victim_dirty = rec_alloc ? (rec_line_now.valid && rec_line_now.dirty) :
-      walk_victim_dirty;
+  assign alloc_victim_dirty = !alloc_drop &&
+      (rec_alloc ? (rec_line_now.valid && rec_line_now.dirty) : walk_victim_dirty);
   assign map_set = rec_alloc && !alloc_written;
 
   // Clear every line state and map row, one a cycle, after reset
@@ -540,9 +604,120 @@ module yd_temporal_engine
       line_wr_line = alloc_line;
       line_wr_state = '{tag: alloc_index[YD_MD_INDEX_W-1:YD_TP_LINE_W], valid: 1'b0,
                         pending: 1'b1, dirty: 1'b0, slot: free_slot};
+    end else if (cancel) begin
+      line_wr_en = 1'b1;
+    end else if (fix_write) begin
+      line_wr_line  = fix_line_q;
+      line_wr_state = fix_rebuilt;
     end else begin
-      line_wr_en = cancel;
+      line_wr_en = 1'b0;
     end
+  end
+
+  // Rebuild the state of a failing line from the tracker slots. A line is
+  // pending exactly while a busy slot holds its index, so a pending line
+  // keeps its reservation, and any other line is dropped as not valid
+  // without write-back.
+  always_comb begin
+    line_check_rebuilt = '0;
+    fix_rebuilt = '0;
+    for (int unsigned s = 0; s < YD_TP_TRACKERS; s++) begin
+      if (slot_busy[s] && slot_index[s][YD_TP_LINE_W-1:0] == line_check_line_q) begin
+        line_check_rebuilt = '{tag: slot_index[s][YD_MD_INDEX_W-1:YD_TP_LINE_W], valid: 1'b0,
+                               pending: 1'b1, dirty: 1'b0, slot: yd_tp_tracker_t'(s)};
+      end
+      if (slot_busy[s] && slot_index[s][YD_TP_LINE_W-1:0] == fix_line_q) begin
+        fix_rebuilt = '{tag: slot_index[s][YD_MD_INDEX_W-1:YD_TP_LINE_W], valid: 1'b0,
+                        pending: 1'b1, dirty: 1'b0, slot: yd_tp_tracker_t'(s)};
+      end
+    end
+  end
+
+  // Check a line state read in the cycle after it. Its flag acts once the
+  // sweep has written the line, and not for a read of the line written in
+  // the read cycle, whose readers take the write port's state.
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_check_q <= 1'b0;
+    end else begin
+      line_check_q <= line_rd_en && (!sweep_q || line_rd_line < sweep_line_q) &&
+          !(line_wr_en && line_wr_line == line_rd_line);
+    end
+  end
+
+  always_ff @(posedge engine_clk) begin
+    line_check_line_q <= line_rd_line;
+  end
+
+  // Give the readers the rebuilt state of a failing line, or of the line
+  // waiting for its drop
+  assign line_check_fix = fix_q && fix_line_q == line_check_line_q;
+  assign line_fail = line_check_q && line_rd_error && !line_check_fix;
+  assign line_rd_state = (line_check_q && (line_rd_error || line_check_fix)) ?
+      line_check_rebuilt : line_rd_stored;
+
+  // Take one new failing line a cycle, a walk's pair ahead of a line state
+  assign pair_new = pair_fail && !(fix_q && fix_line_q == pair_fail_line);
+  assign new_fail = pair_new || line_fail;
+  assign new_pair = pair_new;
+  assign new_line = pair_new ? pair_fail_line : line_check_line_q;
+
+  // A line being dropped is never written back, and its state counts as
+  // rewritten by any line write but a recorded pair's. A pair failure waits
+  // while a failing victim takes the pair report of the cycle.
+  assign alloc_drop = (fix_q && fix_line_q == alloc_line) || (new_fail && new_line == alloc_line);
+  assign line_rewrite = line_wr_en && !rec_state_write;
+  assign fix_done = fix_q && line_rewrite && line_wr_line == fix_line_q && !(fix_pair_q && wb_fail);
+  assign new_now = new_fail && line_rewrite && line_wr_line == new_line && !(new_pair && wb_fail);
+  assign fix_load = new_fail && !new_now && (!fix_q || fix_done);
+
+  // Write the drop in a cycle without another line write and without a
+  // write-back read or capture, which keeps the activity count in range
+  assign fix_write = fix_q && !wb_start && !wb_capture;
+
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fix_q <= 1'b0;
+    end else if (fix_load) begin
+      fix_q <= 1'b1;
+    end else if (fix_done) begin
+      fix_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge engine_clk) begin
+    if (fix_load) begin
+      fix_pair_q <= new_pair;
+      fix_line_q <= new_line;
+    end
+  end
+
+  assign par_inject_taken_o[YD_TP_PAR_LINES] = par_inject_i[YD_TP_PAR_LINES] && line_wr_en;
+
+  // Report each failing word once, as it is rewritten. The request register
+  // holds the victim's index in the cycle of a write-back capture.
+  assign slot_error_line = wb_fail ? md_req_o.index[YD_TP_LINE_W-1:0] :
+      (fix_done && fix_pair_q) ? fix_line_q : new_line;
+
+  always_comb begin
+    par_error_o = '0;
+    par_error_o[YD_TP_PAR_PREV].table_id = YD_PAR_TEMPORAL_PREV;
+    par_error_o[YD_TP_PAR_PREV].valid = prev_fail;
+    par_error_o[YD_TP_PAR_PREV].index = YD_PAR_INDEX_W'(rec_entry_q);
+    par_error_o[YD_TP_PAR_WALK].table_id = YD_PAR_TEMPORAL_WALK;
+    par_error_o[YD_TP_PAR_WALK].valid = walk_fail;
+    par_error_o[YD_TP_PAR_WALK].index = YD_PAR_INDEX_W'(rec_entry_q);
+    par_error_o[YD_TP_PAR_LINES].table_id = YD_PAR_MD_LINES;
+    par_error_o[YD_TP_PAR_LINES].valid = (fix_done && !fix_pair_q) || (new_now && !new_pair);
+    par_error_o[YD_TP_PAR_LINES].index = YD_PAR_INDEX_W'((fix_done && !fix_pair_q) ? fix_line_q :
+                                                         new_line);
+    par_error_o[YD_TP_PAR_SLOTS].table_id = YD_PAR_MD_SLOTS;
+    par_error_o[YD_TP_PAR_SLOTS].valid = wb_fail || (fix_done && fix_pair_q) ||
+        (new_now && new_pair);
+    par_error_o[YD_TP_PAR_SLOTS].index = YD_PAR_INDEX_W'(slot_error_line);
+    par_error_o[YD_TP_PAR_MAP].table_id = YD_PAR_MD_MAP;
+    par_error_o[YD_TP_PAR_MAP].valid = map_error;
+    par_error_o[YD_TP_PAR_MAP].index = YD_PAR_INDEX_W'(map_error_row);
   end
 
   // Give the walk the state a record write replaces, for a probe that reads
@@ -553,41 +728,52 @@ module yd_temporal_engine
   yd_temporal_cache #(
       .ActivityW(ActivityW)
   ) u_cache (
-      .clk_i           (clk_i),
-      .clk_en_i        (clk_en_i),
-      .rst_ni          (rst_ni),
-      .test_en_i       (test_en_i),
-      .line_rd_en_i    (line_rd_en),
-      .line_rd_line_i  (line_rd_line),
-      .line_rd_state_o (line_rd_state),
-      .line_wr_en_i    (line_wr_en),
-      .line_wr_line_i  (line_wr_line),
-      .line_wr_state_i (line_wr_state),
-      .fill_i          (fill),
-      .fill_line_i     (fill_line),
-      .fill_mask_i     (fill_mask),
-      .rsp_fill_i      (rsp_fill),
-      .rsp_data_i      (rsp_q.rdata),
-      .rec_write_i     (rec_write),
-      .rec_line_i      (rec_line),
-      .rec_slot_i      (yd_tp_key_slot(rec_target)),
-      .rec_pair_i      (rec_pair),
-      .wb_start_i      (wb_start),
-      .wb_line_i       (wb_line),
-      .walk_read_i     (walk_read),
-      .walk_line_i     (walk_line),
-      .walk_slot_i     (walk_slot),
-      .rd_data_o       (cache_rd_data),
-      .wb_capture_i    (wb_capture),
-      .req_empty_i     (req_empty),
-      .wdata_o         (md_req_o.wdata),
-      .map_clear_i     (sweep_q),
-      .map_clear_row_i (sweep_line_q),
-      .map_rd_en_i     (map_rd_en),
-      .map_rd_index_i  (map_rd_index),
-      .map_set_i       (map_set),
-      .map_bit_o       (map_bit),
-      .activity_o      (cache_activity)
+      .clk_i              (clk_i),
+      .clk_en_i           (clk_en_i),
+      .rst_ni             (rst_ni),
+      .test_en_i          (test_en_i),
+      .line_rd_en_i       (line_rd_en),
+      .line_rd_line_i     (line_rd_line),
+      .line_rd_state_o    (line_rd_stored),
+      .line_rd_error_o    (line_rd_error),
+      .line_wr_en_i       (line_wr_en),
+      .line_wr_line_i     (line_wr_line),
+      .line_wr_state_i    (line_wr_state),
+      .line_inject_i      (par_inject_i[YD_TP_PAR_LINES]),
+      .fill_i             (fill),
+      .fill_line_i        (fill_line),
+      .fill_mask_i        (fill_mask),
+      .rsp_fill_i         (rsp_fill),
+      .rsp_data_i         (rsp_q.rdata),
+      .rec_write_i        (rec_write),
+      .rec_line_i         (rec_line),
+      .rec_slot_i         (yd_tp_key_slot(rec_target)),
+      .rec_pair_i         (rec_pair),
+      .wb_start_i         (wb_start),
+      .wb_line_i          (wb_line),
+      .walk_read_i        (walk_read),
+      .walk_line_i        (walk_line),
+      .walk_slot_i        (walk_slot),
+      .rd_data_o          (cache_rd_data),
+      .rd_error_o         (slot_rd_error),
+      .slot_inject_i      (par_inject_i[YD_TP_PAR_SLOTS]),
+      .slot_inject_taken_o(par_inject_taken_o[YD_TP_PAR_SLOTS]),
+      .wb_capture_i       (wb_capture),
+      .wb_fail_o          (wb_fail),
+      .req_empty_i        (req_empty),
+      .wdata_o            (md_req_o.wdata),
+      .map_clear_i        (sweep_q),
+      .map_clear_row_i    (sweep_line_q),
+      .map_rd_en_i        (map_rd_en),
+      .map_rd_index_i     (map_rd_index),
+      .map_set_i          (map_set),
+      .map_bit_o          (map_bit),
+      .map_inject_i       (par_inject_i[YD_TP_PAR_MAP]),
+      .map_inject_taken_o (par_inject_taken_o[YD_TP_PAR_MAP]),
+      .map_error_o        (map_error),
+      .map_error_row_o    (map_error_row),
+      .map_fix_o          (map_fix),
+      .activity_o         (cache_activity)
   );
 
   // Tracker slots and the request register
@@ -649,7 +835,8 @@ module yd_temporal_engine
   // Take the walk's start values from the entry in n+3
   assign init_load = rec_valid_q && rec_first_q;
   assign init_now = init_load && !take;
-  assign init_word = !fwd_walk_q ? yd_tp_walk_word_t'(walk_rd_data) : fwd_clear_q ? '0 : walk_word;
+  assign init_word = !fwd_walk_q ? yd_tp_walk_word_t'({3'b000, walk_rd_data}) :
+      fwd_clear_q ? '0 : walk_word;
   assign init_resume = rec_entry_hit && init_word.pred_valid &&
       (init_word.pred == rec_key_q) && (init_word.ahead >= YD_TP_AHEAD_W'(2));
   assign init_overwritten = rec_need_pair && (rec_prev.fold == rec_key_q.fold);
@@ -692,6 +879,11 @@ module yd_temporal_engine
       .read_o            (walk_read),
       .slot_o            (walk_slot),
       .rd_data_i         (cache_rd_data),
+      .rd_error_i        (slot_rd_error),
+      .drop_i            (fix_q),
+      .drop_line_i       (fix_line_q),
+      .pair_fail_o       (pair_fail),
+      .pair_fail_line_o  (pair_fail_line),
       .map_read_o        (walk_map_read),
       .map_bit_i         (map_bit),
       .alloc_block_i     (alloc_block),
@@ -722,7 +914,7 @@ module yd_temporal_engine
 
   // Report pending work of any kind, including a response to take
   assign busy_o = rec_valid_q || walk_active || cand_valid_o || tracker_busy || sweep_q ||
-      rsp_valid_q || (activity_q != '0);
+      rsp_valid_q || (activity_q != '0) || fix_q || map_fix;
 
   // With busy_o low and no trigger taken in this cycle or the one before,
   // the engine shows no candidate, uses no table and sends no request. The
@@ -735,7 +927,7 @@ module yd_temporal_engine
   `YD_ASSERT(engine_hold, $past(rst_ni) && !$past(clk_en_i) |->
              $stable({rec_valid_q, rec_first_q, rec_state_q, sweep_q, sweep_line_q, entry_valid_q,
                       known_valid_q, rec_line_fresh_q, fwd_walk_q, fwd_clear_q, fwd_prev_q,
-                      activity_q}))
+                      activity_q, line_check_q, fix_q}))
   `YD_ASSERT(prev_hold, $past(rst_ni) && !$past(clk_en_i && rec_first_q) |-> $stable(rec_prev_q))
   `YD_ASSERT(take_hold, $past(rst_ni) && !$past(clk_en_i && qualify) |->
              $stable({rec_entry_q, rec_pc_tag_q, rec_demand_q, rec_key_q, rec_entry_valid_q}))
@@ -804,6 +996,36 @@ module yd_temporal_engine
   `YD_ASSERT_NEVER(drop_without_qualify, train_drop_o && !qualify)
   `YD_ASSERT(busy_with_activity, activity_o != '0 |-> busy_o)
 
+  // A failing training word gives no hit, no pair and no resumed walk
+  `YD_ASSERT_NEVER(failing_entry_hit, entry_fail && (rec_entry_hit || init_resume))
+
+  // A failing line state reaches no reader, and a line being dropped is
+  // never hit and never written back
+  `YD_ASSERT(failing_line_rebuilt, line_check_q && line_rd_error |-> !line_rd_state.valid)
+  `YD_ASSERT_NEVER(dropped_line_hit, rec_checks && fix_q && fix_line_q == rec_line && rec_line_hit)
+  `YD_ASSERT_NEVER(dropped_line_recorded, rec_state_write && fix_q && fix_line_q == rec_line)
+  `YD_ASSERT_NEVER(dropped_line_written_back, alloc && alloc_drop && alloc_victim_dirty)
+  `YD_ASSERT(drop_rebuilt_pending, fix_write && fix_rebuilt.pending |->
+             slot_busy[fix_rebuilt.slot])
+
+  // Reports name their own table, come with the clock and take a flip only
+  // while it is armed
+  for (genvar t = 0; t < YD_TP_PAR_TABLES; t++) begin : g_par
+    `YD_ASSERT(report_table, par_error_o[t].valid |->
+               par_error_o[t].table_id == yd_par_table_e'(int'(YD_PAR_TEMPORAL_PREV) + t))
+    `YD_ASSERT(report_clocked, par_error_o[t].valid |-> clk_en_i)
+    `YD_ASSERT(taken_when_armed, par_inject_taken_o[t] |-> par_inject_i[t])
+  end
+  `YD_ASSERT_KNOWN(reports_known, {par_error_o[0].valid, par_error_o[1].valid,
+                                   par_error_o[2].valid, par_error_o[3].valid,
+                                   par_error_o[4].valid, par_inject_taken_o})
+  `YD_ASSERT(line_report_on_write, par_error_o[YD_TP_PAR_LINES].valid |-> line_rewrite)
+
+  `YD_COVER(cover_entry_fail, entry_fail)
+  `YD_COVER(cover_line_fail, line_fail)
+  `YD_COVER(cover_line_drop_written, fix_done && !fix_pair_q)
+  `YD_COVER(cover_pair_drop_written, fix_done && fix_pair_q)
+  `YD_COVER(cover_write_back_fail, wb_fail)
   `YD_COVER(cover_mask_insert, rec_mask)
   `YD_COVER(cover_take_back_to_back, take && $past(take))
   `YD_COVER(cover_walk_forward, init_now && fwd_walk_q)

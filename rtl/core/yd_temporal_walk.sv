@@ -60,6 +60,13 @@ module yd_temporal_walk
     output logic              read_o,
     output yd_tp_slot_t       slot_o,
     input  yd_tp_word_t       rd_data_i      [YD_TP_SLOTS],
+    input  logic [YD_TP_SLOTS-1:0] rd_error_i,
+
+    // Line being dropped, and a pair read that fails
+    input  logic        drop_i,
+    input  yd_tp_line_t drop_line_i,
+    output logic        pair_fail_o,
+    output yd_tp_line_t pair_fail_line_o,
 
     // Misses
     output logic             map_read_o,
@@ -216,7 +223,8 @@ module yd_temporal_walk
   assign line_fresh_o = line_fresh_q;
   assign line_now_o = line_now;
 
-  assign line_hit = line_now.valid && (line_now.tag == yd_tp_key_cache_tag(x));
+  assign line_hit = line_now.valid && !(drop_i && drop_line_i == line_o) &&
+      (line_now.tag == yd_tp_key_cache_tag(x));
   assign line_pending_same = line_now.pending && (line_now.tag == yd_tp_key_cache_tag(x));
   assign blocked = wb_start_i || (rec_pair_pending_i && rec_target_i.fold == x.fold);
 
@@ -247,13 +255,19 @@ module yd_temporal_walk
   // Check the pair read against the trigger, the resumed end and the lines
   // pushed so far. A probe that missed read nothing.
   assign pair = yd_tp_pair_t'(rd_data_i[yd_tp_key_slot(x_q)]);
-  assign match = pair.valid && (pair.tag == x_q.tag);
+  assign match = pair.valid && (pair.tag == x_q.tag) && !pair_fail_o;
   assign succ_key = yd_tp_line_key(pair.successor);
   assign succ_index = yd_tp_key_index(succ_key);
-  assign probe_hit = line_held_q ? probe_old_hit_q :
-      (line_state_i.valid && line_state_i.tag == yd_tp_key_cache_tag(x_q));
+  assign probe_hit = !(drop_i && drop_line_i == yd_tp_key_line(x_q)) &&
+      (line_held_q ? probe_old_hit_q :
+       (line_state_i.valid && line_state_i.tag == yd_tp_key_cache_tag(x_q)));
   assign spec_miss = spec_q && !probe_hit;
   assign lookup = (state == WalkLookup) || (state == WalkRead && spec_miss);
+
+  // A pair read whose line held the key's index is used in its read cycle,
+  // so its flag acts there. A failing pair does not match.
+  assign pair_fail_o = state == WalkRead && !spec_miss && rd_error_i[yd_tp_key_slot(x_q)];
+  assign pair_fail_line_o = yd_tp_key_line(x_q);
 
   // The trigger's own record goes ahead of its first pair, so a pair recorded
   // into the trigger's slot hides the pair the first read returned
@@ -595,12 +609,15 @@ module yd_temporal_walk
 
   // A walk reads one pair at a time and pushes at most its degree
   `YD_ASSERT_NEVER(read_while_blocked, read_o && blocked)
+  `YD_ASSERT_NEVER(failing_pair_pushed, pair_fail_o && (push || match))
+  `YD_ASSERT_NEVER(dropped_line_read, read_o && drop_i && drop_line_i == line_o && state != WalkProbe)
   `YD_ASSERT(count_in_range, count_q <= count_t'(YD_MAX_DEGREE))
   `YD_ASSERT(push_before_last, push |-> count_q < count_t'(YD_MAX_DEGREE))
   `YD_ASSERT(cand_known, cand_valid_o |-> !$isunknown(cand_o))
   `YD_ASSERT(ahead_in_range, wr_en_o |-> wr_word_o.ahead <= YD_TP_AHEAD_W'(YD_MAX_DEGREE))
   `YD_ASSERT(degree_in_range, take_i |-> take_degree_i <= yd_degree_t'(YD_MAX_DEGREE))
 
+  `YD_COVER(cover_pair_fail, pair_fail_o)
   `YD_COVER(cover_resume, state_q == WalkRead && step0_q && !spec_miss && base_resume)
   `YD_COVER(cover_spec_miss, state_q == WalkRead && spec_miss)
   `YD_COVER(cover_cut_at_first_read, take_i && state_q == WalkRead && step0_q)

@@ -383,6 +383,46 @@ package yd_pkg;
     logic [YD_NUM_ENGINES-1:0]         fb_unused;
   } yd_event_strobes_t;
 
+  // Register file tables that report parity errors. Copies of one table,
+  // such as the two allocation state files or the four sandbox ways, share
+  // one value. Each unit owns a run of consecutive values.
+  typedef enum logic [4:0] {
+    YD_PAR_ALLOC_STATE     = 5'd0,
+    YD_PAR_SAMPLE_COUNTS   = 5'd1,
+    YD_PAR_DEMAND_STATE    = 5'd2,
+    YD_PAR_SAMPLE_QUEUE    = 5'd3,
+    YD_PAR_SANDBOX_WAYS    = 5'd4,
+    YD_PAR_SANDBOX_PLRU    = 5'd5,
+    YD_PAR_SPATIAL_WORDS   = 5'd6,
+    YD_PAR_SPATIAL_PATTERN = 5'd7,
+    YD_PAR_STREAM_WORDS    = 5'd8,
+    YD_PAR_STRIDE_TABLE    = 5'd9,
+    YD_PAR_STRIDE_WAIT     = 5'd10,
+    YD_PAR_TEMPORAL_PREV   = 5'd11,
+    YD_PAR_TEMPORAL_WALK   = 5'd12,
+    YD_PAR_MD_LINES        = 5'd13,
+    YD_PAR_MD_SLOTS        = 5'd14,
+    YD_PAR_MD_MAP          = 5'd15,
+    YD_PAR_QUEUE_PAYLOAD   = 5'd16,
+    YD_PAR_QUEUE_RELEASE   = 5'd17,
+    YD_PAR_EVENT_COUNTERS  = 5'd18
+  } yd_par_table_e;
+
+  localparam int unsigned YD_PAR_TABLES = 19;
+  localparam int unsigned YD_PAR_TABLE_W = 5;
+  localparam int unsigned YD_PAR_INDEX_W = 8;
+
+  // Parity error of one table in one cycle, index = word address in its file
+  typedef struct packed {
+    logic                      valid;
+    yd_par_table_e             table_id;
+    logic [YD_PAR_INDEX_W-1:0] index;
+  } yd_par_error_t;
+
+  // One bit per table, bit index = yd_par_table_e
+  typedef logic [YD_PAR_TABLES-1:0] yd_par_inject_t;
+  typedef yd_par_error_t [YD_PAR_TABLES-1:0] yd_par_errors_t;
+
   // State helpers. Each one reads only its own field of the state.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic state_is_ia(yd_state_e state);

@@ -34,6 +34,10 @@ package yd_reg_pkg;
   localparam yd_reg_addr_t YD_REG_THROTTLE = 12'h01C;
   localparam yd_reg_addr_t YD_REG_STATUS = 12'h020;
   localparam yd_reg_addr_t YD_REG_COUNTER_CTRL = 12'h024;
+  localparam yd_reg_addr_t YD_REG_PARITY_STATUS = 12'h028;
+  localparam yd_reg_addr_t YD_REG_PARITY_ERROR = 12'h02C;
+  localparam yd_reg_addr_t YD_REG_PARITY_IRQ_EN = 12'h030;
+  localparam yd_reg_addr_t YD_REG_PARITY_INJECT = 12'h034;
   localparam yd_reg_addr_t YD_REG_THROTTLE_STATE0 = 12'h040;
   localparam yd_reg_addr_t YD_REG_THROTTLE_STATE1 = 12'h044;
   localparam yd_reg_addr_t YD_REG_THROTTLE_STATE2 = 12'h048;
@@ -122,6 +126,23 @@ package yd_reg_pkg;
   // COUNTER_CTRL fields
   localparam int unsigned YD_COUNTER_CTRL_CLEAR_BIT = 0;
 
+  // PARITY_STATUS and PARITY_IRQ_EN fields, bit t for table t of yd_par_table_e
+  localparam int unsigned YD_PARITY_TABLES_LSB = 0;
+  localparam int unsigned YD_PARITY_TABLES_W = 19;
+
+  // PARITY_ERROR fields
+  localparam int unsigned YD_PARITY_ERROR_INDEX_LSB = 0;
+  localparam int unsigned YD_PARITY_ERROR_INDEX_W = 8;
+  localparam int unsigned YD_PARITY_ERROR_TABLE_LSB = 8;
+  localparam int unsigned YD_PARITY_ERROR_TABLE_W = 5;
+  localparam int unsigned YD_PARITY_ERROR_COUNT_LSB = 16;
+  localparam int unsigned YD_PARITY_ERROR_COUNT_W = 16;
+
+  // PARITY_INJECT fields
+  localparam int unsigned YD_PARITY_INJECT_TABLE_LSB = 0;
+  localparam int unsigned YD_PARITY_INJECT_TABLE_W = 5;
+  localparam int unsigned YD_PARITY_INJECT_ARMED_BIT = 31;
+
   // THROTTLE_STATE fields, one register per engine
   localparam int unsigned YD_THROTTLE_STATE_ISSUED_LSB = 0;
   localparam int unsigned YD_THROTTLE_STATE_UNUSED_LSB = 8;
@@ -150,6 +171,7 @@ package yd_reg_pkg;
   localparam logic YD_RST_MD_TAG_ERROR = 1'b0;
   localparam logic YD_RST_FLUSH_ACTIVE = 1'b0;
   localparam logic [YD_THROTTLE_STATE_CAP_W-1:0] YD_RST_THROTTLE_CAP = 4'd9;
+  localparam logic [YD_PARITY_TABLES_W-1:0] YD_RST_PARITY_IRQ_EN = 19'h7_FFFF;
 
   // Register reset values
   localparam yd_reg_data_t YD_REG_ID_RESET = {YD_ID_PRODUCT, YD_ID_VERSION};
@@ -168,6 +190,10 @@ package yd_reg_pkg;
   };
   localparam yd_reg_data_t YD_REG_STATUS_RESET = {30'd0, YD_RST_FLUSH_ACTIVE, YD_RST_MD_TAG_ERROR};
   localparam yd_reg_data_t YD_REG_COUNTER_CTRL_RESET = 32'd0;
+  localparam yd_reg_data_t YD_REG_PARITY_STATUS_RESET = 32'd0;
+  localparam yd_reg_data_t YD_REG_PARITY_ERROR_RESET = 32'd0;
+  localparam yd_reg_data_t YD_REG_PARITY_IRQ_EN_RESET = {13'd0, YD_RST_PARITY_IRQ_EN};
+  localparam yd_reg_data_t YD_REG_PARITY_INJECT_RESET = 32'd0;
   localparam yd_reg_data_t YD_REG_THROTTLE_STATE_RESET = {4'd0, YD_RST_THROTTLE_CAP, 24'd0};
   localparam yd_reg_data_t YD_REG_COUNTER_RESET = 32'd0;
 
@@ -182,6 +208,10 @@ package yd_reg_pkg;
   localparam yd_reg_data_t YD_REG_THROTTLE_MASK = 32'h0000_FFFF;
   localparam yd_reg_data_t YD_REG_STATUS_MASK = 32'h0000_0003;
   localparam yd_reg_data_t YD_REG_COUNTER_CTRL_MASK = 32'h0000_0001;
+  localparam yd_reg_data_t YD_REG_PARITY_STATUS_MASK = 32'h0007_FFFF;
+  localparam yd_reg_data_t YD_REG_PARITY_ERROR_MASK = 32'hFFFF_1FFF;
+  localparam yd_reg_data_t YD_REG_PARITY_IRQ_EN_MASK = 32'h0007_FFFF;
+  localparam yd_reg_data_t YD_REG_PARITY_INJECT_MASK = 32'h8000_001F;
   localparam yd_reg_data_t YD_REG_THROTTLE_STATE_MASK = 32'h0FFF_FFFF;
   localparam yd_reg_data_t YD_REG_COUNTER_LO_MASK = 32'hFFFF_FFFF;
   localparam yd_reg_data_t YD_REG_COUNTER_HI_MASK = 32'h0000_FFFF;
@@ -207,7 +237,7 @@ package yd_reg_pkg;
   localparam yd_reg_access_e YD_COUNTER_ACCESS = YD_ACCESS_RO;
 
   // Named registers, the counter window apart
-  localparam int unsigned YD_REG_NUM = 14;
+  localparam int unsigned YD_REG_NUM = 18;
 
   localparam yd_reg_addr_t YD_REG_OFFSET_TABLE[YD_REG_NUM] = '{
       YD_REG_ID,
@@ -220,6 +250,10 @@ package yd_reg_pkg;
       YD_REG_THROTTLE,
       YD_REG_STATUS,
       YD_REG_COUNTER_CTRL,
+      YD_REG_PARITY_STATUS,
+      YD_REG_PARITY_ERROR,
+      YD_REG_PARITY_IRQ_EN,
+      YD_REG_PARITY_INJECT,
       YD_REG_THROTTLE_STATE0,
       YD_REG_THROTTLE_STATE1,
       YD_REG_THROTTLE_STATE2,
@@ -237,6 +271,10 @@ package yd_reg_pkg;
       YD_REG_THROTTLE_RESET,
       YD_REG_STATUS_RESET,
       YD_REG_COUNTER_CTRL_RESET,
+      YD_REG_PARITY_STATUS_RESET,
+      YD_REG_PARITY_ERROR_RESET,
+      YD_REG_PARITY_IRQ_EN_RESET,
+      YD_REG_PARITY_INJECT_RESET,
       YD_REG_THROTTLE_STATE_RESET,
       YD_REG_THROTTLE_STATE_RESET,
       YD_REG_THROTTLE_STATE_RESET,
@@ -254,6 +292,10 @@ package yd_reg_pkg;
       YD_REG_THROTTLE_MASK,
       YD_REG_STATUS_MASK,
       YD_REG_COUNTER_CTRL_MASK,
+      YD_REG_PARITY_STATUS_MASK,
+      YD_REG_PARITY_ERROR_MASK,
+      YD_REG_PARITY_IRQ_EN_MASK,
+      YD_REG_PARITY_INJECT_MASK,
       YD_REG_THROTTLE_STATE_MASK,
       YD_REG_THROTTLE_STATE_MASK,
       YD_REG_THROTTLE_STATE_MASK,
@@ -271,6 +313,10 @@ package yd_reg_pkg;
       YD_ACCESS_RW,
       YD_ACCESS_W1C,
       YD_ACCESS_WO,
+      YD_ACCESS_W1C,
+      YD_ACCESS_RO,
+      YD_ACCESS_RW,
+      YD_ACCESS_RW,
       YD_ACCESS_RO,
       YD_ACCESS_RO,
       YD_ACCESS_RO,

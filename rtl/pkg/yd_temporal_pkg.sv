@@ -48,8 +48,9 @@ package yd_temporal_pkg;
     yd_tp_tracker_t   slot;
   } yd_tp_line_state_t;
 
-  // Walk word of a training entry
+  // Walk word of a training entry, stored without its zero field
   localparam int unsigned YD_TP_AHEAD_W = 4;
+  localparam int unsigned YD_TP_WALK_USED_W = 61;
 
   typedef struct packed {
     logic [2:0]               zero;
@@ -58,6 +59,17 @@ package yd_temporal_pkg;
     yd_tp_key_t               end_key;
     logic [YD_TP_AHEAD_W-1:0] ahead;
   } yd_tp_walk_word_t;
+
+  // Parity tables of the engine, in the order of yd_par_table_e
+  localparam int unsigned YD_TP_PAR_TABLES = 5;
+  localparam int unsigned YD_TP_PAR_PREV = 0;
+  localparam int unsigned YD_TP_PAR_WALK = 1;
+  localparam int unsigned YD_TP_PAR_LINES = 2;
+  localparam int unsigned YD_TP_PAR_SLOTS = 3;
+  localparam int unsigned YD_TP_PAR_MAP = 4;
+
+  typedef logic [YD_TP_PAR_TABLES-1:0] yd_tp_par_inject_t;
+  typedef yd_par_error_t [YD_TP_PAR_TABLES-1:0] yd_tp_par_errors_t;
 
   // Fold a line into its 28-bit key
   function automatic yd_tp_key_t yd_tp_line_key(yd_line_t line);

@@ -63,7 +63,11 @@ module fv_alloc_route
       .tag_valid_o       (tag_valid),
       .tag_o             (tag),
       .evt_alloc_miss_o  (),
-      .evt_dead_reset_o  ()
+      .evt_dead_reset_o  (),
+      .state_lost_o      (),
+      .par_inject_i      (1'b0),
+      .par_inject_taken_o(),
+      .par_error_o       ()
   );
 
   // Find the demand's way from the published tags
@@ -151,6 +155,11 @@ module fv_alloc_route
   lookup_reads_states :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !demand_i.valid || u_dut.lookup_matches_view);
+
+  // The injection is tied off, so every word the table holds as written
+  // passes parity and no parity outcome acts
+  alloc_held_parity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &u_dut.entry_parity_ok);
 
   // Reach a demand of a PC with a blocked engine
   cover_blocked :

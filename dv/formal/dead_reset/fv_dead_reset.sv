@@ -81,6 +81,9 @@ module fv_dead_reset
     eval_result_i <= eval_early_i;
   end
 
+  // Entries whose states failed parity, cleared in the sample table
+  logic [YD_ALLOC_ENTRIES-1:0] state_lost;
+
   // The demand's PC is free here, so the read-ahead takes the zero-extended
   // hash as its PC, whose fold is that hash
   yd_alloc_table u_alloc_table (
@@ -105,7 +108,11 @@ module fv_dead_reset
       .tag_valid_o       (tag_valid),
       .tag_o             (tag),
       .evt_alloc_miss_o  (),
-      .evt_dead_reset_o  ()
+      .evt_dead_reset_o  (),
+      .state_lost_o      (state_lost),
+      .par_inject_i      (1'b0),
+      .par_inject_taken_o(),
+      .par_error_o       ()
   );
 
   yd_sample_table u_sample_table (
@@ -128,7 +135,11 @@ module fv_dead_reset
       .dead_reset_o         (dead_reset),
       .evt_epoch_close_o    (),
       .evt_epoch_postponed_o(),
-      .evt_dead_reset_o     ()
+      .evt_dead_reset_o     (),
+      .state_lost_i         (state_lost),
+      .par_inject_i         ('0),
+      .par_inject_taken_o   (),
+      .par_error_o          ()
   );
 
   // Locate the PC in the table and read its states
@@ -281,5 +292,13 @@ module fv_dead_reset
   // Reach a dead reset of the PC from an IA state
   cover_return :
   cover property (@(posedge clk_i) disable iff (!rst_ni) expect_ui_q && (threshold_q == 8'd4));
+
+  // The injection is tied off, so the words the tables hold as written in
+  // the PC's set pass parity and no parity outcome acts on the PC. Outcomes
+  // in other sets do not reach the property.
+  held_parity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    &u_alloc_table.entry_parity_ok[pc_set*YD_ALLOC_WAYS+:YD_ALLOC_WAYS]
+    && &u_sample_table.u_epoch.state_parity_ok[pc_set*YD_ALLOC_WAYS+:YD_ALLOC_WAYS]);
 
 endmodule

@@ -67,6 +67,9 @@ module fv_ib_release
     demand_i <= demand_early_i;
   end
 
+  // Entries whose states failed parity, cleared in the sample table
+  logic [YD_ALLOC_ENTRIES-1:0] state_lost;
+
   // The demand's PC is free here, so the read-ahead takes the zero-extended
   // hash as its PC, whose fold is that hash
   yd_alloc_table u_alloc_table (
@@ -91,7 +94,11 @@ module fv_ib_release
       .tag_valid_o       (tag_valid),
       .tag_o             (tag),
       .evt_alloc_miss_o  (),
-      .evt_dead_reset_o  ()
+      .evt_dead_reset_o  (),
+      .state_lost_o      (state_lost),
+      .par_inject_i      (1'b0),
+      .par_inject_taken_o(),
+      .par_error_o       ()
   );
 
   yd_sample_table u_sample_table (
@@ -114,7 +121,11 @@ module fv_ib_release
       .dead_reset_o         (dead_reset),
       .evt_epoch_close_o    (),
       .evt_epoch_postponed_o(),
-      .evt_dead_reset_o     ()
+      .evt_dead_reset_o     (),
+      .state_lost_i         (state_lost),
+      .par_inject_i         ('0),
+      .par_inject_taken_o   (),
+      .par_error_o          ()
   );
 
   yd_epoch_eval u_epoch_eval (
@@ -281,5 +292,13 @@ module fv_ib_release
   cover_counted :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     blocked && (evaluated_q == 4'd3) && (states[engine_q] == YD_ST_IB5));
+
+  // The injection is tied off, so the words the tables hold as written in
+  // the PC's set pass parity and no parity outcome acts on the PC. Outcomes
+  // in other sets do not reach the property.
+  held_parity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    &u_alloc_table.entry_parity_ok[pc_set*YD_ALLOC_WAYS+:YD_ALLOC_WAYS]
+    && &u_sample_table.u_epoch.state_parity_ok[pc_set*YD_ALLOC_WAYS+:YD_ALLOC_WAYS]);
 
 endmodule

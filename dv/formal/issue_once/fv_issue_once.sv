@@ -13,7 +13,10 @@ module fv_issue_once
     input yd_engine_e                        filter_engine_i,
     input yd_pc_hash_t                       filter_pc_hash_i,
     input yd_level_t                         filter_level_i,
-    input logic                              pf_ready_i
+    input logic                              pf_ready_i,
+    // Parity flips armed freely, so that failing words are among the runs
+    input logic        [                1:0] sandbox_inject_i,
+    input logic        [                1:0] queue_inject_i
 );
 
   // Prove the queue at 8 entries. FV_QUEUE_DEPTH sets the size of the prove32
@@ -59,6 +62,7 @@ module fv_issue_once
   logic                                                               issue;
   logic                                                               entry_ends;
   logic                                                               entry_dropped;
+  logic                                                               entry_scrubbed;
   logic                                                               live_q;
   yd_sb_loc_t                                                         loc_q;
   logic                                                               issued_q;
@@ -107,7 +111,10 @@ module fv_issue_once
       .survivor_valid_o   (survivor_valid),
       .survivor_o         (survivor),
       .evt_filter_dup_o   (),
-      .evt_filter_pinned_o()
+      .evt_filter_pinned_o(),
+      .par_inject_i       (sandbox_inject_i),
+      .par_inject_taken_o (),
+      .par_error_o        ()
   );
 
   yd_pf_queue #(
@@ -130,7 +137,10 @@ module fv_issue_once
       .drop_armed_o      (drop_armed),
       .issue_report_o    (),
       .evt_queue_drop_o  (),
-      .evt_issued_o      ()
+      .evt_issued_o      (),
+      .par_inject_i      (queue_inject_i),
+      .par_inject_taken_o(),
+      .par_error_o       ()
   );
 
   // Choose the tracked line once, as a free constant
@@ -144,11 +154,16 @@ module fv_issue_once
 
   // Follow the line's entry from its insert to its replacement or
   // invalidation. A queue drop ends the entry ahead of the insert of its
-  // cycle, so a candidate of the dropped line starts a new entry there.
+  // cycle, so a candidate of the dropped line starts a new entry there. The
+  // queue also invalidates an entry whose payload failed, and the sandbox
+  // invalidates an unpinned way whose word fails.
   assign insert = survivor_valid && (survivor.line == line);
   assign issue = pf_valid && pf_ready_i && (pf.line == line);
   assign entry_dropped = invalidate_valid && (invalidate_loc == loc_q);
-  assign entry_ends = (survivor_valid && (survivor.loc == loc_q)) || entry_dropped;
+  assign entry_scrubbed = u_sandbox.filter_scrub[loc_q.way]
+      && (u_sandbox.filter_bank == loc_q.bank) && (u_sandbox.filter_set == loc_q.set);
+  assign entry_ends = (survivor_valid && (survivor.loc == loc_q)) || entry_dropped
+      || entry_scrubbed;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

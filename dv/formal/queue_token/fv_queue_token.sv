@@ -8,7 +8,9 @@ module fv_queue_token
     input logic            [YD_CONGESTION_W-1:0] congestion_i,
     input logic                                  push_valid_i,
     input yd_queue_entry_t                       push_i,
-    input logic                                  pf_ready_i
+    input logic                                  pf_ready_i,
+    // Payload flips armed freely, so that failing words are among the runs
+    input logic            [                1:0] inject_i
 );
 
   // Prove the queue at 8 entries. FV_QUEUE_DEPTH sets the size of the prove32
@@ -74,7 +76,10 @@ module fv_queue_token
       .drop_armed_o      (),
       .issue_report_o    (),
       .evt_queue_drop_o  (evt_queue_drop),
-      .evt_issued_o      ()
+      .evt_issued_o      (),
+      .par_inject_i      (inject_i),
+      .par_inject_taken_o(),
+      .par_error_o       ()
   );
 
   // Pick the token's line and location once, as free constants
@@ -142,6 +147,13 @@ module fv_queue_token
         token_tagged = 1'b0;
       end
     end
+    // An entry whose payload failed is held until its release, by location
+    if (u_dut.failed_q && (u_dut.out_q.loc == token_loc_q)) begin
+      token_inside = token_inside + 1'b1;
+      if (u_dut.out_q.engine != token_engine_q) begin
+        token_tagged = 1'b0;
+      end
+    end
   end
 
   // Keep a shadow count of the entries held
@@ -150,7 +162,7 @@ module fv_queue_token
     for (int slot = 0; slot < Depth; slot++) begin
       held = held + CountW'(u_dut.occupied_q[slot]);
     end
-    held = held + CountW'(pf_valid);
+    held = held + CountW'(pf_valid) + CountW'(u_dut.failed_q);
   end
 
   always_ff @(posedge clk_i) begin
@@ -161,9 +173,9 @@ module fv_queue_token
     end
   end
 
-  // Count each drop once, for the engine of the entry dropped
-  assign drop_reported = invalidate_valid
-      ? (evt_queue_drop == (YD_NUM_ENGINES'(1) << u_dut.entry_q[0].engine)) : (evt_queue_drop == '0);
+  // Count each drop once, for the engine of the entry dropped or released
+  assign drop_reported = invalidate_valid ? (evt_queue_drop == (YD_NUM_ENGINES'(1) << (
+      u_dut.failed_q ? u_dut.out_q.engine : u_dut.entry_q[0].engine))) : (evt_queue_drop == '0);
 
   // Check that the token's pushes equal its copies held, issued and dropped
   token_conserved :

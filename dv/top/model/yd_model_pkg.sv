@@ -371,6 +371,64 @@ package yd_model_pkg;
   endfunction
 
   // ---------------------------------------------------------------------
+  // Parity flips and reports
+  // ---------------------------------------------------------------------
+
+  // A flip armed through PARITY_INJECT is taken by the model's next write of
+  // its table. Each outcome that rewrites a failing word adds one report.
+  class yd_parity_model;
+    bit armed[YD_PAR_TABLES];
+    int unsigned taken[YD_PAR_TABLES];
+    yd_par_error_t reports[$];
+    longint report_cycles[$];
+    longint cycle;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (armed[t]) begin
+        armed[t] = 1'b0;
+        taken[t] = 0;
+      end
+      reports.delete();
+      report_cycles.delete();
+      cycle = 0;
+    endfunction
+
+    // Mirror of a PARITY_INJECT write with PSTRB[3]
+    function void arm(int unsigned table_id, bit on);
+      foreach (armed[t]) armed[t] = 1'b0;
+      if (on && table_id < YD_PAR_TABLES) armed[table_id] = 1'b1;
+    endfunction
+
+    // Called at each write of a table; returns 1 when this write carries the flip
+    function bit take(yd_par_table_e table_id);
+      if (!armed[table_id]) return 1'b0;
+      armed[table_id] = 1'b0;
+      taken[table_id]++;
+      return 1'b1;
+    endfunction
+
+    function void report(yd_par_table_e table_id, int unsigned index);
+      yd_par_error_t entry;
+      entry.valid = 1'b1;
+      entry.table_id = table_id;
+      entry.index = YD_PAR_INDEX_W'(index);
+      reports.push_back(entry);
+      report_cycles.push_back(cycle);
+    endfunction
+
+    function int unsigned reports_of(yd_par_table_e table_id);
+      int unsigned count;
+      count = 0;
+      foreach (reports[i]) if (reports[i].table_id == table_id) count++;
+      return count;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------
 
@@ -455,14 +513,28 @@ package yd_model_pkg;
     // recency rank per way, 0 = most recent
     int unsigned rank[YD_ALLOC_SETS][YD_ALLOC_WAYS];
 
+    // Entries whose state write took a flip, and whether the latest lookup hit one
+    yd_parity_model parity;
+    bit bad[NumEntries];
+    bit par_miss;
+
+    // Take a flip only when a parity model is attached. The unit test of the
+    // model builds this class alone, without one.
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
+    endfunction
+
     function new();
       reset();
     endfunction
 
     function void reset();
+      par_miss = 1'b0;
       for (int i = 0; i < NumEntries; i++) begin
         valid[i] = 1'b0;
         tag[i]   = '0;
+        bad[i]   = 1'b0;
         for (int e = 0; e < NumEng; e++) state[i][e] = YD_ST_UI;
       end
       for (int s = 0; s < YD_ALLOC_SETS; s++) begin
@@ -510,6 +582,21 @@ package yd_model_pkg;
       int unsigned way;
       set = 32'(pc_hash[YD_ALLOC_SET_W-1:0]);
       hit = find(pc_hash);
+      par_miss = 1'b0;
+
+      // A failing entry is routed and rewritten as a miss allocation in place
+      if (hit >= 0 && bad[hit]) begin
+        entry = hit;
+        allocated = 1'b1;
+        victim_states = states(entry);
+        for (int e = 0; e < NumEng; e++) state[entry][e] = YD_ST_UI;
+        route_states = states(entry);
+        bad[entry] = 1'b0;
+        par_miss = 1'b1;
+        parity.report(YD_PAR_ALLOC_STATE, set);
+        touch(set, entry % 4);
+        return;
+      end
       if (hit >= 0) begin
         entry = hit;
         allocated = 1'b0;
@@ -533,6 +620,7 @@ package yd_model_pkg;
       allocated = 1'b1;
       victim_states = states(entry);
       valid[entry] = 1'b1;
+      bad[entry] = 1'b0;
       tag[entry] = pc_hash[YD_PC_HASH_W-1:YD_ALLOC_SET_W];
       for (int e = 0; e < NumEng; e++) state[entry][e] = YD_ST_UI;
       route_states = states(entry);
@@ -543,12 +631,22 @@ package yd_model_pkg;
     function void flush();
       for (int i = 0; i < NumEntries; i++) begin
         valid[i] = 1'b0;
+        bad[i] = 1'b0;
         for (int e = 0; e < NumEng; e++) state[i][e] = YD_ST_UI;
       end
     endfunction
 
     function void set_states(int unsigned entry, yd_states_t new_states);
       for (int e = 0; e < NumEng; e++) state[entry][e] = new_states[e];
+    endfunction
+
+    // An epoch result or dead reset written to the state copies. A word
+    // written all UI sets the UI bit, so its flag never acts.
+    function void write_states(int unsigned entry, yd_states_t new_states);
+      bit flipped;
+      set_states(entry, new_states);
+      flipped = take_flip(YD_PAR_ALLOC_STATE);
+      bad[entry] = flipped && !same_states(new_states, all_ui());
     endfunction
 
     function bit has_ia(int unsigned entry);
@@ -822,6 +920,18 @@ package yd_model_pkg;
     // Page cut of the latest training
     int unsigned cut;
 
+    // Entries whose table write took a flip, jobs whose wait slot write took
+    // one, and the wait slot that the next job takes. A trial leaves all of
+    // them alone.
+    yd_parity_model parity;
+    bit bad[StrideEntries];
+    bit job_bad[$];
+    int unsigned job_slot[$];
+    int unsigned wait_tail;
+    bit trying;
+    bit head_started;
+    int unsigned par_jobs_dropped;
+
     function new();
       reset();
     endfunction
@@ -830,7 +940,14 @@ package yd_model_pkg;
       wrote  = 1'b0;
       writes = 0;
       cut = 0;
+      trying = 1'b0;
+      head_started = 1'b0;
+      wait_tail = 0;
+      par_jobs_dropped = 0;
+      job_bad.delete();
+      job_slot.delete();
       for (int i = 0; i < StrideEntries; i++) begin
+        bad[i] = 1'b0;
         valid[i] = 1'b0;
         tag[i] = '0;
         last[i] = '0;
@@ -845,7 +962,15 @@ package yd_model_pkg;
     endfunction
 
     function void flush();
-      foreach (valid[i]) valid[i] = 1'b0;
+      foreach (valid[i]) begin
+        valid[i] = 1'b0;
+        bad[i] = 1'b0;
+      end
+    endfunction
+
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null || trying) return 1'b0;
+      return parity.take(table_id);
     endfunction
 
     // Candidates a demand would push if it trained now; the table is left alone
@@ -858,6 +983,7 @@ package yd_model_pkg;
       int unsigned saved_confidence;
       int unsigned saved_generated;
       int unsigned saved_cut;
+      bit saved_bad;
       yd_cand_t cands[$];
       index = 32'(demand.pc_hash[6:0]);
       saved_cut = cut;
@@ -867,7 +993,11 @@ package yd_model_pkg;
       saved_stride = stride[index];
       saved_confidence = confidence[index];
       saved_generated = generated[index];
+      saved_bad = bad[index];
+      trying = 1'b1;
       train(demand, degree, level, cands);
+      trying = 1'b0;
+      bad[index] = saved_bad;
       valid[index] = saved_valid;
       tag[index] = saved_tag;
       last[index] = saved_last;
@@ -892,19 +1022,40 @@ package yd_model_pkg;
                        ref yd_cand_t cands[$], input bit dropped = 1'b0);
       cands.delete();
       train(demand, degree, level, cands, dropped);
-      if (wrote) writes++;
+      if (wrote) begin
+        writes++;
+        bad[32'(demand.pc_hash[6:0])] = take_flip(YD_PAR_STRIDE_TABLE);
+      end
       if (cands.size() == 0) return;
       jobs.push_back(cands.size());
+      job_bad.push_back(take_flip(YD_PAR_STRIDE_WAIT));
+      job_slot.push_back(wait_tail);
+      wait_tail = (wait_tail + 1) % StrideJobs;
       foreach (cands[i]) pending.push_back(cands[i]);
     endfunction
 
-    // Register the next candidate at the end of the cycle
+    // Register the next candidate at the end of the cycle. A job whose wait
+    // slot fails is dropped when it comes to the head, before it pushes.
     function void end_cycle();
+      while (jobs.size() != 0 && job_bad[0] && !head_started) begin
+        parity.report(YD_PAR_STRIDE_WAIT, job_slot[0]);
+        par_jobs_dropped++;
+        repeat (jobs[0]) void'(pending.pop_front());
+        void'(jobs.pop_front());
+        void'(job_bad.pop_front());
+        void'(job_slot.pop_front());
+      end
       out_valid = jobs.size() != 0;
       if (!out_valid) return;
       out_cand = pending.pop_front();
+      head_started = 1'b1;
       jobs[0]--;
-      if (jobs[0] == 0) void'(jobs.pop_front());
+      if (jobs[0] == 0) begin
+        head_started = 1'b0;
+        void'(jobs.pop_front());
+        void'(job_bad.pop_front());
+        void'(job_slot.pop_front());
+      end
     endfunction
 
     // Candidates still to come, the registered one included
@@ -926,6 +1077,13 @@ package yd_model_pkg;
       index = 32'(demand.pc_hash[6:0]);
       wrote = 1'b1;
       cut = 0;
+
+      // A failing valid entry is taken as invalid, and the training claims it
+      if (valid[index] && bad[index]) begin
+        valid[index] = 1'b0;
+        bad[index] = 1'b0;
+        if (!trying) parity.report(YD_PAR_STRIDE_TABLE, index);
+      end
 
       // Miss: claim the entry
       if (!valid[index] || tag[index] != demand.pc[31:0]) begin
@@ -1149,15 +1307,36 @@ package yd_model_pkg;
     bit [39:0] evicted_key;
     bit met_drop;
 
+    // Words written with a flipped parity bit: the way files (both ports)
+    // and the trees
+    yd_parity_model parity;
+    bit way_bad[YD_SB_BANKS][YD_SB_SETS][YD_SB_WAYS];
+    bit tree_bad[YD_SB_BANKS][YD_SB_SETS];
+    bit tree_rule;
+    int tree_rule_way;
+    int tree_choice_way;
+
+    // Take a flip only when a parity model is attached. The unit test of the
+    // model builds this class alone, without one.
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
+    endfunction
+
     function new();
       reset();
     endfunction
 
     function void reset();
+      tree_rule = 1'b0;
+      tree_rule_way = -1;
+      tree_choice_way = -1;
       for (int b = 0; b < YD_SB_BANKS; b++) begin
         for (int s = 0; s < YD_SB_SETS; s++) begin
           plru[b][s] = '0;
+          tree_bad[b][s] = 1'b0;
           for (int w = 0; w < YD_SB_WAYS; w++) begin
+            way_bad[b][s][w] = 1'b0;
             valid[b][s][w] = 1'b0;
             used[b][s][w] = 1'b0;
             pinned[b][s][w] = 1'b0;
@@ -1213,6 +1392,10 @@ package yd_model_pkg;
       evicted_valid = 1'b0;
       evicted_key = '0;
       met_drop = 1'b0;
+      tree_rule = 1'b0;
+
+      // A failing valid way counts as a hit, and an unpinned one is invalidated
+      if (failing_ways(bank, set)) return FILTER_DUP;
       for (int w = 0; w < YD_SB_WAYS; w++) begin
         if (valid[bank][set][w] && tag[bank][set][w] == line_tag) begin
           if (!(drop_armed && 32'(drop_loc.bank) == bank && 32'(drop_loc.set) == set &&
@@ -1224,12 +1407,24 @@ package yd_model_pkg;
       end
       if (met_drop) invalidate(drop_loc);
 
-      // Victim: lowest invalid way, else the tree choice among unpinned ways
+      // Victim: lowest invalid way, else the tree choice among unpinned ways.
+      // A failing tree gives way to the first unpinned way and is rewritten.
       way = -1;
       for (int w = YD_SB_WAYS - 1; w >= 0; w--) begin
         if (!valid[bank][set][w]) way = w;
       end
-      if (way < 0) way = victim(bank, set);
+      if (way < 0 && tree_bad[bank][set]) begin
+        tree_rule = 1'b1;
+        tree_choice_way = victim(bank, set);
+        for (int w = YD_SB_WAYS - 1; w >= 0; w--) begin
+          if (!pinned[bank][set][w]) way = w;
+        end
+        tree_rule_way = way;
+        tree_bad[bank][set] = 1'b0;
+        parity.report(YD_PAR_SANDBOX_PLRU, bank * YD_SB_SETS + set);
+      end else if (way < 0) begin
+        way = victim(bank, set);
+      end
       if (way < 0) return FILTER_PINNED;
 
       if (valid[bank][set][way]) begin
@@ -1243,6 +1438,8 @@ package yd_model_pkg;
       pc_hash[bank][set][way] = req.pc_hash;
       engine[bank][set][way] = req.engine;
       touch(bank, set, way);
+      way_bad[bank][set][way] = take_flip(YD_PAR_SANDBOX_WAYS);
+      tree_bad[bank][set] = take_flip(YD_PAR_SANDBOX_PLRU);
       loc.bank = 1'(bank);
       loc.set  = 5'(set);
       loc.way  = 2'(way);
@@ -1261,7 +1458,11 @@ package yd_model_pkg;
       set = 32'(line[5:1]);
       line_tag = model_sb_tag(line);
       hit_engine = YD_ENG_STREAM;
+
+      // A failing way is a miss here
+      void'(failing_ways(bank, set));
       for (int w = 0; w < YD_SB_WAYS; w++) begin
+        if (way_bad[bank][set][w]) continue;
         if (valid[bank][set][w] && !used[bank][set][w] && tag[bank][set][w] == line_tag &&
             pc_hash[bank][set][w] == demand_hash) begin
           used[bank][set][w] = 1'b1;
@@ -1279,6 +1480,25 @@ package yd_model_pkg;
     function void invalidate(yd_sb_loc_t loc);
       valid[loc.bank][loc.set][loc.way]  = 1'b0;
       pinned[loc.bank][loc.set][loc.way] = 1'b0;
+      way_bad[loc.bank][loc.set][loc.way] = 1'b0;
+    endfunction
+
+    // Read of a set: tells whether a valid way fails, and invalidates and
+    // reports the unpinned ones. A pinned failing way stays valid until its
+    // queue entry leaves and is handled by the first read after that.
+    function bit failing_ways(int unsigned bank, int unsigned set);
+      bit seen;
+      seen = 1'b0;
+      for (int w = 0; w < YD_SB_WAYS; w++) begin
+        if (!valid[bank][set][w] || !way_bad[bank][set][w]) continue;
+        seen = 1'b1;
+        if (!pinned[bank][set][w]) begin
+          valid[bank][set][w] = 1'b0;
+          way_bad[bank][set][w] = 1'b0;
+          parity.report(YD_PAR_SANDBOX_WAYS, bank * YD_SB_SETS + set);
+        end
+      end
+      return seen;
     endfunction
 
     function bit resident(yd_line_t line);
@@ -1303,6 +1523,21 @@ package yd_model_pkg;
     yd_queue_entry_t out_entry;
     yd_fill_e out_fill;
 
+    // Payload slot of each entry, and the entries whose payload write took a flip
+    yd_parity_model parity;
+    int unsigned slot[$];
+    bit bad[$];
+    bit slot_used[YD_QUEUE_DEPTH];
+    bit par_dropped_valid;
+    yd_queue_entry_t par_dropped;
+
+    // Take a flip only when a parity model is attached. The unit test of the
+    // model builds this class alone, without one.
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
+    endfunction
+
     function new();
       reset();
     endfunction
@@ -1312,6 +1547,18 @@ package yd_model_pkg;
       out_valid = 1'b0;
       out_entry = '0;
       out_fill  = YD_FILL_L2;
+      slot.delete();
+      bad.delete();
+      foreach (slot_used[i]) slot_used[i] = 1'b0;
+      par_dropped_valid = 1'b0;
+      par_dropped = '0;
+    endfunction
+
+    function void remove(int index);
+      slot_used[slot[index]] = 1'b0;
+      entries.delete(index);
+      slot.delete(index);
+      bad.delete(index);
     endfunction
 
     // A push in this cycle would drop the oldest entry: the queue still
@@ -1329,30 +1576,45 @@ package yd_model_pkg;
     function bit cycle(bit accepted, bit push_valid, yd_queue_entry_t push, bit llc,
                        output yd_queue_entry_t dropped);
       bit drop;
+      int unsigned free_slot;
       drop = 1'b0;
       dropped = '0;
+      par_dropped_valid = 1'b0;
       if (accepted) out_valid = 1'b0;
 
-      // Load the oldest entry of the highest level
+      // Load the oldest entry of the highest level. An entry whose payload
+      // fails is dropped instead, and the output register stays empty.
       if (!out_valid && entries.size() != 0) begin
         int best;
         best = 0;
         for (int i = 1; i < entries.size(); i++) begin
           if (entries[i].level > entries[best].level) best = i;
         end
-        out_entry = entries[best];
-        out_fill  = llc ? YD_FILL_LLC : YD_FILL_L2;
-        out_valid = 1'b1;
-        entries.delete(best);
+        if (bad[best]) begin
+          par_dropped_valid = 1'b1;
+          par_dropped = entries[best];
+          parity.report(YD_PAR_QUEUE_PAYLOAD, slot[best]);
+        end else begin
+          out_entry = entries[best];
+          out_fill  = llc ? YD_FILL_LLC : YD_FILL_L2;
+          out_valid = 1'b1;
+        end
+        remove(best);
       end
 
-      // Write the survivor, dropping the oldest when full
+      // Write the survivor, dropping the oldest when full, into the lowest free slot
       if (push_valid) begin
         if (entries.size() >= YD_QUEUE_DEPTH) begin
-          dropped = entries.pop_front();
+          dropped = entries[0];
+          remove(0);
           drop = 1'b1;
         end
+        free_slot = YD_QUEUE_DEPTH;
+        for (int i = YD_QUEUE_DEPTH - 1; i >= 0; i--) if (!slot_used[i]) free_slot = i;
+        slot_used[free_slot] = 1'b1;
         entries.push_back(push);
+        slot.push_back(free_slot);
+        bad.push_back(take_flip(YD_PAR_QUEUE_PAYLOAD));
       end
       return drop;
     endfunction
@@ -1392,6 +1654,8 @@ package yd_model_pkg;
     yd_pc_engine_report_t issue_report;
     bit dropped_valid;
     yd_queue_entry_t dropped;
+    bit par_dropped_valid;
+    yd_queue_entry_t par_dropped;
   } yd_sandbox_step_t;
 
   function automatic yd_lookup_t no_lookup();
@@ -1425,6 +1689,8 @@ package yd_model_pkg;
     result.issue_report = '0;
     result.dropped_valid = 1'b0;
     result.dropped = '0;
+    result.par_dropped_valid = 1'b0;
+    result.par_dropped = '0;
     return result;
   endfunction
 
@@ -1506,6 +1772,7 @@ package yd_model_pkg;
     yd_sandbox_model sandbox;
     yd_queue_model queue;
     yd_throttle_model throttle;
+    yd_parity_model parity;
 
     // Degree caps the routing uses: the throttle model's, or the design's
     // when follow_caps is set
@@ -1543,6 +1810,11 @@ package yd_model_pkg;
       sandbox = new();
       queue   = new();
       throttle = new();
+      parity  = new();
+      alloc.parity = parity;
+      stride.parity = parity;
+      sandbox.parity = parity;
+      queue.parity = parity;
       follow_caps = 1'b0;
       reset();
     endfunction
@@ -1559,6 +1831,7 @@ package yd_model_pkg;
       sandbox.reset();
       queue.reset();
       throttle.reset();
+      parity.reset();
       for (int e = 0; e < NumEng; e++) caps_in[e] = YD_MAX_DEGREE;
       cycle = 0;
       flush_active = 1'b0;
@@ -1629,6 +1902,11 @@ package yd_model_pkg;
       llc = congestion_q >= cfg.llc_threshold;
       now.dropped_valid = queue.cycle(now.accepted, now.filtered && now.filter_kind == FILTER_PASS,
                                       survivor, llc, now.dropped);
+
+      // The location of an entry dropped for its payload is held in flops, so its way is freed
+      now.par_dropped_valid = queue.par_dropped_valid;
+      now.par_dropped = queue.par_dropped;
+      if (queue.par_dropped_valid) sandbox.invalidate(queue.par_dropped.loc);
       if (now.dropped_valid != (now.drop_armed && now.filtered && now.filter_kind == FILTER_PASS) ||
           (now.dropped_valid && now.dropped.loc != now.drop_loc)) begin
         $fatal(1, "model: the queue dropped another entry than the filter invalidated");
@@ -1760,6 +2038,7 @@ package yd_model_pkg;
       stream.end_cycle();
       spatial.end_cycle();
       cycle++;
+      parity.cycle = cycle;
     endfunction
   endclass
 

@@ -290,7 +290,7 @@ task automatic test_apb_write_read();
   begin
     yd_reg_addr_t targets[$];
     targets = '{YD_REG_ID, YD_REG_THROTTLE_STATE0, YD_REG_THROTTLE_STATE3, 12'h104, 12'h1E8,
-                12'h028, 12'h03C, 12'h050, 12'h0FC, 12'h200, 12'hFFC};
+                12'h038, 12'h03C, 12'h050, 12'h0FC, 12'h200, 12'hFFC};
     foreach (targets[t]) begin
       yd_reg_addr_t word;
       bit mapped;

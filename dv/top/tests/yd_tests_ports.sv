@@ -18,15 +18,16 @@ function automatic logic [31:0] reg_reset_value(yd_reg_addr_t addr);
     12'h018: return 32'h0002_3699;
     12'h01C: return 32'h0000_4040;
     12'h040, 12'h044, 12'h048, 12'h04C: return 32'h0900_0000;
+    12'h030: return 32'h0007_FFFF;
     default: return 32'h0000_0000;
   endcase
 endfunction
 
 // Named registers of the map, and the read-write ones among them
-localparam int unsigned SpecRegs = 14;
+localparam int unsigned SpecRegs = 18;
 localparam yd_reg_addr_t SpecRegAddr[SpecRegs] = '{
     12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024,
-    12'h040, 12'h044, 12'h048, 12'h04C
+    12'h040, 12'h044, 12'h048, 12'h04C, 12'h028, 12'h02C, 12'h030, 12'h034
 };
 localparam int unsigned FirstWritable = 1;
 localparam int unsigned LastWritable = 7;
@@ -69,6 +70,10 @@ function automatic logic [31:0] reg_after_write(yd_reg_addr_t addr, logic [31:0]
     end
     12'h01C: result = merged & 32'h0000_FFFF;
     12'h020: result = old & ~{31'd0, strb[0] & wdata[0]};
+    12'h028: begin
+      for (int b = 0; b < 19; b++) if (strb[b/8] && wdata[b]) result[b] = 1'b0;
+    end
+    12'h030: result = merged & 32'h0007_FFFF;
     default: result = old;
   endcase
   return result;
@@ -665,7 +670,8 @@ task automatic test_regs();
 
   // Errors: writes to read-only registers, and every unmapped word, whose reads return zero
   foreach (SpecRegAddr[r]) begin
-    if (SpecRegAddr[r] == YD_REG_ID || SpecRegAddr[r] >= 12'h040) begin
+    if (SpecRegAddr[r] == YD_REG_ID || SpecRegAddr[r] == YD_REG_PARITY_ERROR ||
+        (SpecRegAddr[r] >= 12'h040 && SpecRegAddr[r] <= 12'h04C)) begin
       apb_write(SpecRegAddr[r], 32'h1234_5678, err);
       if (!err) fail($sformatf("write to read-only %h did not return PSLVERR", SpecRegAddr[r]));
     end
@@ -676,8 +682,8 @@ task automatic test_regs();
     if (!err) fail($sformatf("write to counter word %h did not return PSLVERR", addr));
   end
   for (int i = 0; i < 200; i++) begin
-    if (i < 6) addr = 12'h028 + 12'(4 * i);
-    else if (i < 50) addr = 12'h050 + 12'(4 * (i - 6));
+    if (i < 2) addr = 12'h038 + 12'(4 * i);
+    else if (i < 46) addr = 12'h050 + 12'(4 * (i - 2));
     else addr = 12'h200 + 12'($urandom % 12'hE00);
     if (i % 7 == 0) addr[1:0] = 2'($urandom);
     if (reg_mapped(addr)) fail($sformatf("test error: %h is mapped", addr));

@@ -29,10 +29,17 @@ module tb_alloc_table;
 
   typedef mstate_t mstates_t[Engines];
 
+  // has_word: the entry's states are held in the state words (an epoch
+  // result wrote them since the entry's allocation). The poison bits mark a
+  // word of the entry stored with flipped parity, in the lookup and the
+  // update copy.
   typedef struct {
     bit       valid;
     bit [9:0] hash;
     mstates_t st;
+    bit       has_word;
+    bit       poison_lookup;
+    bit       poison_update;
   } mentry_t;
 
   typedef struct {
@@ -46,6 +53,8 @@ module tb_alloc_table;
     yd_degree_t               congestion;
     yd_eval_result_t          eval_result;
     yd_dead_reset_t           dead_reset;
+    // A parity flip is armed for the table in this cycle
+    bit                       inject;
   } stim_t;
 
   typedef struct {
@@ -60,6 +69,11 @@ module tb_alloc_table;
     bit                           dead_ok;
     mstates_t                     eval_next;
     yd_state_update_t [Lanes-1:0] update;
+    bit                           hit_lost;
+    logic [Entries-1:0]           lost;
+    bit                           par_valid;
+    int                           par_index;
+    bit                           taken;
   } expect_t;
 
   typedef struct {
@@ -100,6 +114,10 @@ module tb_alloc_table;
   yd_alloc_idx_t                                                    eval_next_entry = '0;
   logic                                                             flush;
   yd_alloc_idx_t                                                    lookup_entry;
+  logic                                                             par_inject = 1'b0;
+  logic                                                             par_inject_taken;
+  yd_par_error_t                                                    par_error;
+  logic              [             Entries-1:0]                     state_lost;
 
   yd_alloc_table u_dut (
       .clk_i             (clk),
@@ -123,7 +141,11 @@ module tb_alloc_table;
       .tag_valid_o       (tag_valid),
       .tag_o             (tag),
       .evt_alloc_miss_o  (evt_alloc_miss),
-      .evt_dead_reset_o  (evt_dead_reset)
+      .evt_dead_reset_o  (evt_dead_reset),
+      .state_lost_o      (state_lost),
+      .par_inject_i      (par_inject),
+      .par_inject_taken_o(par_inject_taken),
+      .par_error_o       (par_error)
   );
 
   // Take the state changes from the monitor bound into the table
@@ -145,6 +167,11 @@ module tb_alloc_table;
     longint unsigned       rng_state;
     bit                    last_allocated;
     bit              [9:0] last_hash;
+    // Set written by the previous cycle's epoch result. A read of that set is
+    // launched in the write cycle and takes the written word, which has no
+    // error.
+    bit                    last_write_valid;
+    int                    last_write_set;
 
     // Stop at the first mismatch
     function automatic void fail(string msg);
@@ -399,7 +426,11 @@ module tb_alloc_table;
         table_entry[i].valid = 0;
         table_entry[i].hash = '0;
         table_entry[i].st = all_ui();
+        table_entry[i].has_word = 0;
+        table_entry[i].poison_lookup = 0;
+        table_entry[i].poison_update = 0;
       end
+      last_write_valid = 0;
       for (int s = 0; s < Sets; s++) begin
         for (int w = 0; w < Ways; w++) lru_order[s][w] = w;
       end
@@ -450,6 +481,11 @@ module tb_alloc_table;
       x.dead_ok = 0;
       x.eval_next = all_ui();
       x.update = '0;
+      x.hit_lost = 0;
+      x.lost = '0;
+      x.par_valid = 0;
+      x.par_index = 0;
+      x.taken = 0;
       return x;
     endfunction
 
@@ -466,8 +502,16 @@ module tb_alloc_table;
 
       if (s.demand.valid) begin
         model_lookup(s.demand.pc_hash, x.hit, x.entry);
-        x.allocate = !x.hit;
-        lookup_states = x.hit ? table_entry[x.entry].st : all_ui();
+        // A hit whose word fails parity routes as all UI and allocates its
+        // own way again
+        x.hit_lost = x.hit && table_entry[x.entry].has_word && table_entry[x.entry].poison_lookup
+            && !(last_write_valid && last_write_set == x.entry / Ways);
+        if (x.hit_lost) bump("parity_lookup_lost");
+        if (x.hit && table_entry[x.entry].poison_lookup && !x.hit_lost) begin
+          bump(table_entry[x.entry].has_word ? "parity_lookup_forwarded" : "parity_lookup_no_word");
+        end
+        x.allocate = !x.hit || x.hit_lost;
+        lookup_states = (x.hit && !x.hit_lost) ? table_entry[x.entry].st : all_ui();
         x.route = model_route(lookup_states, s, 1);
         x.routed.demand = s.demand;
         x.routed.route = x.route;
@@ -495,12 +539,31 @@ module tb_alloc_table;
         end
       end
 
+      // The update read fails on every way of the set that holds a word
+      // stored with flipped parity, and each such way is reset to all UI
+      if (s.eval_result.valid) begin
+        int set = eval_entry / Ways;
+        for (int w = 0; w < Ways; w++) begin
+          int e = set * Ways + w;
+          if (table_entry[e].valid && table_entry[e].has_word && table_entry[e].poison_update
+              && !(last_write_valid && last_write_set == set)) begin
+            x.lost[e] = 1'b1;
+            bump((e == eval_entry) ? "parity_result_lost" : "parity_other_way_lost");
+          end
+        end
+      end
+      x.par_valid = x.hit_lost || (x.lost != '0);
+      x.par_index = x.hit_lost ? x.entry / Ways : eval_entry / Ways;
+      if (x.hit_lost && x.lost != '0 && x.entry / Ways != eval_entry / Ways)
+        bump("parity_two_sets_one_report");
+
       // Updates apply only to an entry that still holds their PC hash
       dead_match = s.dead_reset.valid && entry_holds(dead_entry, s.dead_reset.pc_hash);
       eval_match = s.eval_result.valid && entry_holds(eval_entry, s.eval_result.pc_hash);
       x.dead_ok = dead_match && !(x.allocate && x.entry == dead_entry);
-      x.eval_ok = eval_match && !(x.allocate && x.entry == eval_entry)
+      x.eval_ok = eval_match && !x.lost[eval_entry] && !(x.allocate && x.entry == eval_entry)
           && !(dead_match && dead_entry == eval_entry);
+      x.taken = s.inject && x.eval_ok;
 
       if (s.dead_reset.valid && !dead_match) bump("dead_discarded_stale");
       if (s.eval_result.valid && !eval_match) bump("eval_discarded_stale");
@@ -531,16 +594,43 @@ module tb_alloc_table;
 
     // Apply the cycle's changes at the clock edge
     function automatic void model_commit(stim_t s, expect_t x);
+      int eval_entry = int'(s.eval_result.entry);
       last_allocated = x.allocate;
       last_hash = s.demand.pc_hash;
-      if (x.eval_ok) table_entry[int'(s.eval_result.entry)].st = x.eval_next;
-      if (x.dead_ok) table_entry[int'(s.dead_reset.entry)].st = all_ui();
+      // A state write puts every way of its set back with fresh parity, and
+      // an armed flip rides on the result's own way in both copies
+      if (x.eval_ok) begin
+        for (int w = 0; w < Ways; w++) begin
+          table_entry[(eval_entry/Ways)*Ways+w].poison_lookup = 0;
+          table_entry[(eval_entry/Ways)*Ways+w].poison_update = 0;
+        end
+        table_entry[eval_entry].st = x.eval_next;
+        table_entry[eval_entry].has_word = 1;
+        if (x.taken) begin
+          table_entry[eval_entry].poison_lookup = 1;
+          table_entry[eval_entry].poison_update = 1;
+          bump("parity_flip_stored");
+        end
+      end
+      last_write_valid = x.eval_ok;
+      last_write_set = eval_entry / Ways;
+      for (int e = 0; e < Entries; e++) begin
+        if (x.lost[e]) begin
+          table_entry[e].st = all_ui();
+          table_entry[e].has_word = 0;
+        end
+      end
+      if (x.dead_ok) begin
+        table_entry[int'(s.dead_reset.entry)].st = all_ui();
+        table_entry[int'(s.dead_reset.entry)].has_word = 0;
+      end
       if (x.demand_valid) begin
         model_touch(x.entry / Ways, x.entry % Ways);
         if (x.allocate) begin
           table_entry[x.entry].valid = 1;
           table_entry[x.entry].hash = s.demand.pc_hash;
           table_entry[x.entry].st = all_ui();
+          table_entry[x.entry].has_word = 0;
         end
       end
     endfunction
@@ -582,11 +672,23 @@ module tb_alloc_table;
     endfunction
 
     function automatic void check_comb(stim_t s, expect_t x, yd_route_t lookup_route,
-                                       yd_state_update_t [Lanes-1:0] update);
+                                       yd_state_update_t [Lanes-1:0] update,
+                                       yd_par_error_t par_error, logic par_inject_taken,
+                                       logic [Entries-1:0] state_lost);
       if (s.demand.valid && lookup_route !== x.route)
         fail($sformatf(
              "lookup_route_o %h, expected %h for hash %h", lookup_route, x.route, s.demand.pc_hash
              ));
+      if (par_error.valid !== x.par_valid)
+        fail($sformatf("par_error_o.valid %b, expected %b", par_error.valid, x.par_valid));
+      if (x.par_valid && (par_error.table_id !== YD_PAR_ALLOC_STATE
+                          || par_error.index !== YD_PAR_INDEX_W'(x.par_index)))
+        fail($sformatf("par_error_o names table %0d index %0d, expected table 0 index %0d",
+                       par_error.table_id, par_error.index, x.par_index));
+      if (par_inject_taken !== x.taken)
+        fail($sformatf("par_inject_taken_o %b, expected %b", par_inject_taken, x.taken));
+      if (state_lost !== x.lost)
+        fail($sformatf("state_lost_o %h, expected %h", state_lost, x.lost));
       for (int l = 0; l < Lanes; l++) begin
         if (update[l].valid !== x.update[l].valid)
           fail($sformatf(
@@ -727,6 +829,7 @@ module tb_alloc_table;
     s.demand = '0;
     s.eval_result = '0;
     s.dead_reset = '0;
+    s.inject = 0;
     return s;
   endfunction
 
@@ -757,6 +860,7 @@ module tb_alloc_table;
       congestion = pend_s.congestion;
       eval_result = pend_s.eval_result;
       dead_reset = pend_s.dead_reset;
+      par_inject = pend_s.inject && !pend_s.rst;
     end
     next_valid = s.demand.valid || s.record_only;
     next_pc = s.demand.pc;
@@ -773,7 +877,8 @@ module tb_alloc_table;
         if (pend_tag_valid[i] && tag[i] !== pend_tag[i])
           model.fail($sformatf("tag_o[%0d] %h, expected %h", i, tag[i], pend_tag[i]));
       end
-      model.check_comb(pend_s, pend_x, lookup_route, update);
+      model.check_comb(pend_s, pend_x, lookup_route, update, par_error, par_inject_taken,
+                       state_lost);
       if (evt_dead_reset !== pend_x.update[LaneDead].valid) begin
         model.fail($sformatf("evt_dead_reset_o %b, expected %b", evt_dead_reset,
                              pend_x.update[LaneDead].valid));
@@ -1139,6 +1244,80 @@ module tb_alloc_table;
     step(idle());
   endtask
 
+  // A flip stored with an epoch result fails the next read of its way in
+  // either copy. The lookup routes the demand as all UI and allocates the way
+  // again, and the update read resets every failing way to all UI.
+  task automatic test_parity();
+    bit [9:0] h[4];
+    stim_t s;
+    expect_t x;
+    model.phase = "parity";
+    $display("phase %s", model.phase);
+    reset_dut(2);
+    for (int i = 0; i < 4; i++) h[i] = model.hash_of(13, 50 + i);
+    for (int i = 0; i < 4; i++) demand_expect(h[i], 52 + i, 1);
+    spread_states(h);
+
+    // Lookup copy
+    s = eval_stim(h[0], 52, YD_VERDICT_HIGH);
+    s.inject = 1;
+    run_cycle(s, x);
+    model.hand_check(x.eval_ok && x.taken, "the flip did not ride on the epoch write");
+    step(idle());
+    s = idle();
+    s.demand = model.make_demand(h[0]);
+    run_cycle(s, x);
+    model.hand_check(x.hit_lost && x.allocate && x.entry == 52 && x.par_valid && x.par_index == 13,
+                     "a failing hit was not allocated again and reported");
+    for (int e = 0; e < Engines; e++) begin
+      model.hand_check(x.route.eng[e].train && x.route.eng[e].level == 0,
+                       "a failing hit does not route as UI");
+    end
+    // The update copy holds the flip too, but the way holds no word now
+    run_cycle(eval_stim(h[0], 52, YD_VERDICT_HIGH), x);
+    model.hand_check(x.eval_ok && x.lost == '0 && !x.par_valid,
+                     "a word of an allocated way failed on the update read");
+    step(idle());
+
+    // Update copy, the result's own way
+    s = eval_stim(h[1], 53, YD_VERDICT_HIGH);
+    s.inject = 1;
+    run_cycle(s, x);
+    model.hand_check(x.taken, "the second flip was not taken");
+    step(idle());
+    run_cycle(eval_stim(h[1], 53, YD_VERDICT_HIGH), x);
+    model.hand_check(!x.eval_ok && x.lost == Entries'(1) << 53 && x.par_index == 13,
+                     "a result for a failing way was applied");
+    s = idle();
+    s.demand = model.make_demand(h[1]);
+    run_cycle(s, x);
+    model.hand_check(!x.allocate && model.same_states(model.table_entry[53].st, model.all_ui()),
+                     "the lost way does not hit as all UI");
+
+    // Update copy, another way of the set
+    s = eval_stim(h[2], 54, YD_VERDICT_HIGH);
+    s.inject = 1;
+    run_cycle(s, x);
+    step(idle());
+    run_cycle(eval_stim(h[3], 55, YD_VERDICT_NONE), x);
+    model.hand_check(x.eval_ok && x.lost == Entries'(1) << 54,
+                     "a failing way beside the result was not reset");
+
+    // A read launched in the write cycle takes the written word
+    s = eval_stim(h[3], 55, YD_VERDICT_HIGH);
+    s.inject = 1;
+    run_cycle(s, x);
+    s = idle();
+    s.demand = model.make_demand(h[3]);
+    run_cycle(s, x);
+    model.hand_check(!x.hit_lost && !x.allocate, "a forwarded word failed");
+    s = idle();
+    s.demand = model.make_demand(h[3]);
+    run_cycle(s, x);
+    model.hand_check(x.hit_lost, "the flipped word did not fail after the forward");
+    step(idle());
+  endtask
+
   task automatic test_collisions();
     bit [9:0] h[6];
     int entry;
@@ -1344,7 +1523,9 @@ module tb_alloc_table;
   task automatic random_phase(profile_t p, int unsigned seed);
     bit    [9:0] last_hash = '0;
     bit          last_valid = 0;
+    bit          inject_armed = 0;
     stim_t       s;
+    expect_t     x;
     model.phase = p.name;
     model.seed_rng(seed);
     $display("phase %s, seed %0d, %0d cycles", p.name, seed, p.cycles);
@@ -1403,10 +1584,15 @@ module tb_alloc_table;
         for (int e = 0; e < Engines; e++) s.eval_result.verdict[e] = model.pick_verdict(p);
       end
 
+      // Arm a parity flip now and then, held until an epoch write takes it
+      if (!inject_armed && model.rand_below(300) == 0) inject_armed = 1;
+      s.inject = inject_armed;
+
       // Reset in mid-traffic
       if (int'(model.rand_below(10_000)) < p.reset_per_10k) begin
         int reset_cycles = 1 + int'(model.rand_below(3));
         s.rst = 1;
+        s.inject = 0;
         model.bump("reset_mid_traffic");
         for (int i = 0; i < reset_cycles; i++) step(s);
         s.rst = 0;
@@ -1414,7 +1600,8 @@ module tb_alloc_table;
         step(idle());
         continue;
       end
-      step(s);
+      run_cycle(s, x);
+      if (x.taken) inject_armed = 0;
     end
     step(idle());
   endtask
@@ -1509,6 +1696,7 @@ module tb_alloc_table;
     test_state_collisions();
     test_stale_word();
     test_routing();
+    test_parity();
 
     profiles[0] = '{"random_mixed", 20000, 70, 40, 5, 15, 6, 8, '{3, 3, 2, 2}, 0, 3};
     profiles[1] = '{"random_climb", 20000, 60, 60, 2, 10, 16, 5, '{2, 6, 1, 1}, 0, 2};
@@ -1577,7 +1765,13 @@ module tb_alloc_table;
         "reset_mid_traffic",
         "record_without_demand",
         "state_read_collision",
-        "stale_word_gap"
+        "stale_word_gap",
+        "parity_flip_stored",
+        "parity_lookup_lost",
+        "parity_lookup_forwarded",
+        "parity_lookup_no_word",
+        "parity_result_lost",
+        "parity_other_way_lost"
     };
     foreach (required[i]) begin
       if (!model.cov.exists(required[i])) missing = {missing, " ", required[i]};

@@ -30,6 +30,12 @@ module tb_pf_queue;
   logic                 [ YD_NUM_ENGINES-1:0] evt_queue_drop;
   logic                 [ YD_NUM_ENGINES-1:0] evt_issued;
 
+  // Payload flips armed as the register block arms them, entry 0 for the
+  // payload and entry 1 for the release copy
+  logic                 [                1:0] par_inject;
+  logic                 [                1:0] par_inject_taken;
+  yd_par_error_t        [                1:0] par_error;
+
   yd_pf_queue u_pf_queue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -48,7 +54,10 @@ module tb_pf_queue;
       .drop_armed_o      (drop_armed),
       .issue_report_o    (issue_report),
       .evt_queue_drop_o  (evt_queue_drop),
-      .evt_issued_o      (evt_issued)
+      .evt_issued_o      (evt_issued),
+      .par_inject_i      (par_inject),
+      .par_inject_taken_o(par_inject_taken),
+      .par_error_o       (par_error)
   );
 
   // Clock and watchdog
@@ -95,6 +104,7 @@ module tb_pf_queue;
   bit outstanding[longint];
   yd_line_t issued_lines[$];
   int unsigned drops;
+  int unsigned payload_reports;
 
   function automatic void fail(string reason);
     $display("FAIL pf_queue: [%s] cycle %0d: %s", test_name, cycle, reason);
@@ -127,7 +137,7 @@ module tb_pf_queue;
     expect_fill  = queue.out_fill;
     expect_armed = queue.drop_armed(pf_ready);
     expect_oldest = queue.oldest_loc();
-    queue.cycle(pf_ready, congestion, cfg.llc_threshold, push_valid, push);
+    queue.cycle(pf_ready, congestion, cfg.llc_threshold, push_valid, push, par_inject[0]);
 
     checks++;
     if (pf_valid !== expect_valid) fail("pf_valid differs from the model");
@@ -151,6 +161,17 @@ module tb_pf_queue;
     if (evt_queue_drop !== (queue.dropped ? 4'(1 << queue.dropped_entry.engine) : 4'd0))
       fail("drop event differs");
 
+    // Payload flips and reports. The release copy has no register file, so
+    // its flip is never taken and it never reports.
+    if (par_inject_taken !== {1'b0, queue.inject_taken}) fail("inject taken differs");
+    if (par_error[0].valid !== queue.payload_report) fail("payload parity report differs");
+    if (par_error[0].valid && ((par_error[0].table_id !== YD_PAR_QUEUE_PAYLOAD)
+                               || (int'(par_error[0].index) != queue.payload_report_index)))
+      fail($sformatf("payload parity report %p, model slot %0d", par_error[0],
+                     queue.payload_report_index));
+    if (par_error[1].valid !== 1'b0) fail("the release copy reported an error");
+    if (par_error[0].valid) payload_reports++;
+
     // Nothing is lost or duplicated except by a counted drop
     if (unpin_valid) begin
       if (!outstanding.exists(longint'(pf.line))) fail("issued an entry twice or never pushed");
@@ -167,9 +188,14 @@ module tb_pf_queue;
   endfunction
 
   task automatic step();
+    logic [1:0] taken;
     #1;
+    taken = par_inject_taken;
     check_cycle();
     @(negedge clk_i);
+    // Drop a taken flip at the edge, as the register block does
+    par_inject = par_inject & ~taken;
+    if (!rst_ni) par_inject = '0;
     push_valid = 1'b0;
     push = yd_queue_entry_t'({$urandom, $urandom, $urandom});
   endtask
@@ -206,6 +232,8 @@ module tb_pf_queue;
     cfg.llc_threshold = 2'd2;
     issued_lines.delete();
     drops = 0;
+    payload_reports = 0;
+    par_inject = '0;
   endtask
 
   // Push on every cycle into a full queue while the port accepts now and then
@@ -338,6 +366,45 @@ module tb_pf_queue;
     drain();
   endtask
 
+  // A failing payload word is never issued. Its entry is dropped, counted
+  // for its engine and its location is invalidated in the next cycle.
+  task automatic test_parity();
+    yd_line_t staged;
+    yd_line_t stalled;
+    yd_line_t waiting;
+    start_test("failing payload words");
+    pf_ready = 1'b0;
+
+    // A push into an empty queue is staged and forwarded, so it issues
+    staged = yd_line_t'(next_serial);
+    par_inject = 2'b11;
+    put(3, YD_ENG_STREAM);
+    step();
+    expect_true(par_inject == 2'b10, "the push took the payload flip and not the release flip");
+    par_inject = 2'b00;
+    step();
+    expect_true(pf_valid && (pf.line == staged), "the forwarded push is on the port");
+
+    // A push behind a stalled port is read back from the files and fails
+    stalled = yd_line_t'(next_serial);
+    par_inject[0] = 1'b1;
+    put(5, YD_ENG_STRIDE);
+    step();
+    waiting = yd_line_t'(next_serial);
+    put(2, YD_ENG_SPATIAL);
+    step();
+    step();
+    pf_ready = 1'b1;
+    step();
+    expect_true(payload_reports == 1 && !pf_valid, "the failing pick leaves without an issue");
+    step();
+    expect_true(drops == 1, "the failing entry is dropped and counted");
+    expect_true(pf_valid && (pf.line == waiting), "the next entry issues after the bubble");
+    drain();
+    expect_true(issued_lines.size() == 2 && issued_lines[0] == staged
+                && issued_lines[1] == waiting, "only the passing entries issued");
+  endtask
+
   task automatic test_random(int cycles);
     int push_pct, ready_pct;
     start_test("random traffic");
@@ -350,6 +417,7 @@ module tb_pf_queue;
       if ($urandom_range(99) < push_pct) put($urandom_range(7), yd_engine_e'($urandom_range(3)));
       pf_ready = ($urandom_range(99) < ready_pct);
       if ($urandom_range(9) == 0) congestion = 2'($urandom);
+      if ($urandom_range(99) == 0) par_inject[$urandom_range(1)] = 1'b1;
       if ($urandom_range(4999) == 0) begin
         coverage.hit("reset_mid_traffic");
         rst_ni = 1'b0;
@@ -373,7 +441,11 @@ module tb_pf_queue;
       "push_outranks_waiting",
       "ready_toggle_backlog",
       "drop_of_pick",
-      "drop_armed"
+      "drop_armed",
+      "queue_payload_fail",
+      "queue_payload_fail_on_issue",
+      "queue_bad_word_forwarded",
+      "queue_failed_release"
   };
 
   initial begin
@@ -385,6 +457,7 @@ module tb_pf_queue;
     push_valid = 1'b0;
     push = '0;
     pf_ready = 1'b0;
+    par_inject = '0;
     next_serial = 1;
     checks = 0;
     test_name = "setup";
@@ -397,6 +470,7 @@ module tb_pf_queue;
     test_outrank_waiting();
     test_ready_toggle();
     test_drop_of_pick();
+    test_parity();
     test_random(cycles);
 
     test_name = "coverage";
@@ -404,6 +478,8 @@ module tb_pf_queue;
     foreach (required[i]) begin
       if (coverage.get(required[i]) == 0) fail($sformatf("event %s never reached", required[i]));
     end
+    if (coverage.get("queue_drop_meets_failed_release") != 0)
+      fail("a drop met the release of a failed entry");
     $display("%0d cycles, %0d checks", cycle, checks);
     $display("PASS pf_queue");
     $finish;

@@ -135,6 +135,9 @@ module tb_record_path;
   logic evt_dead_applied;
   yd_eval_result_t eval_result;
 
+  // Entries whose states failed parity, cleared in the sample table
+  logic [YD_ALLOC_ENTRIES-1:0] state_lost;
+
   yd_alloc_table u_alloc_table (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -157,7 +160,11 @@ module tb_record_path;
       .tag_valid_o       (tag_valid),
       .tag_o             (tag),
       .evt_alloc_miss_o  (evt_alloc_miss),
-      .evt_dead_reset_o  (evt_dead_applied)
+      .evt_dead_reset_o  (evt_dead_applied),
+      .state_lost_o      (state_lost),
+      .par_inject_i      (1'b0),
+      .par_inject_taken_o(),
+      .par_error_o       ()
   );
 
   // Take the state changes from the monitor bound into the table
@@ -183,7 +190,11 @@ module tb_record_path;
       .dead_reset_o         (dead_reset),
       .evt_epoch_close_o    (),
       .evt_epoch_postponed_o(evt_epoch_postponed),
-      .evt_dead_reset_o     (evt_dead_reset)
+      .evt_dead_reset_o     (evt_dead_reset),
+      .state_lost_i         (state_lost),
+      .par_inject_i         ('0),
+      .par_inject_taken_o   (),
+      .par_error_o          ()
   );
 
   yd_epoch_eval u_epoch_eval (

@@ -20,13 +20,17 @@ module tb_regs;
   localparam logic [11:0] AddrThrottle = 12'h01C;
   localparam logic [11:0] AddrStatus = 12'h020;
   localparam logic [11:0] AddrCounterCtrl = 12'h024;
+  localparam logic [11:0] AddrParStatus = 12'h028;
+  localparam logic [11:0] AddrParError = 12'h02C;
+  localparam logic [11:0] AddrParIrqEn = 12'h030;
+  localparam logic [11:0] AddrParInject = 12'h034;
   localparam logic [11:0] AddrThrottleState0 = 12'h040;
   localparam logic [11:0] AddrThrottleState3 = 12'h04C;
   localparam logic [11:0] AddrCounterFirst = 12'h100;
   localparam logic [11:0] AddrCounterLast = 12'h1FC;
   localparam logic [31:0] IdValue = {16'h5944, 16'h0100};
 
-  localparam int NumMapped = 14;
+  localparam int NumMapped = 18;
   localparam logic [11:0] MappedAddr[NumMapped] = '{
       AddrId,
       AddrCtrl,
@@ -38,6 +42,10 @@ module tb_regs;
       AddrThrottle,
       AddrStatus,
       AddrCounterCtrl,
+      AddrParStatus,
+      AddrParError,
+      AddrParIrqEn,
+      AddrParInject,
       12'h040,
       12'h044,
       12'h048,
@@ -51,6 +59,11 @@ module tb_regs;
   localparam int CntTrainDrop = 12;
   localparam int CntIssued = 16;
   localparam int CntConfirmed = 20;
+  // Parity tables as the register map lists them
+  localparam int NumTables = 19;
+  localparam int TableCounters = 18;
+  localparam logic [31:0] TablesMask = 32'h0007_FFFF;
+  localparam logic [31:0] InjectArm = 32'h8000_0000;
   localparam int NumWritable = 8;
   localparam logic [11:0] WritableAddr[NumWritable] = '{
       AddrCounterCtrl,
@@ -82,6 +95,34 @@ module tb_regs;
   yd_event_strobes_t          strobes;
   yd_throttle_status_t        throttle_status;
   int unsigned                event_mode;
+  yd_par_errors_t             par_error;
+  yd_par_inject_t             par_taken;
+  yd_par_inject_t             par_inject;
+  logic                       err_irq;
+  int unsigned                par_mode;
+
+  // Parity model: status, first error, count, enables, injection, and the
+  // counter words stored with a flipped parity bit
+  logic                [18:0] model_par_status;
+  logic                [ 4:0] model_par_table;
+  logic                [ 7:0] model_par_index;
+  logic                [15:0] model_par_count;
+  logic                [18:0] model_irq_en;
+  logic                       model_irq;
+  logic                [ 4:0] model_inject_table;
+  logic                       model_inject_armed;
+  logic                [18:0] model_par_clear;
+  logic                       model_inject_write;
+  logic                [31:0] model_inject_wdata;
+  logic                [ 3:0] model_inject_strb;
+  logic                [31:0] model_inject_merged;
+  logic                       model_fail            [NumCounters];
+  longint unsigned            model_word            [NumCounters];
+  int unsigned                checked_par_cycles;
+  int unsigned                par_reports;
+  int unsigned                counter_restarts;
+  int unsigned                failing_reads_checked;
+  int unsigned                held_error_writes;
 
   // Counter model: counts up to two cycles back, and the steps of last cycle
   longint unsigned            model_count           [NumCounters];
@@ -130,24 +171,28 @@ module tb_regs;
   logic                [31:0] model_status;
 
   yd_regs u_regs (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .test_en_i     (test_en),
-      .psel_i        (psel),
-      .penable_i     (penable),
-      .pwrite_i      (pwrite),
-      .paddr_i       (paddr),
-      .pwdata_i      (pwdata),
-      .pstrb_i       (pstrb),
-      .pprot_i       (pprot),
-      .pready_o      (pready),
-      .prdata_o      (prdata),
-      .pslverr_o     (pslverr),
-      .md_tag_error_i(md_tag_error),
-      .flush_active_i(flush_active),
-      .strobes_i     (strobes),
-      .throttle_i    (throttle_status),
-      .cfg_o         (cfg)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .test_en_i         (test_en),
+      .psel_i            (psel),
+      .penable_i         (penable),
+      .pwrite_i          (pwrite),
+      .paddr_i           (paddr),
+      .pwdata_i          (pwdata),
+      .pstrb_i           (pstrb),
+      .pprot_i           (pprot),
+      .pready_o          (pready),
+      .prdata_o          (prdata),
+      .pslverr_o         (pslverr),
+      .md_tag_error_i    (md_tag_error),
+      .flush_active_i    (flush_active),
+      .strobes_i         (strobes),
+      .throttle_i        (throttle_status),
+      .par_error_i       (par_error),
+      .par_inject_taken_i(par_taken),
+      .par_inject_o      (par_inject),
+      .err_irq_o         (err_irq),
+      .cfg_o             (cfg)
   );
 
   // Generate the clock
@@ -178,8 +223,29 @@ module tb_regs;
         throttle_status = yd_throttle_status_t'({$urandom(), $urandom(), $urandom(), $urandom()});
         flush_active = 1'($urandom_range(0, 1));
       end
+      if (par_mode != 0) begin
+        drive_parity();
+      end
     end
   end
+
+  // Drive the reports and takes of the units outside the block. A report in
+  // slot t names table t, and a take only answers a request. The event
+  // counters' slot carries noise, which the block must ignore.
+  function automatic void drive_parity();
+    for (int t = 0; t < NumTables; t++) begin
+      par_error[t] = yd_par_error_t'($urandom());
+      case (par_mode)
+        1: par_error[t].valid = $urandom_range(0, 199) == 0;
+        2: par_error[t].valid = 1'b1;
+        default: par_error[t].valid = 1'b0;
+      endcase
+      if (t != TableCounters) begin
+        par_error[t].table_id = yd_par_table_e'(t);
+      end
+      par_taken[t] = par_inject[t] && $urandom_range(0, 3) == 0;
+    end
+  endfunction
 
   // Count the cycles
   initial begin
@@ -232,8 +298,20 @@ module tb_regs;
       model_count[k]   = 0;
       model_pending[k] = 0;
     end
-    model_clear       = 1'b0;
-    model_latch_valid = 1'b0;
+    model_clear        = 1'b0;
+    model_latch_valid  = 1'b0;
+    model_par_status   = '0;
+    model_par_table    = '0;
+    model_par_index    = '0;
+    model_par_count    = '0;
+    model_irq_en       = 19'h7_FFFF;
+    model_irq          = 1'b0;
+    model_inject_table = '0;
+    model_inject_armed = 1'b0;
+    model_par_clear    = '0;
+    model_inject_write = 1'b0;
+    foreach (model_fail[k]) model_fail[k] = 1'b0;
+    foreach (model_word[k]) model_word[k] = 0;
   endfunction
 
   // Fold one cycle of unit strobes into per-counter steps, as the event table
@@ -341,6 +419,10 @@ module tb_regs;
       AddrThrottle: return model_throttle;
       AddrStatus: return model_status | (32'(flush_active) << 1);
       AddrCounterCtrl: return 32'd0;
+      AddrParStatus: return 32'(model_par_status);
+      AddrParError: return {model_par_count, 3'd0, model_par_table, model_par_index};
+      AddrParIrqEn: return 32'(model_irq_en);
+      AddrParInject: return {model_inject_armed, 26'd0, model_inject_table};
       12'h040: return model_throttle_image(0);
       12'h044: return model_throttle_image(1);
       12'h048: return model_throttle_image(2);
@@ -353,7 +435,8 @@ module tb_regs;
     if (!model_mapped(addr)) begin
       return 1'b1;
     end
-    return write && ((addr & ~12'h003) == AddrId || model_counter_space(
+    return write && ((addr & ~12'h003) == AddrId || (addr & ~12'h003) == AddrParError ||
+        model_counter_space(
         addr
     ) || ((addr & ~12'h003) >= AddrThrottleState0 && (addr & ~12'h003) <= AddrThrottleState3));
   endfunction
@@ -405,6 +488,18 @@ module tb_regs;
         if (strb[0] && data[0]) begin
           model_clear = 1'b1;
         end
+      end
+      AddrParStatus: begin
+        for (int b = 0; b < NumTables; b++) begin
+          model_par_clear[b] = strb[b/8] && data[b];
+        end
+      end
+      AddrParIrqEn: model_irq_en = merged[18:0];
+      AddrParInject: begin
+        model_inject_write  = 1'b1;
+        model_inject_wdata  = data;
+        model_inject_strb   = strb;
+        model_inject_merged = merged;
       end
       default: begin
       end
@@ -466,6 +561,7 @@ module tb_regs;
       check(pslverr === 1'b0, "PSLVERR high during reset");
       check(prdata === 32'd0, "PRDATA not zero during reset");
       check(cfg === model_cfg(), "configuration not at reset values during reset");
+      check(err_irq === 1'b0 && par_inject === '0, "parity outputs not low during reset");
       save_bus();
       return;
     end
@@ -474,10 +570,11 @@ module tb_regs;
     // Take a new transfer in its first access cycle: the write lands at the end
     // of it, and a read takes its value from it
     if (!mon_busy && psel && penable) begin
-      mon_busy  = 1'b1;
-      mon_age   = 0;
-      mon_error = model_error(pwrite, paddr);
-      mon_data  = 32'd0;
+      mon_busy = 1'b1;
+      mon_age = 0;
+      mon_error = model_error(pwrite, paddr) ||
+          (!pwrite && model_counter_space(paddr) && model_fail[paddr[7:3]]);
+      mon_data = 32'd0;
       mon_waits = (!pwrite && model_counter_space(paddr)) ? 2 : 1;
       if (pwrite) begin
         checked_writes++;
@@ -491,7 +588,12 @@ module tb_regs;
         end
         if (model_counter_space(paddr)) begin
           checked_counter_reads++;
-          if (!paddr[2]) begin
+          if (model_fail[paddr[7:3]]) begin
+            failing_reads_checked++;
+          end
+          if (!paddr[2] && mon_error) begin
+            model_latch_valid = 1'b0;
+          end else if (!paddr[2]) begin
             model_latch_valid = 1'b1;
             model_latch_index = int'(paddr[7:3]);
             model_latch_hi    = 16'(model_counter_value(int'(paddr[7:3])) >> 32);
@@ -532,6 +634,9 @@ module tb_regs;
     if (u_regs.u_counters.read_q && u_regs.u_counters.sweep_write) begin
       held_write_reads++;
     end
+    if (u_regs.u_counters.read_q && u_regs.u_counters.par_error_o.valid) begin
+      held_error_writes++;
+    end
     if (md_tag_error) begin
       model_status = 32'd1;
     end
@@ -548,7 +653,107 @@ module tb_regs;
       end
     end
     save_bus();
+    model_parity_cycle();
     model_count_cycle();
+  endtask
+
+  // Move the parity model on by one cycle. The counter words are watched at
+  // the register file's write port. A write stores the count up to two
+  // cycles back, which the model keeps as the word. A write with the flip
+  // marks its word as failing, and the next write of that word restarts it
+  // with the events not yet in the word and carries the counters' report.
+  task automatic model_parity_cycle();
+    logic          [18:0] hits;
+    logic          [18:0] kept;
+    logic          [18:0] request;
+    yd_par_error_t        reports        [NumTables];
+    logic                 taken;
+    logic                 counter_inject;
+    int unsigned          word;
+    int unsigned          hit_count;
+    int                   first;
+
+    checked_par_cycles++;
+    request = model_inject_armed ? 19'(1) << model_inject_table : '0;
+    check(err_irq === model_irq, $sformatf("err_irq_o %b, expected %b", err_irq, model_irq));
+    check(par_inject === request, $sformatf("inject requests %h, expected %h", par_inject, request
+          ));
+
+    // Reports of the units outside the block
+    hits = '0;
+    for (int t = 0; t < NumTables; t++) begin
+      reports[t] = par_error[t];
+      hits[t] = t != TableCounters && par_error[t].valid === 1'b1;
+    end
+
+    // Counter words at the write port
+    counter_inject = request[TableCounters] && u_regs.u_counters.u_counter_ram.wr_en_i === 1'b1;
+    check(u_regs.u_counters.u_counter_ram.wr_inject_i === counter_inject, $sformatf(
+          "counter write flip %b, expected %b",
+          u_regs.u_counters.u_counter_ram.wr_inject_i,
+          counter_inject
+          ));
+    if (u_regs.u_counters.u_counter_ram.wr_en_i === 1'b1) begin
+      word = int'(u_regs.u_counters.u_counter_ram.wr_addr_i);
+      if (word < NumCounters && model_fail[word]) begin
+        hits[TableCounters] = 1'b1;
+        reports[TableCounters] = '{
+            valid: 1'b1,
+            table_id: yd_par_table_e'(TableCounters),
+            index: 8'(word)
+        };
+        model_count[word] -= model_word[word];
+        model_fail[word] = 1'b0;
+        counter_restarts++;
+      end
+      if (word < NumCounters) begin
+        model_word[word] = model_count[word];
+        model_fail[word] = counter_inject;
+      end
+    end
+    if (model_clear) begin
+      foreach (model_fail[k]) model_fail[k] = 1'b0;
+      foreach (model_word[k]) model_word[k] = 0;
+    end
+
+    // Status, first error and count
+    kept = model_par_status & ~model_par_clear;
+    first = -1;
+    hit_count = 0;
+    for (int t = NumTables - 1; t >= 0; t--) begin
+      if (hits[t]) begin
+        first = t;
+        hit_count++;
+      end
+    end
+    par_reports += hit_count;
+    if (kept == '0) begin
+      model_par_table = first >= 0 ? 5'(first) : 5'd0;
+      model_par_index = first >= 0 ? reports[first].index : 8'd0;
+      model_par_count = '0;
+    end
+    model_par_count  = (32'(model_par_count) + hit_count > 32'hFFFF) ? 16'hFFFF :
+        model_par_count + 16'(hit_count);
+    model_par_status = kept | hits;
+    model_irq = |(model_par_status & model_irq_en);
+
+    // Injection request, taken by a unit or by the counters' write
+    taken = counter_inject;
+    for (int t = 0; t < NumTables; t++) begin
+      if (t != TableCounters && request[t] && par_taken[t] === 1'b1) begin
+        taken = 1'b1;
+      end
+    end
+    model_inject_armed = model_inject_armed && !taken;
+    if (model_inject_write) begin
+      model_inject_table = model_inject_merged[4:0];
+      if (model_inject_strb[3]) begin
+        model_inject_armed = model_inject_wdata[31];
+      end
+      model_inject_armed = model_inject_armed && model_inject_table < 5'(NumTables);
+    end
+    model_par_clear    = '0;
+    model_inject_write = 1'b0;
   endtask
 
   function automatic void save_bus();
@@ -707,6 +912,11 @@ module tb_regs;
     expect_read(AddrThrottle, 32'h0000_4040);
     expect_read(AddrStatus, 32'h0000_0000);
     expect_read(AddrCounterCtrl, 32'h0000_0000);
+    expect_read(AddrParStatus, 32'h0000_0000);
+    expect_read(AddrParError, 32'h0000_0000);
+    expect_read(AddrParIrqEn, 32'h0007_FFFF);
+    expect_read(AddrParInject, 32'h0000_0000);
+    check(err_irq === 1'b0 && par_inject === '0, "parity outputs not low after reset");
     for (int e = 0; e < 4; e++) begin
       expect_read(AddrThrottleState0 + 12'(4 * e), 32'h0900_0000);
     end
@@ -865,7 +1075,7 @@ module tb_regs;
   task automatic test_errors();
     logic [11:0] bad_addr[] = '{
         12'h03C,
-        12'h028,
+        12'h038,
         12'h0C0,
         12'h0FC,
         12'h200,
@@ -1237,8 +1447,9 @@ module tb_regs;
     end
     check(!u_regs.u_counters.zero_q[index] && u_regs.u_counters.g_pre_count[0].pre_q == 0,
           "counter not drained before a deposit");
-    u_regs.u_counters.u_counter_ram.mem_q[index] <= 64'(value);
+    u_regs.u_counters.u_counter_ram.mem_q[index] <= {^48'(value), 48'(value)};
     model_count[index] = value;
+    model_word[index]  = value;
   endtask
 
   task automatic test_counter_every_event();
@@ -1434,8 +1645,9 @@ module tb_regs;
     apb_write(AddrStatus, 32'd0);
 
     // Errors keep the wait states of their kind
-    expect_read(12'h028, 32'd0, 1'b1);
-    apb_write(12'h028, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    expect_read(12'h038, 32'd0, 1'b1);
+    apb_write(12'h038, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    apb_write(AddrParError, 32'hFFFF_FFFF, 4'hF, 1'b1);
     apb_write(AddrCounterFirst, 32'hFFFF_FFFF, 4'hF, 1'b1);
     apb_write(AddrId, 32'hFFFF_FFFF, 4'hF, 1'b1);
     apb_write(AddrThrottleState0, 32'hFFFF_FFFF, 4'hF, 1'b1);
@@ -1491,6 +1703,294 @@ module tb_regs;
     event_mode = 0;
   endtask
 
+
+  // Parity reporting
+
+  // Raise one report of a unit outside the block for one cycle
+  task automatic pulse_par_error(int unsigned table_index, logic [7:0] index);
+    par_error[table_index] = '{
+        valid: 1'b1,
+        table_id: yd_par_table_e'(table_index),
+        index: index
+    };
+    step();
+    par_error[table_index] = '0;
+  endtask
+
+  function automatic logic [31:0] error_word(int unsigned count, int unsigned table_index,
+                                             logic [7:0] index);
+    return {16'(count), 3'd0, 5'(table_index), index};
+  endfunction
+
+  task automatic test_parity_status();
+    logic        [31:0] data;
+    logic               err;
+    logic               aborted;
+    int unsigned        waits;
+    $display("[tb_regs] parity status, first error, count and interrupt");
+    par_mode  = 0;
+    par_error = '0;
+    par_taken = '0;
+    expect_read(AddrParStatus, 32'd0);
+    expect_read(AddrParError, 32'd0);
+
+    // One error sets its bit and the record, and raises the interrupt
+    pulse_par_error(3, 8'h5A);
+    expect_read(AddrParStatus, 32'd1 << 3);
+    expect_read(AddrParError, error_word(1, 3, 8'h5A));
+    check(err_irq === 1'b1, "err_irq_o low with an enabled status bit set");
+
+    // A later error of another table keeps the first record
+    pulse_par_error(7, 8'h11);
+    pulse_par_error(3, 8'h01);
+    expect_read(AddrParStatus, (32'd1 << 3) | (32'd1 << 7));
+    expect_read(AddrParError, error_word(3, 3, 8'h5A));
+
+    // Clearing every bit empties the record
+    apb_write(AddrParStatus, TablesMask);
+    expect_read(AddrParStatus, 32'd0);
+    expect_read(AddrParError, 32'd0);
+    check(err_irq === 1'b0, "err_irq_o high with the status clear");
+
+    // Errors of one cycle: every bit, the count of all, the lowest table first
+    par_error[12] = '{valid: 1'b1, table_id: yd_par_table_e'(12), index: 8'h33};
+    par_error[1]  = '{valid: 1'b1, table_id: yd_par_table_e'(1), index: 8'h44};
+    par_error[17] = '{valid: 1'b1, table_id: yd_par_table_e'(17), index: 8'h55};
+    step();
+    par_error = '0;
+    expect_read(AddrParStatus, (32'd1 << 12) | (32'd1 << 1) | (32'd1 << 17));
+    expect_read(AddrParError, error_word(3, 1, 8'h44));
+
+    // Write one to clear, by byte lane
+    apb_write(AddrParStatus, 32'd1 << 12);
+    expect_read(AddrParStatus, (32'd1 << 1) | (32'd1 << 17));
+    apb_write(AddrParStatus, 32'd1 << 17, 4'b1011);
+    expect_read(AddrParStatus, (32'd1 << 1) | (32'd1 << 17));
+    apb_write(AddrParStatus, 32'd1 << 17, 4'b0100);
+    expect_read(AddrParStatus, 32'd1 << 1);
+    expect_read(AddrParError, error_word(3, 1, 8'h44));
+    apb_write(AddrParStatus, 32'h0);
+    apb_write(AddrParStatus, 32'd1 << 1, 4'b0001);
+    expect_read(AddrParError, 32'd0);
+
+    // An error in the cycle that clears the last bit starts a new record
+    pulse_par_error(9, 8'h09);
+    begin_transfer(1'b1, AddrParStatus, 32'd1 << 9, 4'hF);
+    par_error[14] = '{valid: 1'b1, table_id: yd_par_table_e'(14), index: 8'hE0};
+    step();
+    par_error = '0;
+    finish_transfer(data, err, aborted, waits);
+    expect_read(AddrParStatus, 32'd1 << 14);
+    expect_read(AddrParError, error_word(1, 14, 8'hE0));
+
+    // A set and a clear of one bit in one cycle leave it set
+    begin_transfer(1'b1, AddrParStatus, 32'd1 << 14, 4'hF);
+    par_error[14] = '{valid: 1'b1, table_id: yd_par_table_e'(14), index: 8'hE1};
+    step();
+    par_error = '0;
+    finish_transfer(data, err, aborted, waits);
+    expect_read(AddrParStatus, 32'd1 << 14);
+    expect_read(AddrParError, error_word(1, 14, 8'hE1));
+
+    // Interrupt enables
+    apb_write(AddrParIrqEn, 32'hFFFF_FFFF & ~(32'd1 << 14));
+    expect_read(AddrParIrqEn, TablesMask & ~(32'd1 << 14));
+    check(err_irq === 1'b0, "err_irq_o high with its status bit disabled");
+    apb_write(AddrParIrqEn, 32'd1 << 14, 4'b0010);
+    check(err_irq === 1'b1, "err_irq_o low after its enable was set");
+    apb_write(AddrParIrqEn, 32'd0);
+    apb_write(AddrParStatus, TablesMask);
+
+    // The interrupt rises at the edge that sets the status bit
+    par_error[6] = '{valid: 1'b1, table_id: yd_par_table_e'(6), index: 8'h06};
+    #1ns;
+    check(err_irq === 1'b0, "err_irq_o rose before the edge");
+    step();
+    par_error = '0;
+    check(err_irq === 1'b0, "err_irq_o high with every enable clear");
+    apb_write(AddrParIrqEn, 32'd1 << 6);
+    check(err_irq === 1'b1, "err_irq_o low with an enabled status bit");
+    apb_write(AddrParStatus, TablesMask);
+    check(err_irq === 1'b0, "err_irq_o high after the clear");
+    par_error[6] = '{valid: 1'b1, table_id: yd_par_table_e'(6), index: 8'h07};
+    #1ns;
+    check(err_irq === 1'b0, "err_irq_o follows the report without a flop");
+    step();
+    par_error = '0;
+    check(err_irq === 1'b1, "err_irq_o did not rise at the edge of the report");
+    apb_write(AddrParIrqEn, TablesMask);
+    apb_write(AddrParStatus, TablesMask);
+
+    // The count saturates at 65535
+    par_mode = 2;
+    step(65535 / (NumTables - 1) + 20);
+    par_mode  = 0;
+    par_error = '0;
+    step();
+    apb_read(AddrParError, data, err);
+    check(data[31:16] == 16'hFFFF && !err, $sformatf(
+          "count %0d after %0d errors", data[31:16], (65535 / (NumTables - 1) + 20) * 18));
+    expect_read(AddrParStatus, TablesMask & ~(32'd1 << TableCounters));
+    apb_write(AddrParStatus, TablesMask);
+    expect_read(AddrParError, 32'd0);
+  endtask
+
+  task automatic test_parity_inject();
+    logic        [31:0] data;
+    logic               err;
+    logic               aborted;
+    int unsigned        waits;
+    $display("[tb_regs] parity inject register");
+    par_mode  = 0;
+    par_error = '0;
+    par_taken = '0;
+    expect_read(AddrParInject, 32'd0);
+
+    // Arm a table and hold the request until its unit takes it
+    apb_write(AddrParInject, InjectArm | 32'd5);
+    expect_read(AddrParInject, InjectArm | 32'd5);
+    step(10);
+    check(par_inject === 19'(1) << 5, "request of table 5 not held");
+    par_taken[5] = 1'b1;
+    step();
+    par_taken[5] = 1'b0;
+    check(par_inject === '0, "request not withdrawn after the take");
+    expect_read(AddrParInject, 32'd5);
+
+    // A table number outside the list arms nothing
+    apb_write(AddrParInject, InjectArm | 32'd25);
+    expect_read(AddrParInject, 32'd25);
+    check(par_inject === '0, "request for a table that does not exist");
+
+    // A write with ARMED clear cancels, and ARMED follows its own byte lane
+    apb_write(AddrParInject, InjectArm | 32'd2);
+    apb_write(AddrParInject, 32'd2);
+    expect_read(AddrParInject, 32'd2);
+    apb_write(AddrParInject, InjectArm, 4'b1000);
+    expect_read(AddrParInject, InjectArm | 32'd2);
+    apb_write(AddrParInject, 32'd7, 4'b0001);
+    expect_read(AddrParInject, InjectArm | 32'd7);
+    check(par_inject === 19'(1) << 7, "request did not move with the table");
+
+    // A take in the cycle of a write that arms again leaves the new arm
+    begin_transfer(1'b1, AddrParInject, InjectArm | 32'd7, 4'hF);
+    par_taken[7] = 1'b1;
+    step();
+    par_taken[7] = 1'b0;
+    finish_transfer(data, err, aborted, waits);
+    check(!err && !aborted, "arming write refused");
+    expect_read(AddrParInject, InjectArm | 32'd7);
+    par_taken[7] = 1'b1;
+    step();
+    par_taken[7] = 1'b0;
+    expect_read(AddrParInject, 32'd7);
+  endtask
+
+  // Wait for the flip of an armed counter injection and return its word
+  task automatic wait_counter_flip(output int word);
+    word = -1;
+    for (int i = 0; i < 20 && word < 0; i++) begin
+      step();
+      foreach (model_fail[k]) begin
+        if (model_fail[k]) word = k;
+      end
+    end
+    check(word >= 0, "armed counter flip was not written");
+  endtask
+
+  task automatic test_counter_parity();
+    logic        [31:0] data;
+    logic               err;
+    int                 word;
+    int unsigned        failing_reads;
+    int unsigned        held_start;
+    $display("[tb_regs] counter parity errors through injection");
+    par_mode   = 0;
+    event_mode = 2;
+    step(120);
+    event_mode = 0;
+    drain_counters();
+    apb_write(AddrParStatus, TablesMask);
+
+    // The flip lands on the next sweep write, and the word then fails
+    apb_write(AddrParInject, InjectArm | 32'(TableCounters));
+    wait_counter_flip(word);
+    if (word < 0) return;
+    $display("[tb_regs]   flip written to counter %0d", word);
+    expect_read(AddrParInject, 32'(TableCounters));
+    apb_read(AddrCounterFirst + 12'(8 * word), data, err);
+    check(err && data == 0, $sformatf(
+          "failing counter %0d low read: PSLVERR %b data %h", word, err, data));
+    apb_read(AddrCounterFirst + 12'(8 * word + 4), data, err);
+    check(err && data == 0, $sformatf(
+          "failing counter %0d high read: PSLVERR %b data %h", word, err, data));
+    expect_read(AddrParStatus, 32'd0);
+
+    // The sweep restarts it at zero and reports it once
+    step(3 * NumCounters);
+    expect_read(AddrParStatus, 32'd1 << TableCounters);
+    expect_read(AddrParError, error_word(1, TableCounters, 8'(word)));
+    check(err_irq === 1'b1, "err_irq_o low after a counter parity error");
+    read_counter(word, 1'b0, data);
+    check(data == 0, $sformatf("restarted counter %0d reads %0d", word, data));
+    read_all_counters();
+    apb_write(AddrParStatus, TablesMask);
+
+    // Reads back to back until the restart, which may meet a read, give one
+    // report. Shift the reads by a cycle per attempt until a restart meets one.
+    held_start = held_error_writes;
+    for (int attempt = 0; attempt < 16 && held_error_writes == held_start; attempt++) begin
+      apb_write(AddrParInject, InjectArm | 32'(TableCounters));
+      wait_counter_flip(word);
+      if (word < 0) return;
+      step(attempt % 8);
+      failing_reads = 0;
+      for (int i = 0; i < 40; i++) begin
+        apb_read(AddrCounterFirst + 12'(8 * word), data, err);
+        failing_reads += err;
+      end
+      $display("[tb_regs]   counter %0d failed %0d reads before its restart", word,
+               failing_reads);
+      check(failing_reads > 0, "no read saw the failing word");
+      expect_read(AddrParError, error_word(1, TableCounters, 8'(word)));
+      apb_write(AddrParStatus, TablesMask);
+    end
+    $display("[tb_regs]   %0d restarts met a read of their word",
+             held_error_writes - held_start);
+    check(held_error_writes > held_start, "no restart met a read of its word");
+
+    // With every event firing, a failing read still returns zero, and the
+    // restart keeps the events not yet in the word
+    event_mode = 2;
+    apb_write(AddrParInject, InjectArm | 32'(TableCounters));
+    wait_counter_flip(word);
+    if (word < 0) return;
+    apb_read(AddrCounterFirst + 12'(8 * word), data, err);
+    check(err && data == 0, $sformatf(
+          "failing counter %0d read under events: PSLVERR %b data %h", word, err, data));
+    step(3 * NumCounters);
+    read_all_counters();
+    event_mode = 0;
+    expect_read(AddrParError, error_word(1, TableCounters, 8'(word)));
+    apb_write(AddrParStatus, TablesMask);
+
+    // A clear before the restart leaves the word unheld, so it never reports
+    event_mode = 2;
+    step(50);
+    event_mode = 0;
+    drain_counters();
+    apb_write(AddrParInject, InjectArm | 32'(TableCounters));
+    wait_counter_flip(word);
+    if (word < 0) return;
+    apb_write(AddrCounterCtrl, 32'h1);
+    read_counter(word, 1'b0, data);
+    check(data == 0, $sformatf("counter %0d reads %0d after a clear", word, data));
+    step(3 * NumCounters);
+    read_all_counters();
+    expect_read(AddrParStatus, 32'd0);
+    check(err_irq === 1'b0, "err_irq_o high for a flipped word cleared before its restart");
+  endtask
+
   // Random traffic
 
   function automatic logic [11:0] random_addr();
@@ -1531,6 +2031,9 @@ module tb_regs;
     logic               unused_aborted;
     int unsigned        resets = 0;
     logic        [ 3:0] strobe;
+    logic        [11:0] addr;
+    logic        [31:0] data;
+    logic               write;
     $display("[tb_regs] random traffic, %0d transfers", transfers);
     for (int unsigned index = 0; index < transfers; index++) begin
       // Raise a tag error now and then, sometimes across a transfer
@@ -1561,8 +2064,19 @@ module tb_regs;
       end
 
       strobe = 4'($urandom_range(0, 15));
-      apb_transfer($urandom_range(0, 1) == 1, random_addr(), random_data(), strobe, unused_data,
-                   unused_err, unused_aborted);
+      addr   = random_addr();
+      data   = random_data();
+      write  = $urandom_range(0, 1) == 1;
+
+      // Arm a counter flip now and then, so that failing words meet the
+      // traffic
+      if ($urandom_range(0, 99) == 0) begin
+        write  = 1'b1;
+        addr   = AddrParInject;
+        data   = InjectArm | 32'(TableCounters);
+        strobe = 4'hF;
+      end
+      apb_transfer(write, addr, data, strobe, unused_data, unused_err, unused_aborted);
       if ($urandom_range(0, 3) == 0) begin
         step($urandom_range(1, 3));
       end
@@ -1607,6 +2121,14 @@ module tb_regs;
     held_write_reads = 0;
     scan_cycles = 0;
     test_en = 1'b0;
+    par_mode = 0;
+    par_error = '0;
+    par_taken = '0;
+    checked_par_cycles = 0;
+    par_reports = 0;
+    counter_restarts = 0;
+    failing_reads_checked = 0;
+    held_error_writes = 0;
     throttle_status = '0;
     for (int e = 0; e < 4; e++) begin
       throttle_status.cap[e] = 4'd9;
@@ -1637,9 +2159,16 @@ module tb_regs;
     test_counter_race();
     test_counter_after_reset();
     test_scan_enable();
+    test_parity_status();
+    test_parity_inject();
+    test_counter_parity();
     event_mode = 3;
+    par_mode   = 1;
     test_random(transfers);
     event_mode = 0;
+    par_mode   = 0;
+    par_error  = '0;
+    par_taken  = '0;
 
     $display("[tb_regs] checked %0d reads, %0d writes, %0d error responses, %0d reset cycles",
              checked_reads, checked_writes, checked_errors, checked_reset_cycles);
@@ -1647,6 +2176,10 @@ module tb_regs;
              aborted_transfers, checked_wait_states);
     $display("[tb_regs] %0d counter reads checked, %0d of them met the sweep write of their word",
              checked_counter_reads, held_write_reads);
+    $display("[tb_regs] parity model checked in %0d cycles, %0d reports, %0d counter restarts",
+             checked_par_cycles, par_reports, counter_restarts);
+    $display("[tb_regs] %0d counter reads of a failing word checked", failing_reads_checked);
+    check(par_reports > 1000 && counter_restarts >= 20, "too few parity reports reached the model");
     check(
         checked_reads > 1000 && checked_writes > 1000 && checked_errors > 100 &&
           checked_reset_cycles > 10,

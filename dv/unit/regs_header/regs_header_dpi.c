@@ -54,6 +54,13 @@ static const struct yd_header_field yd_header_fields[] = {
     YD_HEADER_FIELD(STATUS, MD_TAG_ERROR)
     YD_HEADER_FIELD(STATUS, FLUSH_ACTIVE)
     YD_HEADER_FIELD(COUNTER_CTRL, CLEAR)
+    YD_HEADER_FIELD(PARITY_STATUS, TABLES)
+    YD_HEADER_FIELD(PARITY_ERROR, INDEX)
+    YD_HEADER_FIELD(PARITY_ERROR, TABLE)
+    YD_HEADER_FIELD(PARITY_ERROR, COUNT)
+    YD_HEADER_FIELD(PARITY_IRQ_EN, TABLES)
+    YD_HEADER_FIELD(PARITY_INJECT, TABLE)
+    YD_HEADER_FIELD(PARITY_INJECT, ARMED)
     YD_HEADER_FIELD(THROTTLE_STATE, ISSUED)
     YD_HEADER_FIELD(THROTTLE_STATE, UNUSED)
     YD_HEADER_FIELD(THROTTLE_STATE, LATE)
@@ -83,6 +90,7 @@ int yd_header_window(int item);
 int yd_header_throttle_state_offset(int engine);
 int yd_header_counter_lo_offset(int counter);
 int yd_header_counter_hi_offset(int counter);
+int yd_header_par_table(int index);
 
 static int valid_reg(int index) { return index >= 0 && index < YD_COUNT_OF(yd_header_regs); }
 
@@ -165,6 +173,20 @@ int yd_header_counter_lo_offset(int counter) {
 
 int yd_header_counter_hi_offset(int counter) {
   return (int)YD_PF_COUNTER_HI_OFFSET_OF((unsigned int)counter);
+}
+
+/* Parity table numbers in enum order, -1 past the last */
+int yd_header_par_table(int index) {
+  static const unsigned int tables[] = {
+      YD_PF_PAR_ALLOC_STATE,     YD_PF_PAR_SAMPLE_COUNTS, YD_PF_PAR_DEMAND_STATE,
+      YD_PF_PAR_SAMPLE_QUEUE,    YD_PF_PAR_SANDBOX_WAYS,  YD_PF_PAR_SANDBOX_PLRU,
+      YD_PF_PAR_SPATIAL_WORDS,   YD_PF_PAR_SPATIAL_PATTERN, YD_PF_PAR_STREAM_WORDS,
+      YD_PF_PAR_STRIDE_TABLE,    YD_PF_PAR_STRIDE_WAIT,   YD_PF_PAR_TEMPORAL_PREV,
+      YD_PF_PAR_TEMPORAL_WALK,   YD_PF_PAR_MD_LINES,      YD_PF_PAR_MD_SLOTS,
+      YD_PF_PAR_MD_MAP,          YD_PF_PAR_QUEUE_PAYLOAD, YD_PF_PAR_QUEUE_RELEASE,
+      YD_PF_PAR_EVENT_COUNTERS};
+  if (index == -1) return (int)YD_PF_PAR_TABLES;
+  return (index >= 0 && index < YD_COUNT_OF(tables)) ? (int)tables[index] : -1;
 }
 
 #ifdef __cplusplus

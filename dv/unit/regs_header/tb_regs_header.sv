@@ -2,6 +2,7 @@
 
 module tb_regs_header;
 
+  import yd_pkg::*;
   import yd_reg_pkg::*;
 
   import "DPI-C" function int yd_header_reg_count();
@@ -21,6 +22,7 @@ module tb_regs_header;
   import "DPI-C" function int yd_header_throttle_state_offset(input int engine);
   import "DPI-C" function int yd_header_counter_lo_offset(input int counter);
   import "DPI-C" function int yd_header_counter_hi_offset(input int counter);
+  import "DPI-C" function int yd_header_par_table(input int index);
 
   localparam int unsigned WatchdogCycles = 1000;
 
@@ -205,6 +207,13 @@ module tb_regs_header;
         '{"STATUS.MD_TAG_ERROR", YD_STATUS_MD_TAG_ERROR_BIT, 1},
         '{"STATUS.FLUSH_ACTIVE", YD_STATUS_FLUSH_ACTIVE_BIT, 1},
         '{"COUNTER_CTRL.CLEAR", YD_COUNTER_CTRL_CLEAR_BIT, 1},
+        '{"PARITY_STATUS.TABLES", YD_PARITY_TABLES_LSB, YD_PARITY_TABLES_W},
+        '{"PARITY_ERROR.INDEX", YD_PARITY_ERROR_INDEX_LSB, YD_PARITY_ERROR_INDEX_W},
+        '{"PARITY_ERROR.TABLE", YD_PARITY_ERROR_TABLE_LSB, YD_PARITY_ERROR_TABLE_W},
+        '{"PARITY_ERROR.COUNT", YD_PARITY_ERROR_COUNT_LSB, YD_PARITY_ERROR_COUNT_W},
+        '{"PARITY_IRQ_EN.TABLES", YD_PARITY_TABLES_LSB, YD_PARITY_TABLES_W},
+        '{"PARITY_INJECT.TABLE", YD_PARITY_INJECT_TABLE_LSB, YD_PARITY_INJECT_TABLE_W},
+        '{"PARITY_INJECT.ARMED", YD_PARITY_INJECT_ARMED_BIT, 1},
         '{"THROTTLE_STATE.ISSUED", YD_THROTTLE_STATE_ISSUED_LSB, YD_THROTTLE_STATE_COUNT_W},
         '{"THROTTLE_STATE.UNUSED", YD_THROTTLE_STATE_UNUSED_LSB, YD_THROTTLE_STATE_COUNT_W},
         '{"THROTTLE_STATE.LATE", YD_THROTTLE_STATE_LATE_LSB, YD_THROTTLE_STATE_COUNT_W},
@@ -310,12 +319,39 @@ module tb_regs_header;
     end
   endtask
 
+  // Compare the parity table numbers with the package enum and its widths
+  task automatic check_parity_tables();
+    yd_par_table_e table_id;
+    $display("[tb_regs_header] parity tables");
+    check(yd_header_par_table(-1) == int'(YD_PAR_TABLES), "parity table number differs");
+    check(YD_PARITY_TABLES_W == YD_PAR_TABLES, "status field width is not the table number");
+    check(YD_PARITY_ERROR_TABLE_W == YD_PAR_TABLE_W && YD_PARITY_INJECT_TABLE_W == YD_PAR_TABLE_W,
+          "table field width is not the enum width");
+    check(YD_PARITY_ERROR_INDEX_W == YD_PAR_INDEX_W, "index field width differs from the report");
+    table_id = table_id.first();
+    for (int i = 0; i < int'(YD_PAR_TABLES); i++) begin
+      check(yd_header_par_table(i) == int'(table_id), $sformatf(
+            "parity table %0d is %0d in the header, %s = %0d in the package",
+            i,
+            yd_header_par_table(
+                i
+            ),
+            table_id.name(),
+            int'(table_id)
+            ));
+      table_id = table_id.next();
+    end
+    check(table_id.num() == YD_PAR_TABLES, "enum size differs from YD_PAR_TABLES");
+    check(yd_header_par_table(int'(YD_PAR_TABLES)) == -1, "header lists an extra parity table");
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
     check_registers();
     check_fields();
     check_counters();
+    check_parity_tables();
     $display("[tb_regs_header] %0d checks", checks);
     if (errors != 0) begin
       $display("FAIL tb_regs_header: %0d mismatches", errors);

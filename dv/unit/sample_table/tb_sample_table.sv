@@ -9,13 +9,33 @@ module tb_sample_table;
   localparam int unsigned Engines = YD_NUM_ENGINES;
   localparam int unsigned QueueDepth = YD_EVAL_QUEUE_DEPTH;
 
+  // Parity tables of the unit, in the order of their table numbers
+  localparam int unsigned ParTables = 3;
+  localparam int unsigned ParCounts = 0;
+  localparam int unsigned ParDemand = 1;
+  localparam int unsigned ParQueue = 2;
+
+  // counts_poison is the cycle whose reports were stored with flipped parity
+  // (the lane writes them in the next cycle), state_poison the cycle of a
+  // demand write stored with flipped parity, -1 for none
   typedef struct {
     int issued[Engines];
     int confirmed[Engines];
     int demand_count;
     int dead_count;
     bit flag;
+    int counts_poison;
+    int state_poison;
   } model_entry_t;
+
+  // A queued snapshot, the slot it was written to, whether its row holds a
+  // flipped parity bit and whether its entry still holds its PC
+  typedef struct {
+    yd_epoch_snap_t snap;
+    int             slot;
+    bit             poison;
+    bit             owned;
+  } queued_t;
 
   // Stimulus of one cycle
   typedef struct {
@@ -32,6 +52,7 @@ module tb_sample_table;
     int          issue_engine;
     bit          ready;
     bit          flush;
+    logic [YD_ALLOC_ENTRIES-1:0] state_lost;
   } stimulus_t;
 
   logic clk_i;
@@ -54,6 +75,10 @@ module tb_sample_table;
   yd_dead_reset_t dead_reset_o;
   logic evt_epoch_postponed_o;
   logic evt_dead_reset_o;
+  logic [Entries-1:0] state_lost_i;
+  logic [ParTables-1:0] par_inject_i;
+  logic [ParTables-1:0] par_inject_taken_o;
+  yd_par_error_t [ParTables-1:0] par_error_o;
 
   yd_sample_table u_dut (
       .clk_i                (clk_i),
@@ -75,12 +100,33 @@ module tb_sample_table;
       .dead_reset_o         (dead_reset_o),
       .evt_epoch_close_o    (),
       .evt_epoch_postponed_o(evt_epoch_postponed_o),
-      .evt_dead_reset_o     (evt_dead_reset_o)
+      .evt_dead_reset_o     (evt_dead_reset_o),
+      .state_lost_i         (state_lost_i),
+      .par_inject_i         (par_inject_i),
+      .par_inject_taken_o   (par_inject_taken_o),
+      .par_error_o          (par_error_o)
   );
 
   // Reference model state
   model_entry_t model[Entries];
-  yd_epoch_snap_t model_queue[$];
+  queued_t model_queue[$];
+
+  // Parity bookkeeping: the flips armed as the register block would hold
+  // them, the lane entries of the last cycle's reports (written in this
+  // cycle), the lane error the unit reports in this cycle, and whether the
+  // head was pushed into an emptied queue in the last cycle
+  logic [ParTables-1:0] inject_armed;
+  int prev_issue_entry;
+  int prev_confirm_entry;
+  int lane_report_entry;
+  bit head_from_push;
+  longint total_flips[ParTables];
+  longint total_lane_lost;
+  longint total_snap_lost;
+  longint total_state_lost;
+  longint total_head_lost;
+  longint total_head_unowned;
+  longint total_lost_states;
 
   // Results of the last checked cycle, for the directed scenarios
   bit last_dead_reset;
@@ -199,6 +245,8 @@ module tb_sample_table;
     };
     snap_ready_i = s.ready;
     flush_i = s.flush;
+    state_lost_i = s.state_lost;
+    par_inject_i = inject_armed;
   endtask
 
   // Clear the model, as a reset of the table and of the allocation table does
@@ -207,12 +255,45 @@ module tb_sample_table;
       model[entry].demand_count = 0;
       model[entry].dead_count = 0;
       model[entry].flag = 0;
+      model[entry].counts_poison = -1;
+      model[entry].state_poison = -1;
       for (int engine = 0; engine < Engines; engine++) begin
         model[entry].issued[engine] = 0;
         model[entry].confirmed[engine] = 0;
       end
     end
     model_queue.delete();
+    prev_issue_entry = -1;
+    prev_confirm_entry = -1;
+    lane_report_entry = -1;
+    head_from_push = 0;
+    inject_armed = '0;
+  endtask
+
+  // Clear an entry's counts, as a pending clear does
+  task automatic clear_counts(int entry);
+    for (int engine = 0; engine < Engines; engine++) begin
+      model[entry].issued[engine] = 0;
+      model[entry].confirmed[engine] = 0;
+    end
+    model[entry].counts_poison = -1;
+  endtask
+
+  // Check one parity report of the unit
+  task automatic check_report(int table_slot, int entry_index, string what);
+    bit expected_valid;
+    expected_valid = entry_index >= 0;
+    if (par_error_o[table_slot].valid !== expected_valid) begin
+      fail($sformatf("%s report valid %b, expected %b", what, par_error_o[table_slot].valid,
+                     expected_valid));
+    end
+    if (expected_valid && (par_error_o[table_slot].table_id !==
+                           yd_par_table_e'(int'(YD_PAR_SAMPLE_COUNTS) + table_slot) ||
+                           par_error_o[table_slot].index !== YD_PAR_INDEX_W'(entry_index))) begin
+      fail($sformatf("%s report names table %0d index %0d, expected index %0d", what,
+                     par_error_o[table_slot].table_id, par_error_o[table_slot].index,
+                     entry_index));
+    end
   endtask
 
   // Apply one increment pair to an entry's engine, halving both first on overflow
@@ -257,6 +338,19 @@ module tb_sample_table;
     bit expect_postpone;
     bit queue_full;
     yd_epoch_snap_t head;
+    logic [ParTables-1:0] expect_taken;
+    int count_flip_entry;
+    bit head_lost;
+    int head_slot;
+    int restart_entry;
+    logic [QueueDepth-1:0] slots_used;
+    bit snap_lost;
+    bit state_lost;
+    bit lane_writes_demand;
+    bit [Entries-1:0] cleared_now;
+    int lane_entry[2];
+    int next_lane_report;
+    int free_slot;
 
     last_dead_reset = 0;
     last_postponed = 0;
@@ -265,12 +359,23 @@ module tb_sample_table;
 
     if (!rst_ni) begin
       if (snap_valid_o !== 1'b0 || dead_reset_o.valid !== 1'b0 ||
-          evt_epoch_postponed_o !== 1'b0) begin
+          evt_epoch_postponed_o !== 1'b0 || par_inject_taken_o !== '0) begin
         fail("outputs active during reset");
       end
       model_reset();
       return;
     end
+    cleared_now = '0;
+
+    // Flips that this cycle's writes take: a lane write carries the reports
+    // of the last cycle, the issue lane's when both write
+    expect_taken = '0;
+    count_flip_entry = -1;
+    if (inject_armed[ParCounts] && (prev_issue_entry >= 0 || prev_confirm_entry >= 0)) begin
+      expect_taken[ParCounts] = 1'b1;
+      count_flip_entry = prev_issue_entry >= 0 ? prev_issue_entry : prev_confirm_entry;
+    end
+    expect_taken[ParDemand] = inject_armed[ParDemand] && demand_i.valid;
 
     // Find every port's entry through the tags as they stand this cycle
     demand_entry  = demand_i.valid ? int'(demand_i.entry) : -1;
@@ -281,13 +386,20 @@ module tb_sample_table;
         int'(filter_report_i.valid && filter_entry < 0) +
         int'(issue_report_i.valid && issue_entry < 0);
 
-    // Queue output is the oldest snapshot
-    if (snap_valid_o !== (model_queue.size() > 0)) begin
-      fail($sformatf("snap_valid_o %b with %0d snapshots queued", snap_valid_o, model_queue.size()
-           ));
+    // Queue output is the oldest snapshot. A head read from a row with a
+    // flipped parity bit is not offered and leaves the queue, unless it was
+    // pushed into an emptied queue in the last cycle, when its counts come
+    // from the push register.
+    slots_used = '0;
+    foreach (model_queue[idx]) slots_used[model_queue[idx].slot] = 1'b1;
+    head_lost = model_queue.size() > 0 && model_queue[0].poison && !head_from_push;
+    head_slot = model_queue.size() > 0 ? model_queue[0].slot : -1;
+    if (snap_valid_o !== (model_queue.size() > 0 && !head_lost)) begin
+      fail($sformatf("snap_valid_o %b with %0d snapshots queued, head lost %b", snap_valid_o,
+                     model_queue.size(), head_lost));
     end
-    if (model_queue.size() > 0) begin
-      head = model_queue[0];
+    if (model_queue.size() > 0 && !head_lost) begin
+      head = model_queue[0].snap;
       if (snap_o !== head) begin
         fail($sformatf(
              "snapshot entry %0d hash %0h I %p C %p, expected entry %0d hash %0h I %p C %p",
@@ -304,20 +416,41 @@ module tb_sample_table;
     end
     queue_full = model_queue.size() == QueueDepth;
 
-    // Demand: clears, dead counter and epoch close
+    // Demand: clears, dead counter and epoch close. Without an allocation the
+    // demand reads its counters from the register file (written two cycles
+    // ago or earlier) and its snapshot's counts too (read a cycle ahead, from
+    // a word written two cycles ago or earlier), unless a lane writes the
+    // entry now. A word that fails reads as zero and closes no epoch.
     expect_dead = 0;
     expect_push = 0;
     expect_postpone = 0;
+    snap_lost = 0;
+    state_lost = 0;
     if (demand_entry >= 0) begin
+      if (!alloc_i) begin
+        lane_writes_demand = prev_issue_entry == demand_entry || prev_confirm_entry == demand_entry;
+        snap_lost = !lane_writes_demand && model[demand_entry].counts_poison >= 0 &&
+            int'(cycle) >= model[demand_entry].counts_poison + 3;
+        state_lost = model[demand_entry].state_poison >= 0 &&
+            int'(cycle) >= model[demand_entry].state_poison + 2;
+      end
       if (alloc_i) begin
         model[demand_entry].demand_count = 0;
         model[demand_entry].dead_count = 0;
         model[demand_entry].flag = 0;
-        for (int engine = 0; engine < Engines; engine++) begin
-          model[demand_entry].issued[engine] = 0;
-          model[demand_entry].confirmed[engine] = 0;
-        end
+        clear_counts(demand_entry);
+        cleared_now[demand_entry] = 1'b1;
       end
+      if (state_lost) begin
+        model[demand_entry].demand_count = 0;
+        model[demand_entry].dead_count = 0;
+        total_state_lost++;
+      end
+      if (snap_lost) begin
+        model[demand_entry].demand_count = 0;
+        total_snap_lost++;
+      end
+      model[demand_entry].state_poison = -1;
       flag_seen = model[demand_entry].flag || filter_entry == demand_entry;
       dead_next = model[demand_entry].dead_count;
       if (demand_i.has_ia) begin
@@ -325,7 +458,7 @@ module tb_sample_table;
         expect_dead = dead_next >= int'(cfg_i.dead_threshold);
       end
       count_next = model[demand_entry].demand_count + 1;
-      close_due = count_next >= int'(cfg_i.epoch_len);
+      close_due = !snap_lost && !state_lost && count_next >= int'(cfg_i.epoch_len);
       expect_push = close_due && !expect_dead && !queue_full;
       expect_postpone = close_due && !expect_dead && queue_full;
     end
@@ -342,9 +475,21 @@ module tb_sample_table;
       fail($sformatf("epoch postponed %b, expected %b", evt_epoch_postponed_o, expect_postpone));
     end
 
-    // Hand over the head first, so a discard cannot reach it
-    if (snap_ready_i && model_queue.size() > 0) begin
-      last_pop_snap = model_queue.pop_front();
+    // Hand over the head first, so a discard cannot reach it. A lost head
+    // leaves, and its entry restarts if it still holds the snapshot's PC.
+    restart_entry = -1;
+    if (head_lost) begin
+      if (model_queue[0].owned) begin
+        restart_entry = int'(model_queue[0].snap.entry);
+      end else begin
+        total_head_unowned++;
+      end
+      void'(model_queue.pop_front());
+      total_head_lost++;
+    end else if (snap_ready_i && model_queue.size() > 0) begin
+      queued_t leaving;
+      leaving = model_queue.pop_front();
+      last_pop_snap = leaving.snap;
       popped.push_back(last_pop_snap);
       last_popped = 1;
       total_pops++;
@@ -353,27 +498,36 @@ module tb_sample_table;
     if (demand_entry >= 0) begin
       if (expect_dead) begin
         for (int idx = model_queue.size() - 1; idx >= 0; idx--) begin
-          if (model_queue[idx].entry == demand_i.entry) begin
+          if (model_queue[idx].snap.entry == demand_i.entry) begin
             model_queue.delete(idx);
             total_discarded++;
           end
         end
         model[demand_entry].demand_count = 0;
         model[demand_entry].dead_count   = 0;
-        for (int engine = 0; engine < Engines; engine++) begin
-          model[demand_entry].issued[engine] = 0;
-          model[demand_entry].confirmed[engine] = 0;
-        end
+        clear_counts(demand_entry);
+        cleared_now[demand_entry] = 1'b1;
         total_dead_resets++;
       end else begin
         model[demand_entry].dead_count = dead_next;
+        if (snap_lost || state_lost) begin
+          clear_counts(demand_entry);
+          cleared_now[demand_entry] = 1'b1;
+        end
         if (expect_push) begin
-          model_queue.push_back(model_snapshot(demand_entry, demand_i.pc_hash));
+          queued_t pushed;
+          free_slot = 0;
+          while (slots_used[free_slot]) free_slot++;
+          pushed.snap = model_snapshot(demand_entry, demand_i.pc_hash);
+          pushed.slot = free_slot;
+          pushed.poison = inject_armed[ParQueue];
+          pushed.owned = 1;
+          expect_taken[ParQueue] = inject_armed[ParQueue];
+          head_from_push = model_queue.size() == 0;
+          model_queue.push_back(pushed);
           model[demand_entry].demand_count = 0;
-          for (int engine = 0; engine < Engines; engine++) begin
-            model[demand_entry].issued[engine] = 0;
-            model[demand_entry].confirmed[engine] = 0;
-          end
+          clear_counts(demand_entry);
+          cleared_now[demand_entry] = 1'b1;
           total_pushes++;
         end else if (expect_postpone) begin
           model[demand_entry].demand_count = int'(cfg_i.epoch_len);
@@ -384,8 +538,68 @@ module tb_sample_table;
       end
       model[demand_entry].flag = 0;
     end
+    if (!expect_push) begin
+      head_from_push = 0;
+    end
     if (filter_entry >= 0 && filter_entry != demand_entry) begin
       model[filter_entry].flag = 1;
+    end
+
+    // An allocation of another PC takes the entry from its queued snapshots
+    if (demand_entry >= 0 && alloc_i) begin
+      foreach (model_queue[idx]) begin
+        if (model_queue[idx].snap.entry == demand_i.entry &&
+            model_queue[idx].snap.pc_hash != demand_i.pc_hash) begin
+          model_queue[idx].owned = 0;
+        end
+      end
+    end
+
+    // Restart the lost head's entry, after the demand of the cycle
+    if (restart_entry >= 0) begin
+      clear_counts(restart_entry);
+      model[restart_entry].demand_count = 0;
+      cleared_now[restart_entry] = 1'b1;
+    end
+
+    // Entries whose allocation states were lost clear as by an allocation
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (state_lost_i[entry]) begin
+        clear_counts(entry);
+        model[entry].demand_count = 0;
+        model[entry].dead_count = 0;
+        model[entry].flag = 0;
+        model[entry].state_poison = -1;
+        cleared_now[entry] = 1'b1;
+        total_lost_states++;
+      end
+    end
+
+    // The lane write of this cycle stores its flip unless a clear of the
+    // entry in the same cycle wins over the write
+    if (count_flip_entry >= 0 && !cleared_now[count_flip_entry]) begin
+      model[count_flip_entry].counts_poison = int'(cycle) - 1;
+    end
+    if (expect_taken[ParCounts]) total_flips[ParCounts]++;
+
+    // Each report's lane reads its entry now and uses it in the next cycle.
+    // A word written two cycles before the read or earlier comes from the
+    // register file, and one that fails restarts the counts from the lane's
+    // own increments and restarts the epoch.
+    lane_entry[0] = issue_entry;
+    lane_entry[1] = (confirm_entry >= 0 && confirm_entry != issue_entry) ? confirm_entry : -1;
+    next_lane_report = -1;
+    for (int l = 0; l < 2; l++) begin
+      if (lane_entry[l] >= 0) begin
+        if (model[lane_entry[l]].counts_poison >= 0 &&
+            int'(cycle) >= model[lane_entry[l]].counts_poison + 2) begin
+          clear_counts(lane_entry[l]);
+          model[lane_entry[l]].demand_count = 0;
+          if (next_lane_report < 0) next_lane_report = lane_entry[l];
+          total_lane_lost++;
+        end
+        model[lane_entry[l]].counts_poison = -1;
+      end
     end
 
     // Increments land on the counters as cleared above
@@ -406,6 +620,14 @@ module tb_sample_table;
     last_pushed = expect_push;
     count_hazards(demand_entry, expect_dead, expect_push, issue_entry, confirm_entry);
 
+    // The demand write of this cycle stores its flip unless a clear of the
+    // entry wins
+    if (expect_taken[ParDemand] && !flush_i && !state_lost_i[demand_entry]) begin
+      model[demand_entry].state_poison = int'(cycle);
+    end
+    if (expect_taken[ParDemand]) total_flips[ParDemand]++;
+    if (expect_taken[ParQueue]) total_flips[ParQueue]++;
+
     // A flush clears every demand counter, dead counter and flag after the
     // cycle's own decisions, and leaves the counts and the queue alone
     if (flush_i) begin
@@ -413,9 +635,23 @@ module tb_sample_table;
         model[entry].demand_count = 0;
         model[entry].dead_count = 0;
         model[entry].flag = 0;
+        model[entry].state_poison = -1;
       end
       total_flushes++;
     end
+
+    // Parity reports and takes of the cycle. The lanes' errors come first.
+    check_report(ParCounts, lane_report_entry >= 0 ? lane_report_entry :
+                 snap_lost ? demand_entry : -1, "sample counts");
+    check_report(ParDemand, state_lost ? demand_entry : -1, "demand state");
+    check_report(ParQueue, head_lost ? head_slot : -1, "queued counts");
+    if (par_inject_taken_o !== expect_taken) begin
+      fail($sformatf("par_inject_taken_o %b, expected %b", par_inject_taken_o, expect_taken));
+    end
+    inject_armed &= ~expect_taken;
+    lane_report_entry = next_lane_report;
+    prev_issue_entry = lane_entry[0];
+    prev_confirm_entry = lane_entry[1];
   endtask
 
   // Count the read-after-write hazards the cycle exercised
@@ -715,7 +951,7 @@ module tb_sample_table;
     expect_true(model_queue.size() == QueueDepth / 2,
                 "the dead entry's snapshots were not all discarded");
     for (int idx = 0; idx < model_queue.size(); idx++) begin
-      expect_true(model_queue[idx].entry != yd_alloc_idx_t'(dead_entry),
+      expect_true(model_queue[idx].snap.entry != yd_alloc_idx_t'(dead_entry),
                   "a snapshot of the dead entry is still queued");
     end
 
@@ -801,6 +1037,125 @@ module tb_sample_table;
     settle();
   endtask
 
+  // Directed: a flipped parity bit in each table, and its outcome
+  task automatic directed_parity();
+    yd_pc_hash_t pc;
+    yd_pc_hash_t other;
+    yd_pc_hash_t filler;
+    stimulus_t s;
+    longint seen;
+    int entry;
+    $display("directed: parity flips in the counts, the counters and the queue");
+    cfg_next.epoch_len = 8'd8;
+    cfg_next.dead_threshold = 8'd150;
+    pc = 10'h1c5;
+    demand(pc, 0, 1);
+
+    // A lane write stores the flip, and the entry's next report two cycles
+    // later fails, restarts the counts from its own increment and the epoch
+    repeat (3) issue(pc, 0, 1);
+    demand(pc, 0, 1);
+    inject_armed[ParCounts] = 1'b1;
+    issue(pc, 0, 1);
+    step(idle());
+    expect_true(!inject_armed[ParCounts], "the lane write did not take the flip");
+    seen = total_lane_lost;
+    issue(pc, 1, 1);
+    step(idle());
+    expect_true(total_lane_lost == seen + 1, "a report of a flipped count word did not fail");
+    repeat (7) demand(pc, 0, 1);
+    expect_true(!last_pushed, "the epoch did not restart with the lost counts");
+    demand(pc, 0, 1);
+    expect_true(last_pushed, "the restarted epoch did not close at its length");
+
+    // A report in the cycle after the flipped write takes the forwarded word
+    inject_armed[ParCounts] = 1'b1;
+    issue(pc, 2, 1);
+    seen = total_lane_lost;
+    issue(pc, 2, 1);
+    step(idle());
+    step(idle());
+    expect_true(total_lane_lost == seen, "a forwarded count word failed");
+
+    // The demand's snapshot read fails, so the demand closes no epoch
+    inject_armed[ParCounts] = 1'b1;
+    issue(pc, 3, 1);
+    repeat (3) step(idle());
+    seen = total_snap_lost;
+    demand(pc, 0, 1);
+    expect_true(total_snap_lost == seen + 1, "a snapshot of a flipped count word did not fail");
+    settle();
+
+    // The demand and dead counters
+    inject_armed[ParDemand] = 1'b1;
+    demand(pc, 1, 1);
+    expect_true(!inject_armed[ParDemand], "the demand write did not take the flip");
+    step(idle());
+    seen = total_state_lost;
+    demand(pc, 1, 1);
+    expect_true(total_state_lost == seen + 1, "a flipped counter word did not fail");
+    inject_armed[ParDemand] = 1'b1;
+    demand(pc, 1, 1);
+    demand(pc, 1, 1);
+    step(idle());
+    demand(pc, 1, 1);
+    expect_true(total_state_lost == seen + 1, "a forwarded counter word failed");
+    settle();
+
+    // A queued snapshot whose row holds the flip is lost when the head is
+    // read from its row, and its entry restarts
+    cfg_next.epoch_len = 8'd16;
+    other = 10'h2d6;
+    repeat (16) demand(other, 0, 0);
+    inject_armed[ParQueue] = 1'b1;
+    repeat (16) demand(pc, 0, 0);
+    expect_true(!inject_armed[ParQueue], "the push did not take the flip");
+    seen = total_head_lost;
+    repeat (3) step(idle());
+    expect_true(total_head_lost == seen + 1, "a flipped queued snapshot was offered");
+    settle();
+
+    // The same, after another PC took the entry, which is then left alone
+    entry = find(pc);
+    repeat (16) demand(other, 0, 0);
+    inject_armed[ParQueue] = 1'b1;
+    repeat (16) demand(pc, 0, 0);
+    filler = pc;
+    while (find(pc) == entry) begin
+      filler = yd_pc_hash_t'({6'(filler[9:4] + 1), pc[3:0]});
+      demand(filler, 0, 0);
+    end
+    seen = total_head_unowned;
+    repeat (3) step(idle());
+    expect_true(total_head_unowned == seen + 1, "the lost snapshot's entry was not left alone");
+    settle();
+
+    // Allocation states lost in the allocation table clear their entries
+    demand(pc, 1, 1);
+    repeat (4) issue(pc, 0, 1);
+    s = idle();
+    s.state_lost[find(pc)] = 1'b1;
+    step(s);
+    cfg_next.epoch_len = 8'd4;
+    repeat (4) demand(pc, 1, 1);
+    expect_true(last_pushed, "the entry cleared by a lost state did not close its epoch");
+    settle();
+    cfg_next.epoch_len = 8'd100;
+  endtask
+
+  // Arm a parity flip of each table now and then, and lose an allocation
+  // state rarely
+  task automatic arm_random_flips(ref stimulus_t s);
+    for (int t = 0; t < ParTables; t++) begin
+      if (!inject_armed[t] && $urandom_range(299) == 0) begin
+        inject_armed[t] = 1'b1;
+      end
+    end
+    if ($urandom_range(999) == 0) begin
+      s.state_lost[$urandom_range(Entries - 1)] = 1'b1;
+    end
+  endtask
+
   // Random traffic over a pool of PCs that share a few sets
   // With saturate set, a few PCs take heavy report traffic over long epochs.
   task automatic random_traffic(int cycles, bit with_reset, bit saturate);
@@ -854,6 +1209,7 @@ module tb_sample_table;
           hold_ready = $urandom_range(20, 200);
         end
       end
+      arm_random_flips(s);
       step(s);
       if (with_reset && $urandom_range(2999) == 0) begin
         apply_reset($urandom_range(1, 3));
@@ -961,6 +1317,7 @@ module tb_sample_table;
         end
       end
 
+      arm_random_flips(s);
       step(s);
       last_issue_hash   = s.issue_hash;
       last_issue_engine = s.issue_engine;
@@ -1016,6 +1373,14 @@ module tb_sample_table;
     total_joint_halvings = 0;
     total_flushes = 0;
     total_unheld_reports = 0;
+    total_lane_lost = 0;
+    total_snap_lost = 0;
+    total_state_lost = 0;
+    total_head_lost = 0;
+    total_head_unowned = 0;
+    total_lost_states = 0;
+    foreach (total_flips[t]) total_flips[t] = 0;
+    inject_armed = '0;
     cfg_next = '0;
     cfg_next.epoch_len = 8'd100;
     cfg_next.dead_threshold = 8'd150;
@@ -1049,6 +1414,7 @@ module tb_sample_table;
     directed_postpone();
     directed_dead_full_queue();
     directed_unheld();
+    directed_parity();
 
     // Reset in the middle of a full queue, then demand at once
     $display("reset: in mid-traffic with a full queue");
@@ -1088,8 +1454,15 @@ module tb_sample_table;
     $display("halvings %0d (with both increments %0d), reports for unheld hashes %0d",
              total_halvings, total_joint_halvings, total_unheld_reports);
     $display("flushes %0d", total_flushes);
+    $display("parity flips %0d counts, %0d counters, %0d queue", total_flips[ParCounts],
+             total_flips[ParDemand], total_flips[ParQueue]);
+    $display("parity errors: lanes %0d, snapshots %0d, counters %0d, queue heads %0d (%0d left alone), lost states %0d",
+             total_lane_lost, total_snap_lost, total_state_lost, total_head_lost,
+             total_head_unowned, total_lost_states);
     all_seen = total_postponed > 0 && total_discarded > 0 && total_joint_halvings > 0 &&
-        total_unheld_reports > 0 && total_flushes > 0;
+        total_unheld_reports > 0 && total_flushes > 0 && total_lane_lost > 0 &&
+        total_snap_lost > 0 && total_state_lost > 0 && total_head_lost > 0 &&
+        total_head_unowned > 0 && total_lost_states > 0;
     expect_true(all_seen, "a scenario did not occur");
     $display("PASS sample_table");
     $finish;

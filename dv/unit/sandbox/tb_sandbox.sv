@@ -28,6 +28,12 @@ module tb_sandbox;
   logic                 evt_filter_dup;
   logic                 evt_filter_pinned;
 
+  // Parity flips armed as the register block arms them, entry 0 for the
+  // ways and entry 1 for the trees
+  logic                 [1:0] par_inject;
+  logic                 [1:0] par_inject_taken;
+  yd_par_error_t        [1:0] par_error;
+
   yd_sandbox u_sandbox (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -44,7 +50,10 @@ module tb_sandbox;
       .survivor_valid_o   (survivor_valid),
       .survivor_o         (survivor),
       .evt_filter_dup_o   (evt_filter_dup),
-      .evt_filter_pinned_o(evt_filter_pinned)
+      .evt_filter_pinned_o(evt_filter_pinned),
+      .par_inject_i       (par_inject),
+      .par_inject_taken_o (par_inject_taken),
+      .par_error_o        (par_error)
   );
 
   // Drop the armed entry when a survivor arrives, as the queue does
@@ -81,6 +90,8 @@ module tb_sandbox;
   yd_pc_engine_report_t confirms[$];
   yd_line_t survivor_lines[$];
   int unsigned duplicates;
+  int unsigned way_reports;
+  int unsigned tree_reports;
 
   function automatic void fail(string reason);
     $display("FAIL sandbox: [%s] cycle %0d: %s", test_name, cycle, reason);
@@ -111,6 +122,8 @@ module tb_sandbox;
     expect_report_valid = sandbox.filter_valid;
     expect_report_pc_hash = sandbox.filter_req.pc_hash;
     sandbox.cycle = cycle;
+    sandbox.inject_ways = par_inject[0];
+    sandbox.inject_tree = par_inject[1];
     sandbox.filter_cycle(drop_armed, invalidate_loc);
     sandbox.confirm_cycle(unpin_valid, unpin_loc);
     if (sandbox.error != "") fail(sandbox.error);
@@ -131,6 +144,23 @@ module tb_sandbox;
     if (evt_filter_pinned !== (sandbox.filter_result == FILTER_SET_PINNED))
       fail("pinned-set event differs");
     if (invalidate_valid !== sandbox.dropped) fail("drop differs from the model");
+
+    // Parity reports and taken flips
+    if (par_inject_taken !== {sandbox.taken_tree, sandbox.taken_ways})
+      fail($sformatf("inject taken %b, model %b", par_inject_taken,
+                     {sandbox.taken_tree, sandbox.taken_ways}));
+    if (par_error[0].valid !== sandbox.ways_report) fail("way parity report differs");
+    if (par_error[0].valid && ((par_error[0].table_id !== YD_PAR_SANDBOX_WAYS)
+                               || (int'(par_error[0].index) != sandbox.ways_report_index)))
+      fail($sformatf("way parity report %p, model index %0d", par_error[0],
+                     sandbox.ways_report_index));
+    if (par_error[1].valid !== sandbox.tree_report) fail("tree parity report differs");
+    if (par_error[1].valid && ((par_error[1].table_id !== YD_PAR_SANDBOX_PLRU)
+                               || (int'(par_error[1].index) != sandbox.tree_report_index)))
+      fail($sformatf("tree parity report %p, model index %0d", par_error[1],
+                     sandbox.tree_report_index));
+    if (par_error[0].valid) way_reports++;
+    if (par_error[1].valid) tree_reports++;
 
     // Remove the dropped entry before a survivor may take its way
     if (invalidate_valid) begin
@@ -156,9 +186,14 @@ module tb_sandbox;
   endfunction
 
   task automatic step();
+    logic [1:0] taken;
     #1;
+    taken = par_inject_taken;
     check_cycle();
     @(negedge clk_i);
+    // Drop a taken flip at the edge, as the register block does
+    par_inject = par_inject & ~taken;
+    if (!rst_ni) par_inject = '0;
     demand.valid = 1'b0;
     filter_valid = 1'b0;
     unpin_valid = 1'b0;
@@ -216,6 +251,9 @@ module tb_sandbox;
     confirms.delete();
     survivor_lines.delete();
     duplicates = 0;
+    way_reports = 0;
+    tree_reports = 0;
+    par_inject = '0;
   endtask
 
   // Unpin one cycle after the insert, with a demand meeting the unpin
@@ -349,6 +387,92 @@ module tb_sandbox;
     step();
   endtask
 
+  // Failing way words and trees, through flips armed for the next insert
+  task automatic test_parity();
+    yd_line_t line;
+    yd_line_t other;
+    yd_line_t fill[4];
+    start_test("failing way word of a pinned and then an unpinned way");
+    line  = make_line(0, 11, 64'h1b1);
+    other = make_line(0, 11, 64'h1b2);
+    par_inject[0] = 1'b1;
+    put_candidate(line, 10'h0b1);
+    step();
+    step();
+    expect_true(par_inject == 2'b00, "the insert took the way flip");
+    put_candidate(other, 10'h0b2);
+    step();
+    #1;
+    expect_true(evt_filter_dup && !survivor_valid && !par_error[0].valid,
+                "a pinned failing way drops the candidate and is kept");
+    step();
+    release_held(0);
+    step();
+    put_candidate(other, 10'h0b2);
+    step();
+    #1;
+    expect_true(evt_filter_dup && par_error[0].valid && (par_error[0].index == 8'd11),
+                "an unpinned failing way drops the candidate and is reported");
+    step();
+    put_candidate(line, 10'h0b1);
+    step();
+    #1;
+    expect_true(survivor_valid && (survivor.loc.way == 2'd0),
+                "the invalidated way takes the line again");
+    step();
+    expect_true(way_reports == 1, "one report for the failing filter copy");
+
+    start_test("failing confirmation copy");
+    line = make_line(1, 20, 64'h2c4);
+    par_inject[0] = 1'b1;
+    put_candidate(line, 10'h2c4);
+    step();
+    step();
+    release_held(0);
+    step();
+    put_demand(line, 10'h2c4);
+    step();
+    #1;
+    expect_true(par_error[0].valid && (par_error[0].index == 8'd52),
+                "the failing confirmation copy is reported");
+    step();
+    step();
+    expect_true(confirms.size() == 0, "a failing confirmation copy confirms nothing");
+    put_demand(line, 10'h2c4);
+    step();
+    step();
+    step();
+    expect_true(confirms.size() == 0 && way_reports == 1, "the used way is not reported again");
+
+    start_test("failing tree of a full set");
+    for (int w = 0; w < 4; w++) fill[w] = make_line(1, 7, 64'h300 + w);
+    for (int w = 0; w < 4; w++) begin
+      put_candidate(fill[w], 10'h300);
+      step();
+    end
+    par_inject[1] = 1'b1;
+    step();
+    expect_true(par_inject == 2'b00, "the last insert took the tree flip");
+    // Keep ways 0 and 1 pinned, so that the first unpinned way is way 2
+    release_held(3);
+    step();
+    release_held(2);
+    step();
+    put_candidate(make_line(1, 7, 64'h3f0), 10'h3f0);
+    step();
+    #1;
+    expect_true(survivor_valid && (survivor.loc.way == 2'd2) && par_error[1].valid
+                && (par_error[1].index == 8'd39),
+                "the first unpinned way is the victim and the tree is reported");
+    step();
+    put_candidate(make_line(1, 7, 64'h3f1), 10'h3f1);
+    step();
+    #1;
+    expect_true(survivor_valid && !par_error[1].valid, "the rewritten tree passes");
+    step();
+    expect_true(tree_reports == 1, "one report for the failing tree");
+  endtask
+
   yd_line_t pool[$];
   yd_pc_hash_t pc_pool[4];
   yd_line_t recent_line[4];
@@ -393,6 +517,8 @@ module tb_sandbox;
         release_held($urandom_range(3) == 0 ? held.size() - 1 : $urandom_range(held.size() - 1));
       if (held.size() > 0 && $urandom_range(99) < release_pct)
         arm_drop($urandom_range(3) == 0 ? $urandom_range(held.size() - 1) : 0);
+      // Arm a flip now and then, for the next insert
+      if ($urandom_range(199) == 0) par_inject[$urandom_range(1)] = 1'b1;
       if ($urandom_range(4999) == 0) begin
         coverage.hit("reset_mid_traffic");
         rst_ni = 1'b0;
@@ -422,6 +548,10 @@ module tb_sandbox;
       "invalidate_meets_confirm",
       "drop_meets_candidate",
       "drop_reuse_lower_way",
+      "way_fail_pinned",
+      "way_fail_invalidated",
+      "confirm_fail_used",
+      "tree_fail_rewritten",
       "reset_mid_traffic"
   };
 
@@ -436,6 +566,7 @@ module tb_sandbox;
     unpin_loc = '0;
     drop_armed = 1'b0;
     invalidate_loc = '0;
+    par_inject = '0;
     checks = 0;
     test_name = "setup";
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
@@ -445,6 +576,7 @@ module tb_sandbox;
     test_early_unpin();
     test_drop_and_candidate();
     test_demand_meets_drop();
+    test_parity();
     test_random(cycles);
 
     test_name = "coverage";

@@ -42,6 +42,14 @@ module tb_sandbox_queue;
   logic                 [ YD_NUM_ENGINES-1:0] evt_queue_drop;
   logic                 [ YD_NUM_ENGINES-1:0] evt_issued;
 
+  // Parity flips armed as the register block arms them, and the reports
+  logic                 [                1:0] sandbox_inject;
+  logic                 [                1:0] sandbox_inject_taken;
+  yd_par_error_t        [                1:0] sandbox_par_error;
+  logic                 [                1:0] queue_inject;
+  logic                 [                1:0] queue_inject_taken;
+  yd_par_error_t        [                1:0] queue_par_error;
+
   yd_sandbox u_sandbox (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -58,7 +66,10 @@ module tb_sandbox_queue;
       .survivor_valid_o   (survivor_valid),
       .survivor_o         (survivor),
       .evt_filter_dup_o   (evt_filter_dup),
-      .evt_filter_pinned_o(evt_filter_pinned)
+      .evt_filter_pinned_o(evt_filter_pinned),
+      .par_inject_i       (sandbox_inject),
+      .par_inject_taken_o (sandbox_inject_taken),
+      .par_error_o        (sandbox_par_error)
   );
 
   yd_pf_queue u_pf_queue (
@@ -79,12 +90,16 @@ module tb_sandbox_queue;
       .drop_armed_o      (drop_armed),
       .issue_report_o    (issue_report),
       .evt_queue_drop_o  (evt_queue_drop),
-      .evt_issued_o      (evt_issued)
+      .evt_issued_o      (evt_issued),
+      .par_inject_i      (queue_inject),
+      .par_inject_taken_o(queue_inject_taken),
+      .par_error_o       (queue_par_error)
   );
 
-  // Every pinned sandbox entry belongs to exactly one queued or issuing line
+  // Every pinned sandbox entry belongs to exactly one queued or issuing line,
+  // or to a failed entry that the queue releases in this cycle
   `YD_ASSERT(pinned_count_matches, $countones(u_sandbox.way_pinned) == $countones
-             (u_pf_queue.occupied_q) + 32'(u_pf_queue.out_valid_q))
+             (u_pf_queue.occupied_q) + 32'(u_pf_queue.out_valid_q) + 32'(u_pf_queue.failed_q))
 
   // Clock and watchdog
   initial begin
@@ -222,6 +237,8 @@ module tb_sandbox_queue;
     yd_sb_loc_t oldest;
     bit expect_issue;
     yd_sb_loc_t issue_loc;
+    bit failed_release;
+    yd_sb_loc_t failed_loc;
 
     if (!rst_ni) begin
       sandbox.reset();
@@ -247,11 +264,19 @@ module tb_sandbox_queue;
     oldest = queue.oldest_loc();
     expect_issue = queue.out_valid && pf_ready;
     issue_loc = queue.out_entry.loc;
+    failed_release = queue.failed;
+    failed_loc = queue.failed_entry.loc;
     sandbox.cycle = cycle;
+    sandbox.inject_ways = sandbox_inject[0];
+    sandbox.inject_tree = sandbox_inject[1];
     sandbox.filter_cycle(expect_armed, oldest);
+    // The release of a failed queue entry lands after the filter compare
+    // and ahead of the confirmation
+    if (failed_release) sandbox.drop_entry(failed_loc);
     sandbox.confirm_cycle(expect_issue, issue_loc);
     expect_pass = (sandbox.filter_result == FILTER_PASS);
-    queue.cycle(pf_ready, congestion, cfg.llc_threshold, expect_pass, sandbox.survivor);
+    queue.cycle(pf_ready, congestion, cfg.llc_threshold, expect_pass, sandbox.survivor,
+                queue_inject[0]);
     if ((sandbox.dropped !== queue.dropped) || (queue.dropped && (sandbox.dropped_loc
                                                                  !== queue.dropped_entry.loc)))
       fail("model sandbox and model queue disagree on the drop");
@@ -292,6 +317,21 @@ module tb_sandbox_queue;
       fail("invalidate location differs");
     if (evt_queue_drop !== (queue.dropped ? 4'(1 << queue.dropped_entry.engine) : 4'd0))
       fail("queue drop event differs");
+
+    // Parity flips and reports of both units
+    if (sandbox_inject_taken !== {sandbox.taken_tree, sandbox.taken_ways})
+      fail("sandbox inject taken differs");
+    if (queue_inject_taken !== {1'b0, queue.inject_taken}) fail("queue inject taken differs");
+    if ((sandbox_par_error[0].valid !== sandbox.ways_report) || (sandbox_par_error[0].valid
+        && (int'(sandbox_par_error[0].index) != sandbox.ways_report_index)))
+      fail("way parity report differs");
+    if ((sandbox_par_error[1].valid !== sandbox.tree_report) || (sandbox_par_error[1].valid
+        && (int'(sandbox_par_error[1].index) != sandbox.tree_report_index)))
+      fail("tree parity report differs");
+    if ((queue_par_error[0].valid !== queue.payload_report) || (queue_par_error[0].valid
+        && (int'(queue_par_error[0].index) != queue.payload_report_index)))
+      fail("payload parity report differs");
+    if (queue_par_error[1].valid !== 1'b0) fail("the release copy reported an error");
 
     if (sandbox.pinned_count() != queue.occupancy()) fail("model pinned count differs");
 
@@ -355,9 +395,20 @@ module tb_sandbox_queue;
 
   // Run one cycle: settle, check, then wait for the next falling edge
   task automatic step();
+    logic [1:0] sandbox_taken;
+    logic [1:0] queue_taken;
     #1;
+    sandbox_taken = sandbox_inject_taken;
+    queue_taken = queue_inject_taken;
     check_cycle();
     @(negedge clk_i);
+    // Drop a taken flip at the edge, as the register block does
+    sandbox_inject = sandbox_inject & ~sandbox_taken;
+    queue_inject = queue_inject & ~queue_taken;
+    if (!rst_ni) begin
+      sandbox_inject = '0;
+      queue_inject = '0;
+    end
     demand.valid = 1'b0;
     filter_valid = 1'b0;
     // Leave junk on idle payloads
@@ -883,6 +934,8 @@ module tb_sandbox_queue;
   endfunction
 
   // One cycle of random candidates, demands and backpressure
+  bit parity_flips;
+
   task automatic random_cycle(int candidate_pct, int demand_pct, int ready_pct);
     yd_line_t line;
     yd_pc_hash_t pc_hash;
@@ -919,6 +972,14 @@ module tb_sandbox_queue;
 
     pf_ready = ($urandom_range(99) < ready_pct);
     if ($urandom_range(99) < 3) congestion = 2'($urandom);
+    // Arm a way, tree or payload flip now and then in the random phases
+    if (parity_flips && ($urandom_range(99) == 0)) begin
+      case ($urandom_range(2))
+        0: sandbox_inject[0] = 1'b1;
+        1: sandbox_inject[1] = 1'b1;
+        default: queue_inject[0] = 1'b1;
+      endcase
+    end
     step();
   endtask
 
@@ -951,6 +1012,7 @@ module tb_sandbox_queue;
 
   task automatic test_random(int phases);
     int candidate_pct, demand_pct, ready_pct;
+    parity_flips = 1'b1;
     for (int phase = 0; phase < phases; phase++) begin
       start_test($sformatf("random phase %0d", phase));
       if (phase % 2 == 0) build_pool($urandom_range(1, 8), $urandom_range(3, 12));
@@ -984,6 +1046,12 @@ module tb_sandbox_queue;
 
   // Events every run must reach
   string required[] = '{
+      "way_fail_pinned",
+      "way_fail_invalidated",
+      "confirm_fail_used",
+      "tree_fail_rewritten",
+      "queue_payload_fail",
+      "queue_failed_release",
       "filter_duplicate",
       "duplicate_distance_1",
       "duplicate_distance_2",
@@ -1023,6 +1091,9 @@ module tb_sandbox_queue;
     congestion = '0;
     cfg = '0;
     cfg.llc_threshold = 2'd2;
+    sandbox_inject = '0;
+    queue_inject = '0;
+    parity_flips = 1'b0;
     checks = 0;
     test_name = "setup";
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));

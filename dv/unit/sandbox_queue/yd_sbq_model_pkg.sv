@@ -24,6 +24,9 @@ package yd_sbq_model_pkg;
     yd_pc_hash_t          pc_hash;
     yd_engine_e           engine;
     longint               inserted_at;
+    // Parity of the filter and confirmation copies flipped by an injection
+    bit                   filter_bad;
+    bit                   confirm_bad;
   } sb_entry_t;
 
   // Count named events for the coverage summary
@@ -51,6 +54,21 @@ package yd_sbq_model_pkg;
     // whether the odd way is older
     bit older_pair_upper[Banks][Sets];
     bit older_odd[Banks][Sets][2];
+    // Tree parity flipped by an injection, and the cycle of its last write
+    bit tree_bad[Banks][Sets];
+    longint tree_written_at[Banks][Sets];
+
+    // Flips armed for the next insert, and the parity results of the cycle
+    bit inject_ways;
+    bit inject_tree;
+    bit taken_ways;
+    bit taken_tree;
+    bit ways_report;
+    int ways_report_index;
+    bit tree_report;
+    int tree_report_index;
+    bit filter_scrubbed;
+    bit scrubbed_way[Ways];
 
     // Requests registered at the end of the previous cycle
     bit demand_valid;
@@ -104,7 +122,15 @@ package yd_sbq_model_pkg;
         older_pair_upper[b][s] = 0;
         older_odd[b][s][0] = 0;
         older_odd[b][s][1] = 0;
+        tree_bad[b][s] = 0;
+        tree_written_at[b][s] = -10;
       end
+      inject_ways = 0;
+      inject_tree = 0;
+      taken_ways = 0;
+      taken_tree = 0;
+      ways_report = 0;
+      tree_report = 0;
       demand_valid = 0;
       filter_valid = 0;
       confirm_report = '0;
@@ -123,12 +149,16 @@ package yd_sbq_model_pkg;
       return int'(line[5:1]);
     endfunction
 
-    // Victim: lowest invalid way, else the tree's older side among unpinned ways
-    function int choose_way(int b, int s);
+    // Victim: lowest invalid way, else the tree's older side among unpinned
+    // ways, or the first unpinned way when the tree fails
+    function int choose_way(int b, int s, bit tree_fails = 0);
       bit pair_open[2];
       int pair;
       int first;
       for (int w = 0; w < Ways; w++) if (!entry[b][s][w].valid) return w;
+      if (tree_fails) begin
+        for (int w = 0; w < Ways; w++) if (!entry[b][s][w].pinned) return w;
+      end
       pair_open[0] = !(entry[b][s][0].pinned && entry[b][s][1].pinned);
       pair_open[1] = !(entry[b][s][2].pinned && entry[b][s][3].pinned);
       pair = older_pair_upper[b][s] ? 1 : 0;
@@ -165,12 +195,21 @@ package yd_sbq_model_pkg;
       int b, s;
       bit [YD_SB_TAG_W-1:0] tag;
       bit all_pinned;
+      bit any_fail;
+      bit all_valid;
+      bit tree_fails;
       inserted = 0;
       dropped = 0;
       reused = 0;
       error = "";
       hit_way = -1;
       filter_result = FILTER_IDLE;
+      taken_ways = 0;
+      taken_tree = 0;
+      ways_report = 0;
+      tree_report = 0;
+      filter_scrubbed = 0;
+      foreach (scrubbed_way[w]) scrubbed_way[w] = 0;
       if (!filter_valid) return;
       b   = bank_of(filter_req.line);
       s   = set_of(filter_req.line);
@@ -180,6 +219,37 @@ package yd_sbq_model_pkg;
       end
       hit_bank = b;
       hit_set  = s;
+
+      // A valid way whose filter copy fails is a hit. An unpinned one is
+      // invalidated and reported, and a pinned one is kept. The word written
+      // in the previous cycle is compared from the insert register.
+      any_fail = 0;
+      for (int w = 0; w < Ways; w++) begin
+        if (entry[b][s][w].valid && entry[b][s][w].filter_bad
+            && (entry[b][s][w].inserted_at != cycle - 1)) begin
+          any_fail = 1;
+          if (entry[b][s][w].pinned) begin
+            log.hit("way_fail_pinned");
+          end else begin
+            log.hit("way_fail_invalidated");
+            entry[b][s][w].valid = 0;
+            scrubbed_way[w] = 1;
+            filter_scrubbed = 1;
+            ways_report = 1;
+            ways_report_index = b * Sets + s;
+          end
+        end
+      end
+      if (any_fail) begin
+        filter_result = FILTER_DUPLICATE;
+        return;
+      end
+
+      // The tree of a full set decides the victim, and a failing one gives
+      // the first unpinned way
+      all_valid = 1;
+      for (int w = 0; w < Ways; w++) all_valid &= entry[b][s][w].valid;
+      tree_fails = all_valid && tree_bad[b][s] && (tree_written_at[b][s] != cycle - 1);
 
       // A candidate of the line that its own survival drops sees the drop first
       if (drop_armed && names(drop_loc, b, s, hit_way)) begin
@@ -205,9 +275,21 @@ package yd_sbq_model_pkg;
         log.hit("filter_set_pinned");
         return;
       end
-      insert_way = choose_way(b, s);
+      insert_way = choose_way(b, s, tree_fails && !reused);
       insert_bank = b;
       insert_set = s;
+      if (tree_fails) begin
+        log.hit("tree_fail_rewritten");
+        tree_report = 1;
+        tree_report_index = b * Sets + s;
+        older_pair_upper[b][s] = 0;
+        older_odd[b][s][0] = 0;
+        older_odd[b][s][1] = 0;
+      end
+      taken_ways = inject_ways;
+      taken_tree = inject_tree;
+      tree_bad[b][s] = inject_tree;
+      tree_written_at[b][s] = cycle;
       if (reused && (insert_way != int'(drop_loc.way))) log.hit("drop_reuse_lower_way");
       evicted = entry[b][s][insert_way];
       if (evicted.valid) log.hit("insert_evicts");
@@ -218,6 +300,8 @@ package yd_sbq_model_pkg;
       entry[b][s][insert_way].pc_hash = filter_req.pc_hash;
       entry[b][s][insert_way].engine = filter_req.engine;
       entry[b][s][insert_way].inserted_at = cycle;
+      entry[b][s][insert_way].filter_bad = inject_ways;
+      entry[b][s][insert_way].confirm_bad = inject_ways;
       touch(b, s, insert_way);
       inserted = 1;
       filter_result = FILTER_PASS;
@@ -265,6 +349,19 @@ package yd_sbq_model_pkg;
       for (int w = 0; w < Ways; w++) begin
         sb_entry_t e;
         e = entry[b][s][w];
+        // A fresh way whose confirmation copy fails is a miss. It is marked
+        // used and reported unless the filter reports in this cycle.
+        if (e.valid && !e.used && e.confirm_bad && (e.inserted_at < cycle - 1)) begin
+          if (!filter_scrubbed) begin
+            log.hit("confirm_fail_used");
+            entry[b][s][w].used = 1;
+            ways_report = 1;
+            ways_report_index = b * Sets + s;
+          end else begin
+            log.hit("confirm_fail_deferred");
+          end
+          continue;
+        end
         if (e.valid && e.tag == tag && e.pc_hash == demand_pc_hash) begin
           if (e.used) begin
             log.hit("confirm_already_used");
@@ -310,18 +407,32 @@ package yd_sbq_model_pkg;
     endfunction
   endclass
 
-  // Prefetch queue: age-ordered list plus the output register
+  // Prefetch queue: age-ordered list plus the output register. Each entry
+  // also keeps its payload slot, its push cycle and whether its payload
+  // parity was flipped.
   class queue_model;
     yd_queue_entry_t slots[$];
+    int slot_of[$];
+    longint pushed_at[$];
+    bit bad[$];
+    bit slot_used[QueueDepth];
     bit out_valid;
     yd_queue_entry_t out_entry;
     yd_fill_e out_fill;
+    longint now;
+
+    // Entry whose payload failed at its move, released in the next cycle
+    bit failed;
+    yd_queue_entry_t failed_entry;
 
     // Results of the current cycle
     bit issued;
     yd_queue_entry_t issued_entry;
     bit dropped;
     yd_queue_entry_t dropped_entry;
+    bit inject_taken;
+    bit payload_report;
+    int payload_report_index;
 
     event_log log;
 
@@ -332,18 +443,45 @@ package yd_sbq_model_pkg;
 
     function void reset();
       slots.delete();
+      slot_of.delete();
+      pushed_at.delete();
+      bad.delete();
+      foreach (slot_used[i]) slot_used[i] = 0;
       out_valid = 0;
+      failed = 0;
       issued = 0;
       dropped = 0;
+      inject_taken = 0;
+      payload_report = 0;
+      now = 0;
     endfunction
 
     function void cycle(bit ready, bit [YD_CONGESTION_W-1:0] congestion,
                         bit [YD_CONGESTION_W-1:0] llc_threshold, bit push_valid,
-                        yd_queue_entry_t push);
+                        yd_queue_entry_t push, bit inject = 0);
       int pick;
+      int push_slot;
+      bit full_at_start;
       issued = out_valid && ready;
       issued_entry = out_entry;
       dropped = 0;
+      payload_report = 0;
+      inject_taken = push_valid && inject;
+
+      // Release the entry that failed in the last cycle
+      if (failed) begin
+        dropped = 1;
+        dropped_entry = failed_entry;
+        failed = 0;
+        log.hit("queue_failed_release");
+      end
+
+      // A push takes the lowest slot free at the start of the cycle, or the
+      // slot that leaves when the queue is full
+      full_at_start = (slots.size() == QueueDepth);
+      push_slot = -1;
+      for (int i = QueueDepth - 1; i >= 0; i--) if (!slot_used[i]) push_slot = i;
+
       if (!out_valid || ready) begin
         if (slots.size() > 0) begin
           // Oldest entry of the highest level: a later slot wins only when higher
@@ -353,24 +491,51 @@ package yd_sbq_model_pkg;
           if (push_valid && slots.size() == QueueDepth) log.hit("queue_full_push_on_move");
           if (issued && push_valid && slots.size() == QueueDepth)
             log.hit("queue_full_push_on_issue");
-          out_entry = slots[pick];
+          if (full_at_start) push_slot = slot_of[pick];
+          slot_used[slot_of[pick]] = 0;
+          // Only a push moved in the cycle after its push is forwarded from
+          // the staging register. Every other move reads the payload files.
+          if (bad[pick] && (pushed_at[pick] != now - 1)) begin
+            log.hit("queue_payload_fail");
+            if (out_valid) log.hit("queue_payload_fail_on_issue");
+            failed = 1;
+            failed_entry = slots[pick];
+            payload_report = 1;
+            payload_report_index = slot_of[pick];
+            out_valid = 0;
+          end else begin
+            if (bad[pick]) log.hit("queue_bad_word_forwarded");
+            out_entry = slots[pick];
+            out_fill = (congestion >= llc_threshold) ? YD_FILL_LLC : YD_FILL_L2;
+            if (out_fill == YD_FILL_LLC) log.hit("fill_llc");
+            else log.hit("fill_l2");
+            out_valid = 1;
+          end
           slots.delete(pick);
-          out_fill = (congestion >= llc_threshold) ? YD_FILL_LLC : YD_FILL_L2;
-          if (out_fill == YD_FILL_LLC) log.hit("fill_llc");
-          else log.hit("fill_l2");
-          out_valid = 1;
+          slot_of.delete(pick);
+          pushed_at.delete(pick);
+          bad.delete(pick);
         end else begin
           out_valid = 0;
         end
       end
       if (push_valid) begin
         if (slots.size() == QueueDepth) begin
+          if (dropped) log.hit("queue_drop_meets_failed_release");
           dropped = 1;
           dropped_entry = slots.pop_front();
+          push_slot = slot_of.pop_front();
+          void'(pushed_at.pop_front());
+          void'(bad.pop_front());
           log.hit("queue_drop");
         end
         slots.push_back(push);
+        slot_of.push_back(push_slot);
+        pushed_at.push_back(now);
+        bad.push_back(inject);
+        slot_used[push_slot] = 1;
       end
+      now++;
       if (issued) log.hit("issued");
       if (out_valid && !ready && slots.size() == QueueDepth) log.hit("queue_full_backpressure");
     endfunction
@@ -384,8 +549,9 @@ package yd_sbq_model_pkg;
       return (slots.size() > 0) ? slots[0].loc : '0;
     endfunction
 
+    // A failed entry still holds its sandbox way until its release
     function int occupancy();
-      return slots.size() + (out_valid ? 1 : 0);
+      return slots.size() + (out_valid ? 1 : 0) + (failed ? 1 : 0);
     endfunction
   endclass
 

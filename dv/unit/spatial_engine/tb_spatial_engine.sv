@@ -31,6 +31,10 @@ module tb_spatial_engine;
     yd_pc_hash_t pc_hash;
     int          trigger;
     logic [31:0] footprint;
+    // The last word write carried a parity flip, and the cycle of that
+    // write tells whether a later training reads it from the macro
+    bit          corrupt;
+    longint      written;
   } model_entry_t;
 
   typedef struct {
@@ -62,6 +66,9 @@ module tb_spatial_engine;
   logic         update_drop_o;
   yd_activity_t activity_o;
   logic         busy_o;
+  logic          [1:0] par_inject_i;
+  logic          [1:0] par_inject_taken_o;
+  yd_par_error_t [1:0] par_error_o;
 
   // Enable the engine as the top does, also in reset so that the engine sees
   // clock edges while it is held
@@ -82,8 +89,11 @@ module tb_spatial_engine;
       .cand_o        (cand_o),
       .train_drop_o  (train_drop_o),
       .update_drop_o (update_drop_o),
-      .activity_o    (activity_o),
-      .busy_o        (busy_o)
+      .activity_o        (activity_o),
+      .busy_o            (busy_o),
+      .par_inject_i      (par_inject_i),
+      .par_inject_taken_o(par_inject_taken_o),
+      .par_error_o       (par_error_o)
   );
 
   // Reference model state
@@ -102,6 +112,28 @@ module tb_spatial_engine;
   yd_cand_t model_wait;
   int model_wait_offsets[$];
   stim_t routed_stim;
+
+  // Parity state: rows whose last write carried a flip, row indices written
+  // since reset or a flush, and what the model's cycle wrote and found
+  bit model_row_corrupt[Rows];
+  bit model_index_valid[Rows/4];
+  bit model_write_fails;
+  bit word_written;
+  int word_entry;
+  bit word_fails;
+  bit row_written;
+  bit row_filled;
+  int row_written_row;
+  bit row_fails;
+
+  // Parity flips armed as the register block arms them, held until taken,
+  // for the region words [0] and the pattern rows [1]. A row target arms the
+  // row flip for the cycle in which that row is written.
+  bit inject_armed[2];
+  int row_target;
+  int parity_rate;
+  longint flips_taken[2];
+  longint reports_seen[2];
 
   // Outputs of the last step, compared after an edge with the gate closed
   typedef struct packed {
@@ -277,9 +309,20 @@ module tb_spatial_engine;
       model_entry[i].valid = 1'b0;
       model_entry[i].age   = Entries - 1 - i;
     end
-    for (int r = 0; r < Rows; r++) model_row_valid[r] = 1'b0;
+    for (int r = 0; r < Rows; r++) begin
+      model_row_valid[r] = 1'b0;
+      model_row_corrupt[r] = 1'b0;
+    end
+    for (int i = 0; i < Rows / 4; i++) model_index_valid[i] = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      model_entry[i].corrupt = 1'b0;
+      model_entry[i].written = -10;
+    end
+    inject_armed = '{1'b0, 1'b0};
+    row_target = -1;
     model_buffer.delete();
     model_write_valid = 1'b0;
+    model_write_fails = 1'b0;
     model_predict = '0;
     model_cur_valid = 1'b0;
     model_wait_valid = 1'b0;
@@ -351,6 +394,7 @@ module tb_spatial_engine;
     model_update_t head;
     bit issue;
     bit next_write_valid;
+    bit next_write_fails;
     int next_write_row;
     logic [63:0] next_write_data;
     int cur_left;
@@ -358,12 +402,20 @@ module tb_spatial_engine;
     activity = 0;
     train_drop = 1'b0;
     update_drop = 1'b0;
+    word_written = 1'b0;
+    word_entry = 0;
+    word_fails = 1'b0;
+    row_written = 1'b0;
+    row_filled = 1'b0;
+    row_written_row = 0;
+    row_fails = 1'b0;
     arrive = 1'b0;
     launch = 1'b0;
     predict_read = 1'b0;
     predict_bank = 0;
     predict_next = model_predict;
     next_write_valid = 1'b0;
+    next_write_fails = 1'b0;
 
     // Candidate of the job being pushed
     cand_valid = model_cur_valid;
@@ -377,10 +429,22 @@ module tb_spatial_engine;
       int t;
       t = int'(train.line[4:0]);
       e = model_find(model_tag(train.line));
-      if (e >= 0) begin
+      // A hit on a word read from the macro with a flip starts it afresh
+      if (e >= 0 && model_entry[e].corrupt && model_entry[e].written < cycle - 1) begin
+        model_touch(e);
+        model_entry[e].pc_hash = pc_fold(train.pc);
+        model_entry[e].trigger = t;
+        model_entry[e].footprint = 32'd1 << t;
+        word_fails = 1'b1;
+        word_written = 1'b1;
+        word_entry = e;
+        activity++;
+      end else if (e >= 0) begin
         model_touch(e);
         if (!model_entry[e].footprint[t]) begin
           model_entry[e].footprint[t] = 1'b1;
+          word_written = 1'b1;
+          word_entry = e;
           activity++;
         end
       end else begin
@@ -389,7 +453,11 @@ module tb_spatial_engine;
             model_wait_valid;
         if (!train_drop) begin
           e = model_oldest();
-          if (model_entry[e].valid) begin
+          // A victim read from the macro with a flip sends no update
+          if (model_entry[e].valid && model_entry[e].corrupt &&
+              model_entry[e].written < cycle - 1) begin
+            word_fails = 1'b1;
+          end else if (model_entry[e].valid) begin
             arrive = 1'b1;
             arrival.row = model_row_of(model_entry[e].pc_hash, model_entry[e].trigger);
             arrival.footprint = model_entry[e].footprint;
@@ -401,6 +469,8 @@ module tb_spatial_engine;
           model_entry[e].trigger = t;
           model_entry[e].footprint = 32'd1 << t;
           model_touch(e);
+          word_written = 1'b1;
+          word_entry = e;
           activity++;
           if (job_offsets.size() != 0) begin
             launch = 1'b1;
@@ -424,7 +494,7 @@ module tb_spatial_engine;
         predict_read = 1'b1;
         predict_bank = r % 4;
         if (model_write_valid && model_write_row == r) forwards_seen++;
-        predict_next = (model_row_valid[r] && !flush) ? model_row[r] : '0;
+        predict_next = (model_row_valid[r] && !flush && !model_row_corrupt[r]) ? model_row[r] : '0;
         activity++;
       end
     end
@@ -449,11 +519,15 @@ module tb_spatial_engine;
     end
     if (issue) begin
       logic [63:0] old;
+      bit fails;
       activity++;
-      old = (model_row_valid[head.row] && !flush) ? model_row[head.row] : '0;
+      // A row with a flip reads as zero, and its write reports
+      fails = model_index_valid[head.row/4] && !flush && model_row_corrupt[head.row];
+      old = (model_row_valid[head.row] && !flush && !fails) ? model_row[head.row] : '0;
       next_write_valid = !flush;
       next_write_row = head.row;
       next_write_data = model_update_row(old, head.footprint);
+      next_write_fails = fails;
     end
     arrival_read = arrive && issue && !from_buffer;
     if (arrive && !issue && model_buffer.size() == BufferDepth) update_drop = 1'b1;
@@ -466,8 +540,20 @@ module tb_spatial_engine;
       model_row[model_write_row] = model_write_data;
       model_bank_writes[model_write_row%4]++;
       model_row_valid[model_write_row] = 1'b1;
+      // The first write of a row index also writes the other three rows
+      row_written = 1'b1;
+      row_filled = !model_index_valid[model_write_row/4];
+      row_written_row = model_write_row;
+      row_fails = model_write_fails;
+      for (int b = 0; b < 4; b++) begin
+        if (row_filled || b == model_write_row % 4) begin
+          model_row_corrupt[model_write_row/4*4+b] = 1'b0;
+        end
+      end
+      model_index_valid[model_write_row/4] = 1'b1;
     end
     model_write_valid = next_write_valid;
+    model_write_fails = next_write_fails;
     model_write_row   = next_write_row;
     model_write_data  = next_write_data;
 
@@ -475,6 +561,7 @@ module tb_spatial_engine;
     if (flush) begin
       for (int i = 0; i < Entries; i++) model_entry[i].valid = 1'b0;
       for (int r = 0; r < Rows; r++) model_row_valid[r] = 1'b0;
+      for (int i = 0; i < Rows / 4; i++) model_index_valid[i] = 1'b0;
       model_buffer.delete();
       model_write_valid = 1'b0;
     end
@@ -541,6 +628,11 @@ module tb_spatial_engine;
     flush_i = s.flush;
     force_clock = force_clock_next;
     enable_on_record = enable_on_record_next;
+    if (row_target >= 0 && model_write_valid && model_write_row == row_target) begin
+      inject_armed[1] = 1'b1;
+      row_target = -1;
+    end
+    par_inject_i = {inject_armed[1], inject_armed[0]};
     #1;
 
     had_work = model_holds_work();
@@ -576,6 +668,7 @@ module tb_spatial_engine;
     if (int'(activity_o) !== exp_activity) begin
       error($sformatf("activity_o %0d, expected %0d", activity_o, exp_activity));
     end
+    check_parity();
 
     if (cand_valid_o === 1'b1) begin
       cands_seen++;
@@ -588,6 +681,58 @@ module tb_spatial_engine;
     routed_stim = s;
     last_outputs = current_outputs();
     last_gate_closed = !gate_en;
+  endtask
+
+  // Compare the flips taken and the reports with the model's cycle, and
+  // mark the words and rows that the flips land on
+  task automatic check_parity();
+    if (par_inject_taken_o[0] !== (inject_armed[0] && word_written)) begin
+      error($sformatf("word flip taken %b, expected %b", par_inject_taken_o[0],
+                      inject_armed[0] && word_written));
+    end
+    if (word_written) begin
+      model_entry[word_entry].corrupt = inject_armed[0];
+      model_entry[word_entry].written = cycle;
+    end
+    if (inject_armed[0] && word_written) begin
+      inject_armed[0] = 1'b0;
+      flips_taken[0]++;
+    end
+    if (par_inject_taken_o[1] !== (inject_armed[1] && row_written)) begin
+      error($sformatf("row flip taken %b, expected %b", par_inject_taken_o[1],
+                      inject_armed[1] && row_written));
+    end
+    if (inject_armed[1] && row_written) begin
+      for (int b = 0; b < 4; b++) begin
+        if (row_filled || b == row_written_row % 4) model_row_corrupt[row_written_row/4*4+b] = 1'b1;
+      end
+      inject_armed[1] = 1'b0;
+      flips_taken[1]++;
+    end
+    if (par_error_o[0].valid !== word_fails) begin
+      error($sformatf("word parity report %b, expected %b", par_error_o[0].valid, word_fails));
+    end else if (word_fails) begin
+      reports_seen[0]++;
+      if (par_error_o[0].table_id !== YD_PAR_SPATIAL_WORDS ||
+          par_error_o[0].index !== YD_PAR_INDEX_W'(word_entry)) begin
+        error($sformatf("word parity report names table %0d entry %0d, expected entry %0d",
+                        par_error_o[0].table_id, par_error_o[0].index, word_entry));
+      end
+    end
+    if (par_error_o[1].valid !== row_fails) begin
+      error($sformatf("row parity report %b, expected %b", par_error_o[1].valid, row_fails));
+    end else if (row_fails) begin
+      reports_seen[1]++;
+      if (par_error_o[1].table_id !== YD_PAR_SPATIAL_PATTERN ||
+          par_error_o[1].index !== YD_PAR_INDEX_W'(row_written_row / 4)) begin
+        error($sformatf("row parity report names table %0d index %0d, expected index %0d",
+                        par_error_o[1].table_id, par_error_o[1].index, row_written_row / 4));
+      end
+    end
+    if (parity_rate != 0 && !inject_armed[0] && !inject_armed[1] &&
+        $urandom_range(0, parity_rate - 1) == 0) begin
+      inject_armed[$urandom_range(0, 1)] = 1'b1;
+    end
   endtask
 
   function automatic outputs_t current_outputs();
@@ -624,6 +769,7 @@ module tb_spatial_engine;
     lookup_train_i = 1'b0;
     routed_i = '0;
     flush_i = 1'b0;
+    par_inject_i = '0;
     model_reset();
     repeat (cycles) begin
       @(negedge clk_i);
@@ -1097,6 +1243,109 @@ module tb_spatial_engine;
   endtask
 
   //--------------------------------------------------------------------------
+  // Parity
+  //--------------------------------------------------------------------------
+
+  task automatic expect_reports(longint reports_before, int table_id, int want, string what);
+    if (reports_seen[table_id] - reports_before != longint'(want)) begin
+      error($sformatf("%s: %0d parity reports, expected %0d", what,
+                      reports_seen[table_id] - reports_before, want));
+    end
+  endtask
+
+  // Evict every open region with allocations of a filler PC
+  task automatic evict_all(yd_pc_t filler, longint region_base);
+    for (int f = 0; f < Entries; f++) begin
+      idle(2);
+      step(demand(filler, region_line(region_base + f, f % 32)));
+    end
+    drain();
+  endtask
+
+  task automatic test_parity_words();
+    yd_pc_t pc;
+    yd_pc_t filler;
+    longint reports_before;
+    longint flips_before;
+    int want[$];
+    $display("[%0d] parity of the region words", cycle);
+    pc = 47'h0d1e_5000;
+    filler = 47'h0e2f_6000;
+    step(flush_stim());
+
+    // A hit on a flipped word starts the region afresh from the demand's
+    // line, with no candidate, and its eviction teaches the row of that line
+    reports_before = reports_seen[0];
+    flips_before = flips_taken[0];
+    inject_armed[0] = 1'b1;
+    step(demand(pc, region_line(600_000, 5)));
+    idle(3);
+    if (flips_taken[0] == flips_before) error("the allocation did not take the armed flip");
+    clear_seen();
+    step(demand(pc, region_line(600_000, 9)));
+    idle(1);
+    step(demand(pc, region_line(600_000, 10)));
+    idle(1);
+    step(demand(pc, region_line(600_000, 12)));
+    drain();
+    expect_reports(reports_before, 0, 1, "hit on a flipped word");
+    if (offsets_seen.size() != 0) error("a flipped word made candidates");
+    evict_all(filler, 601_000);
+    if (model_row_valid[model_row_of(pc_fold(pc), 5)]) error("the flipped trigger taught its row");
+    if (!model_row_valid[model_row_of(pc_fold(pc), 9)]) error("the fresh trigger taught no row");
+
+    // Two passes bring lines 4 and 6 of trigger 3 to 2. A third pass that
+    // touches nothing would take them to 1, but its word is flipped, so its
+    // eviction sends no update and the lines stay at 2.
+    teach(pc, 3, '{4, 6}, 610_000, filler, 2);
+    reports_before = reports_seen[0];
+    inject_armed[0] = 1'b1;
+    step(demand(pc, region_line(620_000, 3)));
+    evict_all(filler, 621_000);
+    expect_reports(reports_before, 0, 1, "evicted flipped word");
+    clear_seen();
+    step(demand(pc, region_line(630_000, 3), 9, 2));
+    drain();
+    want = '{1, 3};
+    if (offsets_seen != want) begin
+      error($sformatf("after a flipped victim offsets%s, expected%s", list_text(offsets_seen),
+                      list_text(want)));
+    end
+  endtask
+
+  task automatic test_parity_rows();
+    yd_pc_t pc;
+    yd_pc_t filler;
+    longint reports_before;
+    longint flips_before;
+    $display("[%0d] parity of the pattern rows", cycle);
+    pc = 47'h0f3a_7100;
+    filler = 47'h0a4b_8200;
+    step(flush_stim());
+
+    // Flip the second of two updates that bring the row's counters to 2, so
+    // its prediction reads as zero
+    teach(pc, 12, '{13, 9, 20}, 700_000, filler, 1);
+    flips_before = flips_taken[1];
+    row_target = model_row_of(pc_fold(pc), 12);
+    teach(pc, 12, '{13, 9, 20}, 705_000, filler, 1);
+    if (flips_taken[1] == flips_before) error("the row update did not take the armed flip");
+    row_target = -1;
+    clear_seen();
+    step(demand(pc, region_line(710_000, 12), 9, 2));
+    drain();
+    if (offsets_seen.size() != 0) error("a flipped row made candidates");
+
+    // The next update, that of the probe, reads the row as zero, rewrites it
+    // and reports
+    reports_before = reports_seen[1];
+    teach(pc, 12, '{13, 9, 20}, 720_000, filler, 1);
+    expect_reports(reports_before, 1, 1, "update of a flipped row");
+    teach(pc, 12, '{13, 9, 20}, 740_000, filler, 2);
+    expect_reports(reports_before, 1, 1, "rewritten row");
+  endtask
+
+  //--------------------------------------------------------------------------
   // Random traffic
   //--------------------------------------------------------------------------
 
@@ -1247,6 +1496,9 @@ module tb_spatial_engine;
     evictions_seen = 0;
     gated_cycles = 0;
     hold_checks = 0;
+    parity_rate = 0;
+    flips_taken = '{0, 0};
+    reports_seen = '{0, 0};
     last_gate_closed = 1'b0;
     force_clock = 1'b0;
     force_clock_next = 1'b0;
@@ -1272,6 +1524,8 @@ module tb_spatial_engine;
     test_train_drop();
     test_predict_during_write();
     test_clock_enable();
+    test_parity_words();
+    test_parity_rows();
 
     // A demand in the first cycle after a reset in mid-traffic
     $display("[%0d] reset in mid-traffic", cycle);
@@ -1283,6 +1537,13 @@ module tb_spatial_engine;
     test_random(seed, 40_000, 1'b0);
     test_random(seed + 1000, 40_000, 1'b1);
     test_random_patterns(seed + 2000, 60_000);
+
+    // Flip words and rows at random under patterned traffic
+    parity_rate = 50;
+    test_random_patterns(seed + 3000, 30_000);
+    parity_rate = 0;
+    inject_armed = '{1'b0, 1'b0};
+    drain();
 
     $display("spatial_engine: %0d candidates, %0d training drops, %0d update drops,", cands_seen,
              train_drops_seen, update_drops_seen);
@@ -1296,6 +1557,9 @@ module tb_spatial_engine;
     if (closed_edges != 0)
       error($sformatf("%0d plain gate edges with the engine closed", closed_edges));
     if (record_only_cycles == 0) error("no cycle was open for a record without training");
+    $display("spatial_engine: parity flips taken %0d and %0d, reports %0d and %0d", flips_taken[0],
+             flips_taken[1], reports_seen[0], reports_seen[1]);
+    if (reports_seen[0] == 0 || reports_seen[1] == 0) error("a parity table never failed");
     if (errors != 0) begin
       $display("FAIL spatial_engine: %0d errors", errors);
       $fatal(1, "spatial_engine failed");

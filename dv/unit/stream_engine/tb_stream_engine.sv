@@ -31,6 +31,10 @@ module tb_stream_engine;
     bit          down;
     int          ahead;
     longint      used;
+    // The last word write carried a parity flip, and the cycle of the
+    // training that wrote it tells whether a later hit reads the macro
+    bit          corrupt;
+    longint      trained;
   } model_tracker_t;
 
   logic         clk_i;
@@ -47,6 +51,9 @@ module tb_stream_engine;
   yd_degree_t   page_cut_o;
   yd_activity_t activity_o;
   logic         busy_o;
+  logic         par_inject_i;
+  logic         par_inject_taken_o;
+  yd_par_error_t par_error_o;
 
   // Drive the engine clock enable the way the top does
   assign gate_en = (demand_i.valid && lookup_train_i) ||
@@ -66,8 +73,11 @@ module tb_stream_engine;
       .cand_o        (cand_o),
       .train_drop_o  (train_drop_o),
       .page_cut_o    (page_cut_o),
-      .activity_o    (activity_o),
-      .busy_o        (busy_o)
+      .activity_o        (activity_o),
+      .busy_o            (busy_o),
+      .par_inject_i      (par_inject_i),
+      .par_inject_taken_o(par_inject_taken_o),
+      .par_error_o       (par_error_o)
   );
 
   // Reference model state
@@ -76,8 +86,16 @@ module tb_stream_engine;
   yd_cand_t expect_queue[$];
   int job_left[$];
   bit expect_write;
+  int expect_write_tracker;
+  bit expect_report;
   int expect_cut;
   stim_t routed_stim;
+
+  // A parity flip armed as the register block arms it, held until taken
+  bit inject_armed;
+  int parity_rate;
+  longint flips_taken;
+  longint reports_seen;
 
   // Scoreboard and statistics
   longint cycle;
@@ -192,31 +210,39 @@ module tb_stream_engine;
   function automatic void model_reset();
     for (int i = 0; i < Trackers; i++) begin
       model_trk[i].valid = 1'b0;
-      model_trk[i].used  = -1 - longint'(i);
+      model_trk[i].used = -1 - longint'(i);
+      model_trk[i].corrupt = 1'b0;
+      model_trk[i].trained = -10;
     end
     use_count = 0;
     expect_queue.delete();
     job_left.delete();
     expect_write = 1'b0;
-    expect_cut   = 0;
-    routed_stim  = no_stim();
+    expect_write_tracker = 0;
+    expect_report = 1'b0;
+    expect_cut = 0;
+    routed_stim = no_stim();
+    inject_armed = 1'b0;
   endfunction
 
   function automatic void model_flush();
     for (int i = 0; i < Trackers; i++) model_trk[i].valid = 1'b0;
   endfunction
 
-  // Train one routed demand and return its drop decision
-  function automatic bit model_train(stim_t s, output bit write, output int cut);
+  // Train one routed demand and return its drop decision. A hit whose word
+  // is read from the macro with a parity flip allocates its tracker again.
+  function automatic bit model_train(stim_t s, output bit write, output int cut,
+                                     output int sel, output bit fails);
     logic [15:0] tag;
     int p;
     int hit;
     int victim;
-    int sel;
     model_tracker_t t;
     yd_cand_t cands[$];
     write = 1'b0;
     cut = 0;
+    sel = 0;
+    fails = 1'b0;
     if (!(s.valid && s.train)) return 1'b0;
     tag = model_tag(s.line, s.huge);
     p   = model_pos(s.line, s.huge);
@@ -230,7 +256,17 @@ module tb_stream_engine;
         hit = i;
       end
     end
-    if (hit < 0) begin
+    // The trackers trained in the last two cycles come from the write registers
+    if (hit >= 0 && model_trk[hit].corrupt && model_trk[hit].trained < cycle - 2) begin
+      fails = 1'b1;
+      sel = hit;
+      t = model_trk[hit];
+      t.last = p;
+      t.run = 0;
+      t.down = 1'b0;
+      t.ahead = 0;
+      write = 1'b1;
+    end else if (hit < 0) begin
       victim = -1;
       for (int i = Trackers - 1; i >= 0; i--) if (!model_trk[i].valid) victim = i;
       if (victim < 0) begin
@@ -298,6 +334,10 @@ module tb_stream_engine;
       return 1'b1;
     end
     t.used = use_count++;
+    if (write) begin
+      t.corrupt = 1'b0;
+      t.trained = cycle;
+    end
     model_trk[sel] = t;
     if (cands.size() != 0) begin
       job_left.push_back(cands.size());
@@ -325,6 +365,8 @@ module tb_stream_engine;
     bit drop;
     bit write;
     int cut;
+    int sel;
+    bit fails;
     bit expect_valid;
     int expect_activity;
     yd_cand_t expect_cand;
@@ -334,6 +376,7 @@ module tb_stream_engine;
     routed_i = to_routed(routed_stim);
     flush_i = s.flush;
     force_clock = ($urandom_range(0, 7) == 0);
+    par_inject_i = inject_armed;
     #1;
     if (!gate_en) gated_cycles++;
 
@@ -364,6 +407,28 @@ module tb_stream_engine;
       error($sformatf("activity_o %0d, expected %0d", activity_o, expect_activity));
     end
 
+    // An armed flip rides on the word write of this cycle, and a tracker
+    // that failed last cycle reports with its rewrite
+    if (par_inject_taken_o !== (inject_armed && expect_write)) begin
+      error($sformatf("flip taken %b, expected %b", par_inject_taken_o,
+                      inject_armed && expect_write));
+    end
+    if (inject_armed && expect_write) begin
+      model_trk[expect_write_tracker].corrupt = 1'b1;
+      inject_armed = 1'b0;
+      flips_taken++;
+    end
+    if (par_error_o.valid !== expect_report) begin
+      error($sformatf("parity report %b, expected %b", par_error_o.valid, expect_report));
+    end else if (expect_report) begin
+      reports_seen++;
+      if (par_error_o.table_id !== YD_PAR_STREAM_WORDS ||
+          par_error_o.index !== YD_PAR_INDEX_W'(expect_write_tracker)) begin
+        error($sformatf("parity report names table %0d tracker %0d, expected tracker %0d",
+                        par_error_o.table_id, par_error_o.index, expect_write_tracker));
+      end
+    end
+
     // Check the page cut of the demand trained last cycle
     if (page_cut_o !== yd_degree_t'(expect_cut)) begin
       error($sformatf("page_cut_o %0d, expected %0d", page_cut_o, expect_cut));
@@ -374,7 +439,7 @@ module tb_stream_engine;
     end
 
     // Train the routed demand and compare the drop decision
-    drop = model_train(routed_stim, write, cut);
+    drop = model_train(routed_stim, write, cut, sel, fails);
     if (train_drop_o !== drop) begin
       error($sformatf("train_drop_o %b, expected %b", train_drop_o, drop));
     end
@@ -397,7 +462,14 @@ module tb_stream_engine;
     end
 
     expect_write = write;
+    expect_write_tracker = sel;
+    expect_report = fails;
     expect_cut = cut;
+
+    // Arm a random flip now and then
+    if (parity_rate != 0 && !inject_armed && $urandom_range(0, parity_rate - 1) == 0) begin
+      inject_armed = 1'b1;
+    end
     if (s.valid) begin
       demands_sent++;
       demand_cycle[s.line] = cycle;
@@ -456,6 +528,7 @@ module tb_stream_engine;
     lookup_train_i = 1'b0;
     routed_i = '0;
     flush_i = 1'b0;
+    par_inject_i = 1'b0;
     model_reset();
     #1;
     if (cand_valid_o !== 1'b0) error("cand_valid_o high during reset");
@@ -800,6 +873,83 @@ module tb_stream_engine;
   endtask
 
   //--------------------------------------------------------------------------
+  // Parity
+  //--------------------------------------------------------------------------
+
+  // Arm a flip and wait until a word write takes it
+  task automatic flip_next_write(string what);
+    int guard;
+    inject_armed = 1'b1;
+    guard = 0;
+    while (inject_armed && guard < 20) begin
+      idle(1);
+      guard++;
+    end
+    if (inject_armed) error($sformatf("%s: the armed flip was never taken", what));
+  endtask
+
+  task automatic expect_reports(longint reports_before, int want, string what);
+    if (reports_seen - reports_before != longint'(want)) begin
+      error($sformatf("%s: %0d parity reports, expected %0d", what, reports_seen - reports_before, want));
+    end
+  endtask
+
+  task automatic test_parity();
+    yd_line_t a;
+    longint reports_before;
+    $display("[%0d] parity of the tracker words", cycle);
+    clear_stats();
+    a = page_base(800, 0) + 50'd10;
+
+    // Train a stream, then flip the word its next access writes
+    for (int k = 0; k < 4; k++) begin
+      step(demand(a + yd_line_t'(k), 0, 4));
+      idle(3);
+    end
+    reports_before = reports_seen;
+    step(demand(a + 50'd4, 0, 4));
+    flip_next_write("trained tracker");
+    idle(3);
+
+    // The next access allocates the tracker again without a candidate, and
+    // the stream trains anew from there
+    for (int k = 5; k < 9; k++) begin
+      step(demand(a + yd_line_t'(k), 0, 4));
+      idle(3);
+    end
+    drain();
+    expect_reports(reports_before, 1, "failing tracker");
+    expect_count(a + 50'd3, 1, "trained stream before the flip");
+    expect_count(a + 50'd5, 0, "failing tracker");
+    expect_count(a + 50'd6, 0, "second access after the failure");
+    expect_count(a + 50'd7, 4, "stream trained again");
+
+    // Read back through the write registers the flipped word does not fail.
+    // A repeat of the line leaves it in the macro, and it fails later.
+    reports_before = reports_seen;
+    step(demand(a + 50'd9, 0, 4));
+    inject_armed = 1'b1;
+    step(demand(a + 50'd9, 0, 4));
+    step(demand(a + 50'd9, 0, 4));
+    idle(3);
+    if (inject_armed) error("forwarded tracker: the armed flip was never taken");
+    expect_reports(reports_before, 0, "forwarded tracker");
+    step(demand(a + 50'd10, 0, 4));
+    drain();
+    expect_reports(reports_before, 1, "flipped tracker kept across repeats");
+    expect_count(a + 50'd10, 0, "flipped tracker kept across repeats");
+
+    // A flush leaves the flipped word invalid, so it never fails
+    reports_before = reports_seen;
+    step(demand(a + 50'd11, 0, 4));
+    flip_next_write("tracker before a flush");
+    flush_step();
+    step(demand(a + 50'd12, 0, 4));
+    drain();
+    expect_reports(reports_before, 0, "flipped tracker after a flush");
+  endtask
+
+  //--------------------------------------------------------------------------
   // Random traffic
   //--------------------------------------------------------------------------
 
@@ -870,6 +1020,9 @@ module tb_stream_engine;
     gated_cycles = 0;
     cut_seen = 0;
     cut_triggers = 0;
+    parity_rate = 0;
+    flips_taken = 0;
+    reports_seen = 0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("tb_stream_engine: seed %0d", seed);
 
@@ -893,6 +1046,7 @@ module tb_stream_engine;
     test_back_to_back();
     test_drop_rule();
     test_flush();
+    test_parity();
     reset_mid(2);
     test_first_timing();
     test_random(seed * 1000 + 0, 40000, 8, 1'b0);
@@ -900,7 +1054,15 @@ module tb_stream_engine;
     test_random(seed * 1000 + 2, 40000, 33, 1'b1);
     test_random(seed * 1000 + 3, 40000, 64, 1'b1);
 
+    // Flip words at random under traffic of few streams, which hit often
+    parity_rate = 30;
+    test_random(seed * 1000 + 4, 20000, 8, 1'b1);
+    parity_rate = 0;
+    inject_armed = 1'b0;
+
     if (drops_seen == 0) error("no training was dropped in the whole run");
+    if (reports_seen == 0) error("no tracker word failed its parity check");
+    $display("tb_stream_engine: %0d parity flips taken, %0d reports", flips_taken, reports_seen);
     if (gated_cycles == 0) error("the engine clock was never stopped");
     $display("tb_stream_engine: page cut %0d lines over %0d triggers", cut_seen, cut_triggers);
     if (errors != 0) begin

@@ -25,6 +25,9 @@ module tb_stride_engine;
     bit         flush;
   } stim_t;
 
+  // An entry whose last write carried a parity flip is corrupt. The cycle
+  // of the training that wrote it tells whether a later training reads it
+  // from the macro or from the engine's two write registers.
   typedef struct {
     bit          valid;
     logic [31:0] tag;
@@ -32,7 +35,21 @@ module tb_stride_engine;
     int          stride;
     int          conf;
     int          generated;
+    bit          corrupt;
+    longint      trained;
   } model_entry_t;
+
+  // A job left to push: candidates still to come, whether one is out yet,
+  // and for a job that went into the waiting file its push cycle, slot and
+  // parity flip
+  typedef struct {
+    int     left;
+    bit     started;
+    bit     waits;
+    longint pushed;
+    int     slot;
+    bit     corrupt;
+  } model_job_t;
 
   logic         clk_i;
   logic         clk_en_i;
@@ -47,6 +64,9 @@ module tb_stride_engine;
   yd_degree_t   page_cut_o;
   yd_activity_t activity_o;
   logic         busy_o;
+  logic          [1:0] par_inject_i;
+  logic          [1:0] par_inject_taken_o;
+  yd_par_error_t [1:0] par_error_o;
 
   yd_stride_engine u_dut (
       .clk_i         (clk_i),
@@ -61,19 +81,32 @@ module tb_stride_engine;
       .cand_o        (cand_o),
       .train_drop_o  (train_drop_o),
       .page_cut_o    (page_cut_o),
-      .activity_o    (activity_o),
-      .busy_o        (busy_o)
+      .activity_o        (activity_o),
+      .busy_o            (busy_o),
+      .par_inject_i      (par_inject_i),
+      .par_inject_taken_o(par_inject_taken_o),
+      .par_error_o       (par_error_o)
   );
 
   // Reference model state
   model_entry_t model_table[Entries];
   yd_cand_t expect_queue[$];
-  int job_left[$];
+  model_job_t job_left[$];
   bit expect_valid;
   yd_cand_t expect_cand;
   bit expect_write;
+  int expect_write_index;
+  bit expect_report;
   int expect_cut;
   stim_t routed_stim;
+  int wait_pushes;
+
+  // Parity flips armed as the register block arms them, held until taken,
+  // for the training entries [0] and the waiting jobs [1]
+  bit inject_armed[2];
+  int parity_rate;
+  longint flips_taken[2];
+  longint reports_seen[2];
 
   // Scoreboard and statistics
   longint cycle;
@@ -197,17 +230,29 @@ module tb_stride_engine;
 
   // Clear the model as a reset does
   function automatic void model_reset();
-    for (int i = 0; i < Entries; i++) model_table[i].valid = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      model_table[i].valid = 1'b0;
+      model_table[i].corrupt = 1'b0;
+      model_table[i].trained = -10;
+    end
     expect_queue.delete();
     job_left.delete();
     expect_valid = 1'b0;
     expect_write = 1'b0;
-    expect_cut   = 0;
-    routed_stim  = no_stim();
+    expect_write_index = 0;
+    expect_report = 1'b0;
+    expect_cut = 0;
+    routed_stim = no_stim();
+    wait_pushes = 0;
+    inject_armed = '{1'b0, 1'b0};
   endfunction
 
-  // Train one routed demand and return its drop decision
-  function automatic bit model_train(stim_t s, output bit write, output int cut);
+  // Train one routed demand and return its drop decision. A valid entry
+  // that is read from the macro with a parity flip trains as a miss, which
+  // rewrites it. A job goes into the waiting file when any job is left to
+  // push at the start of the cycle (queued).
+  function automatic bit model_train(stim_t s, bit queued, output bit write, output int cut,
+                                     output bit fails, output bit pushed);
     int index;
     model_entry_t e;
     yd_cand_t cands[$];
@@ -218,9 +263,16 @@ module tb_stride_engine;
     int floor;
     write = 1'b0;
     cut = 0;
+    fails = 1'b0;
+    pushed = 1'b0;
     if (!(s.valid && s.train)) return 1'b0;
     index = int'(pc_fold(s.pc)) % Entries;
     e = model_table[index];
+    // The entries trained in the last two cycles come from the write registers
+    if (e.valid && e.corrupt && e.trained < cycle - 2) begin
+      fails = 1'b1;
+      e.valid = 1'b0;
+    end
     if (!e.valid || e.tag != s.pc[31:0]) begin
       e.valid = 1'b1;
       e.tag = s.pc[31:0];
@@ -277,15 +329,30 @@ module tb_stride_engine;
       end
     end
     // A dropped job still trains the entry, which keeps its generated count
-    drop = (cands.size() != 0) && (job_left.size() == BufferJobs) && (job_left[0] > 1);
+    drop = (cands.size() != 0) && (job_left.size() == BufferJobs) && (job_left[0].left > 1);
     if (drop) begin
       e.generated = e.generated - cands.size();
       cands.delete();
       cut = 0;
     end
+    if (write) begin
+      e.corrupt = 1'b0;
+      e.trained = cycle;
+    end
     model_table[index] = e;
     if (cands.size() != 0) begin
-      job_left.push_back(cands.size());
+      model_job_t j;
+      j.left = cands.size();
+      j.started = 1'b0;
+      j.waits = queued;
+      j.pushed = cycle;
+      j.slot = wait_pushes % 8;
+      j.corrupt = 1'b0;
+      if (queued) begin
+        wait_pushes++;
+        pushed = 1'b1;
+      end
+      job_left.push_back(j);
       foreach (cands[i]) expect_queue.push_back(cands[i]);
     end
     return drop;
@@ -314,11 +381,17 @@ module tb_stride_engine;
     bit drop;
     bit write;
     int cut;
+    bit fails;
+    bit pushed;
+    bit queued;
+    bit wait_drop;
+    int wait_slot;
     @(negedge clk_i);
     demand_i = to_demand(s);
     lookup_train_i = s.valid && s.train;
     routed_i = to_routed(routed_stim);
     flush_i = s.flush;
+    par_inject_i = {inject_armed[1], inject_armed[0]};
     clk_en_i = !clock_gated || (s.valid && (record_opens || s.train)) ||
         (routed_stim.valid && routed_stim.train) || busy_o === 1'b1 || s.flush || !rst_ni ||
         ($urandom_range(0, 99) < spurious_rate);
@@ -350,6 +423,53 @@ module tb_stride_engine;
       error($sformatf("table write %b, expected %b", u_dut.u_table.wr_en_i, expect_write));
     end
     if (u_dut.u_table.wr_en_i === 1'b1) watch_write();
+
+    // An armed flip rides on the table write of this cycle, and the entry
+    // trained last cycle reports with its rewrite
+    if (par_inject_taken_o[0] !== (inject_armed[0] && expect_write)) begin
+      error($sformatf("table flip taken %b, expected %b", par_inject_taken_o[0],
+                      inject_armed[0] && expect_write));
+    end
+    if (inject_armed[0] && expect_write) begin
+      model_table[expect_write_index].corrupt = 1'b1;
+      inject_armed[0] = 1'b0;
+      flips_taken[0]++;
+    end
+    if (par_error_o[0].valid !== expect_report) begin
+      error($sformatf("table parity report %b, expected %b", par_error_o[0].valid, expect_report));
+    end else if (expect_report) begin
+      reports_seen[0]++;
+      if (par_error_o[0].table_id !== YD_PAR_STRIDE_TABLE ||
+          par_error_o[0].index !== YD_PAR_INDEX_W'(expect_write_index)) begin
+        error($sformatf("table parity report names table %0d entry %0d, expected entry %0d",
+                        par_error_o[0].table_id, par_error_o[0].index, expect_write_index));
+      end
+    end
+
+    // A job that starts from the waiting file this cycle is read from the
+    // file unless it was pushed in the cycle reports_before, and a flipped one is
+    // dropped without a candidate
+    queued = job_left.size() != 0;
+    wait_drop = 1'b0;
+    wait_slot = 0;
+    if (queued && !job_left[0].started && job_left[0].waits && job_left[0].corrupt &&
+        job_left[0].pushed < cycle - 1) begin
+      wait_drop = 1'b1;
+      wait_slot = job_left[0].slot;
+      repeat (job_left[0].left) void'(expect_queue.pop_front());
+      void'(job_left.pop_front());
+    end
+    if (par_error_o[1].valid !== wait_drop) begin
+      error($sformatf("waiting job parity report %b, expected %b", par_error_o[1].valid,
+                      wait_drop));
+    end else if (wait_drop) begin
+      reports_seen[1]++;
+      if (par_error_o[1].table_id !== YD_PAR_STRIDE_WAIT ||
+          par_error_o[1].index !== YD_PAR_INDEX_W'(wait_slot)) begin
+        error($sformatf("waiting job parity report names table %0d slot %0d, expected slot %0d",
+                        par_error_o[1].table_id, par_error_o[1].index, wait_slot));
+      end
+    end
     if (cand_valid_o === 1'b1) begin
       cands_seen++;
       cand_log.push_back(cand_o);
@@ -359,9 +479,19 @@ module tb_stride_engine;
     end
 
     // Train the routed demand and compare the drop decision
-    drop = model_train(routed_stim, write, cut);
-    if (train_drop_o !== drop) begin
-      error($sformatf("train_drop_o %b, expected %b", train_drop_o, drop));
+    drop = model_train(routed_stim, queued, write, cut, fails, pushed);
+    if (train_drop_o !== (drop || wait_drop)) begin
+      error($sformatf("train_drop_o %b, expected a training drop %b and a waiting job drop %b",
+                      train_drop_o, drop, wait_drop));
+    end
+    if (par_inject_taken_o[1] !== (inject_armed[1] && pushed)) begin
+      error($sformatf("waiting job flip taken %b, expected %b", par_inject_taken_o[1],
+                      inject_armed[1] && pushed));
+    end
+    if (inject_armed[1] && pushed) begin
+      job_left[job_left.size()-1].corrupt = 1'b1;
+      inject_armed[1] = 1'b0;
+      flips_taken[1]++;
     end
     if (drop) begin
       drops_seen++;
@@ -371,15 +501,25 @@ module tb_stride_engine;
       for (int i = 0; i < Entries; i++) model_table[i].valid = 1'b0;
     end
 
-    // Register this cycle's candidate and write
+    // Register this cycle's candidate and write. A dropped waiting job
+    // leaves the output empty for a cycle.
     expect_write = write;
+    expect_write_index = int'(pc_fold(routed_stim.pc)) % Entries;
+    expect_report = fails;
     expect_cut = cut;
     expect_valid = 1'b0;
-    if (expect_queue.size() != 0) begin
+    if (expect_queue.size() != 0 && !wait_drop) begin
       expect_valid = 1'b1;
-      expect_cand  = expect_queue.pop_front();
-      job_left[0]--;
-      if (job_left[0] == 0) void'(job_left.pop_front());
+      expect_cand = expect_queue.pop_front();
+      job_left[0].left--;
+      job_left[0].started = 1'b1;
+      if (job_left[0].left == 0) void'(job_left.pop_front());
+    end
+
+    // Arm a random flip now and then
+    if (parity_rate != 0 && !inject_armed[0] && !inject_armed[1] &&
+        $urandom_range(0, parity_rate - 1) == 0) begin
+      inject_armed[$urandom_range(0, 1)] = 1'b1;
     end
 
     if (s.valid) begin
@@ -393,7 +533,7 @@ module tb_stride_engine;
   // from its start, so the k-th write holds that line, stride 1 and the
   // confidence of k matches.
   task automatic watch_write();
-    logic [63:0] word;
+    logic [60:0] word;
     logic [31:0] tag;
     logic [15:0] last;
     int stride;
@@ -470,6 +610,7 @@ module tb_stride_engine;
     routed_i = '0;
     flush_i = 1'b0;
     clk_en_i = 1'b1;
+    par_inject_i = '0;
     model_reset();
     #1;
     if (cand_valid_o !== 1'b0) error("cand_valid_o high during reset");
@@ -958,6 +1099,158 @@ module tb_stride_engine;
   endtask
 
   //--------------------------------------------------------------------------
+  // Parity
+  //--------------------------------------------------------------------------
+
+  // Wait until the armed flip has been taken
+  task automatic flip_taken(int table_id, string what);
+    int guard;
+    guard = 0;
+    while (inject_armed[table_id] && guard < 20) begin
+      idle(1);
+      guard++;
+    end
+    if (inject_armed[table_id]) error($sformatf("%s: the armed flip was never taken", what));
+  endtask
+
+  task automatic expect_reports(longint reports_before, int table_id, int want, string what);
+    if (reports_seen[table_id] - reports_before != longint'(want)) begin
+      error($sformatf("%s: %0d parity reports, expected %0d", what,
+                      reports_seen[table_id] - reports_before, want));
+    end
+  endtask
+
+  task automatic test_parity_table();
+    yd_pc_t pc;
+    yd_line_t base;
+    longint reports_before;
+    $display("[%0d] parity of the training entries", cycle);
+    clear_stats();
+    pc = 47'h0d00_1200;
+    base = 50'h0a_0000_1000;
+
+    // Train a stride of 2, then flip the entry's next write
+    for (int k = 0; k < 4; k++) begin
+      step(demand(pc, base + yd_line_t'(2 * k), 0, 4, 3));
+      idle(3);
+    end
+    reports_before = reports_seen[0];
+    inject_armed[0] = 1'b1;
+    step(demand(pc, base + 50'd8, 0, 4, 3));
+    flip_taken(0, "trained entry");
+    idle(3);
+
+    // The next demand finds the entry failing, makes no candidate and
+    // rewrites it, and the PC trains again from a miss
+    step(demand(pc, base + 50'd10, 0, 4, 3));
+    idle(3);
+    expect_reports(reports_before, 0, 1, "failing trained entry");
+    if (count_of(base + 50'd10) != 0) error("a failing entry made candidates");
+    for (int k = 6; k < 9; k++) begin
+      step(demand(pc, base + yd_line_t'(2 * k), 0, 4, 3));
+      idle(3);
+    end
+    expect_reports(reports_before, 0, 1, "rewritten entry");
+    if (count_of(base + 50'd12) != 0 || count_of(base + 50'd14) == 0) begin
+      error("the rewritten entry did not train again from a miss");
+    end
+    drain();
+
+    // A flipped entry read back through the write registers does not fail,
+    // and a repeat of its line leaves the flipped word in the macro
+    reports_before = reports_seen[0];
+    inject_armed[0] = 1'b1;
+    step(demand(pc, base + 50'd18, 0, 4, 3));
+    step(demand(pc, base + 50'd18, 0, 4, 3));
+    step(demand(pc, base + 50'd18, 0, 4, 3));
+    idle(3);
+    expect_reports(reports_before, 0, 0, "forwarded entry");
+    step(demand(pc, base + 50'd20, 0, 4, 3));
+    idle(3);
+    expect_reports(reports_before, 0, 1, "flipped entry kept across repeats");
+    drain();
+
+    // A flush leaves the flipped word invalid, so it never fails
+    reports_before = reports_seen[0];
+    inject_armed[0] = 1'b1;
+    step(demand(pc, base + 50'd22, 0, 4, 3));
+    flip_taken(0, "entry before a flush");
+    idle(3);
+    begin
+      stim_t f;
+      f = no_stim();
+      f.flush = 1'b1;
+      step(f);
+    end
+    step(demand(pc, base + 50'd24, 0, 4, 3));
+    idle(3);
+    expect_reports(reports_before, 0, 0, "flipped entry after a flush");
+    drain();
+  endtask
+
+  task automatic test_parity_wait();
+    yd_pc_t pcs[10];
+    yd_line_t base[10];
+    longint reports_before;
+    longint drops_before;
+    $display("[%0d] parity of the waiting jobs", cycle);
+    clear_stats();
+    for (int i = 0; i < 10; i++) begin
+      pcs[i]  = 47'h0e00_0000 + 47'(i * 47'h1_0000) + 47'(i);
+      base[i] = 50'h0b_0000_0000 + 50'(i) * 50'h10_0000;
+    end
+    for (int i = 0; i < 10; i++) begin
+      step(demand(pcs[i], base[i], 1, 9, 3));
+      idle(2);
+      step(demand(pcs[i], base[i] + 50'd4, 1, 9, 3));
+      idle(2);
+    end
+    drain();
+
+    // Ten bursts of nine back to back with a flip on the first job that
+    // waits. That job is dropped when it would start, which leaves room for
+    // the tenth burst in the same cycle.
+    reports_before = reports_seen[1];
+    drops_before = drops_seen;
+    inject_armed[1] = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      step(demand(pcs[i], base[i] + 50'd8, 1, 9, 3));
+    end
+    drain();
+    expect_reports(reports_before, 1, 1, "flipped waiting job");
+    if (count_of(base[1] + 50'd8) != 0) error("a failing waiting job pushed candidates");
+    if (count_of(base[0] + 50'd8) != 9 || count_of(base[2] + 50'd8) != 9 ||
+        count_of(base[9] + 50'd8) != 9) begin
+      error("the jobs around a failing waiting job lost candidates");
+    end
+    if (drops_seen != drops_before) begin
+      error($sformatf("%0d trainings dropped, expected none", drops_seen - drops_before));
+    end
+
+    // A job that starts in the cycle after its push comes from the bypass
+    // register, so a flip of its word is never read
+    clear_stats();
+    pcs[0] = 47'h0e80_0000;
+    pcs[1] = 47'h0e90_0011;
+    if (pc_fold(pcs[0]) % Entries == pc_fold(pcs[1]) % Entries) error("bypass PCs share an entry");
+    for (int i = 0; i < 2; i++) begin
+      step(demand(pcs[i], base[i] + 50'd100, 1, 2, 3));
+      idle(2);
+      step(demand(pcs[i], base[i] + 50'd104, 1, 2, 3));
+      idle(2);
+    end
+    drain();
+    reports_before = reports_seen[1];
+    step(demand(pcs[0], base[0] + 50'd108, 1, 2, 3));
+    inject_armed[1] = 1'b1;
+    step(demand(pcs[1], base[1] + 50'd108, 1, 2, 3));
+    flip_taken(1, "bypassed job");
+    drain();
+    expect_reports(reports_before, 1, 0, "bypassed job");
+    if (count_of(base[1] + 50'd108) != 2) error("a bypassed job lost its candidates");
+  endtask
+
+  //--------------------------------------------------------------------------
   // Random traffic
   //--------------------------------------------------------------------------
 
@@ -1041,6 +1334,9 @@ module tb_stride_engine;
     record_opens = 1'b1;
     record_closed_cycles = 0;
     spurious_rate = 5;
+    parity_rate = 0;
+    flips_taken = '{0, 0};
+    reports_seen = '{0, 0};
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("tb_stride_engine: seed %0d", seed);
 
@@ -1063,6 +1359,8 @@ module tb_stride_engine;
     test_huge_pages();
     test_drop_rule();
     test_flush();
+    test_parity_table();
+    test_parity_wait();
     test_interleaved(2, 1500);
     test_interleaved(3, 1500);
     reset_mid(2);
@@ -1076,11 +1374,20 @@ module tb_stride_engine;
     end
     clock_gated = 1'b1;
     test_random(seed * 1000 + 4, 20000, 1'b1, 1'b1);
+
+    // Flip words at random under the stress traffic
+    parity_rate = 40;
+    test_random(seed * 1000 + 5, 20000, 1'b1, 1'b1);
+    parity_rate = 0;
+    inject_armed = '{1'b0, 1'b0};
     clock_gated = 1'b0;
     record_opens = 1'b1;
     test_interleaved(2, 500);
 
     if (drops_seen == 0) error("no demand was dropped in the whole run");
+    if (reports_seen[0] == 0 || reports_seen[1] == 0) error("a parity table never failed");
+    $display("tb_stride_engine: parity flips taken %0d and %0d, reports %0d and %0d",
+             flips_taken[0], flips_taken[1], reports_seen[0], reports_seen[1]);
     if (gated_cycles == 0) error("the engine enable was never low");
     if (record_closed_cycles == 0) error("no record met a closed engine enable");
     $display("tb_stride_engine: engine enable low in %0d cycles, high in %0d", gated_cycles,

@@ -51,26 +51,32 @@ module tb_temporal_engine;
   logic         md_rsp_valid_i;
   yd_md_rsp_t   md_rsp_i;
   logic         md_tag_error_o;
+  yd_temporal_pkg::yd_tp_par_inject_t par_inject_i;
+  yd_temporal_pkg::yd_tp_par_inject_t par_inject_taken_o;
+  yd_temporal_pkg::yd_tp_par_errors_t par_error_o;
 
   yd_temporal_engine u_dut (
-      .clk_i         (clk_i),
-      .clk_en_i      (clk_en_i),
-      .rst_ni        (rst_ni),
-      .test_en_i     (1'b0),
-      .routed_i      (routed_i),
-      .flush_active_i(flush_active_i),
-      .flush_i       (flush_i),
-      .cand_valid_o  (cand_valid_o),
-      .cand_o        (cand_o),
-      .train_drop_o  (train_drop_o),
-      .activity_o    (activity_o),
-      .busy_o        (busy_o),
-      .md_req_valid_o(md_req_valid_o),
-      .md_req_ready_i(md_req_ready_i),
-      .md_req_o      (md_req_o),
-      .md_rsp_valid_i(md_rsp_valid_i),
-      .md_rsp_i      (md_rsp_i),
-      .md_tag_error_o(md_tag_error_o)
+      .clk_i             (clk_i),
+      .clk_en_i          (clk_en_i),
+      .rst_ni            (rst_ni),
+      .test_en_i         (1'b0),
+      .routed_i          (routed_i),
+      .flush_active_i    (flush_active_i),
+      .flush_i           (flush_i),
+      .cand_valid_o      (cand_valid_o),
+      .cand_o            (cand_o),
+      .train_drop_o      (train_drop_o),
+      .activity_o        (activity_o),
+      .busy_o            (busy_o),
+      .md_req_valid_o    (md_req_valid_o),
+      .md_req_ready_i    (md_req_ready_i),
+      .md_req_o          (md_req_o),
+      .md_rsp_valid_i    (md_rsp_valid_i),
+      .md_rsp_i          (md_rsp_i),
+      .md_tag_error_o    (md_tag_error_o),
+      .par_inject_i      (par_inject_i),
+      .par_inject_taken_o(par_inject_taken_o),
+      .par_error_o       (par_error_o)
   );
 
   // L2 model of the reserved ways
@@ -103,6 +109,25 @@ module tb_temporal_engine;
   longint injected_with_others;
   longint real_taken;
   bit [MaxOutstanding-1:0] injected_tags;
+
+  // Parity flips and reports. A report outside a parity test is an error.
+  typedef struct {
+    int     table_index;
+    int     index;
+    longint cycle;
+  } par_report_t;
+  localparam int unsigned ParTables = yd_temporal_pkg::YD_TP_PAR_TABLES;
+  localparam int ParPrev = yd_temporal_pkg::YD_TP_PAR_PREV;
+  localparam int ParWalk = yd_temporal_pkg::YD_TP_PAR_WALK;
+  localparam int ParLines = yd_temporal_pkg::YD_TP_PAR_LINES;
+  localparam int ParSlots = yd_temporal_pkg::YD_TP_PAR_SLOTS;
+  localparam int ParMap = yd_temporal_pkg::YD_TP_PAR_MAP;
+  par_report_t par_reports[$];
+  int par_taken_count[ParTables];
+  longint par_taken_cycle[ParTables];
+  bit parity_window;
+  int arm_read_index;
+  int reads_of[int];
 
   // Engine clock enable
   bit clock_force;
@@ -249,6 +274,9 @@ module tb_temporal_engine;
         end else if (md_req_o.wdata != '0) begin
           error("read request carries write data");
         end
+        if (!md_req_o.write && l2_written[md_req_o.index]) begin
+          reads_of[md_req_o.index]++;
+        end
         acc.tag   = md_req_o.tag;
         acc.write = md_req_o.write;
         acc.index = md_req_o.index;
@@ -334,6 +362,12 @@ module tb_temporal_engine;
         md_rsp_i.rdata <= acc.write ? {16{$urandom()}} : l2_data[acc.index];
         rsp_bad        <= !tag_outstanding(acc.tag);
         rsp_real       <= awaiting_real[acc.tag];
+        // Arm the pair table with the read response of one index, so that
+        // the fill of its line takes the flip
+        if (!acc.write && int'(acc.index) == arm_read_index) begin
+          par_inject_i[ParSlots] = 1'b1;
+          arm_read_index = -1;
+        end
         awaiting_real[acc.tag] = 1'b0;
         outstanding.delete(pick);
       end
@@ -421,6 +455,32 @@ module tb_temporal_engine;
       end
       if (train_drop_o) begin
         drops_total++;
+      end
+    end
+  end
+
+  // Log every parity report and take every armed flip as the register block
+  // does, dropping the request at the edge that takes it
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int t = 0; t < int'(ParTables); t++) begin
+        if (par_error_o[t].valid) begin
+          if (int'(par_error_o[t].table_id) != int'(YD_PAR_TEMPORAL_PREV) + t) begin
+            error($sformatf("parity report in slot %0d names table %0d", t,
+                            par_error_o[t].table_id));
+          end
+          if (!parity_window) begin
+            error($sformatf("parity report of table %0d index %0d with no flip injected", t,
+                            par_error_o[t].index));
+          end
+          par_reports.push_back('{t, int'(par_error_o[t].index), cycle});
+        end
+        if (par_inject_taken_o[t]) begin
+          if (!par_inject_i[t]) error($sformatf("flip of table %0d taken while not armed", t));
+          par_taken_count[t]++;
+          par_taken_cycle[t] = cycle;
+          par_inject_i[t] <= 1'b0;
+        end
       end
     end
   end
@@ -1438,6 +1498,237 @@ module tb_temporal_engine;
     test_chain(12, 2, 4, 64'h7a00_0240);
   endtask
 
+  // Compare the parity reports logged since the last check with the expected
+  // tables and indexes, in any order, and clear the log
+  task automatic check_reports(string name, int tables[$], int indexes[$]);
+    bit seen[$];
+    foreach (tables[i]) seen.push_back(1'b0);
+    if (par_reports.size() != tables.size()) begin
+      error($sformatf("%s: %0d parity reports, %0d expected", name, par_reports.size(),
+                      tables.size()));
+    end
+    foreach (par_reports[r]) begin
+      bit found;
+      found = 1'b0;
+      foreach (tables[i]) begin
+        if (!found && !seen[i] && tables[i] == par_reports[r].table_index &&
+            indexes[i] == par_reports[r].index) begin
+          seen[i] = 1'b1;
+          found = 1'b1;
+        end
+      end
+      $display("[%0d] %s: parity report of table %0d index %0d in cycle %0d", cycle, name,
+               par_reports[r].table_index, par_reports[r].index, par_reports[r].cycle);
+      if (!found) begin
+        error($sformatf("%s: unexpected parity report of table %0d index %0d", name,
+                        par_reports[r].table_index, par_reports[r].index));
+      end
+    end
+    par_reports.delete();
+  endtask
+
+  // Flip the line state of line 1 and map row 1 as the sweep writes them
+  // after reset. The first reads of both fail, the line and the row act as
+  // not valid and empty, which is what they hold, and each is reported once.
+  task automatic test_parity_sweep_words();
+    yd_line_t x1;
+    yd_line_t y1;
+    int pushed;
+    x1 = 50'h0_0000_0000_0041;
+    y1 = 50'h0_0000_0000_0113;
+    do_reset();
+    par_reports.delete();
+    parity_window = 1'b1;
+    par_taken_count = '{default: 0};
+    par_inject_i[ParLines] = 1'b1;
+    par_inject_i[ParMap] = 1'b1;
+    repeat (80) @(negedge clk_i);
+    if (par_taken_count[ParLines] != 1 || par_taken_count[ParMap] != 1) begin
+      error($sformatf("sweep words: %0d line and %0d map flips taken, one each expected",
+                      par_taken_count[ParLines], par_taken_count[ParMap]));
+    end
+    exact_trigger(64'h7c00_0100, x1, 4, "sweep words x1", pushed);
+    check_reports("sweep words", '{ParLines, ParMap}, '{1, 1});
+    exact_trigger(64'h7c00_0100, y1, 4, "sweep words y1", pushed);
+    exact_trigger(64'h7c00_0200, x1, 4, "sweep words check", pushed);
+    if (pushed != 1) error($sformatf("sweep words: %0d candidates from x1, one expected", pushed));
+    check_reports("sweep words after", '{}, '{});
+    parity_window = 1'b0;
+  endtask
+
+  // Flip a prev word and then a walk word of one entry. The next trigger of
+  // the entry counts it as a miss: it records no pair, walks fresh and
+  // reports the word in its n+3.
+  task automatic test_parity_training();
+    yd_line_t chain[6];
+    yd_line_t fresh_prev;
+    yd_line_t fresh_walk;
+    yd_pc_t pc;
+    int pushed;
+    int entry;
+    int taken_before;
+    chain[0] = 50'h0_0000_0000_0205;
+    chain[1] = 50'h0_0000_0000_0316;
+    chain[2] = 50'h0_0000_0000_0427;
+    chain[3] = 50'h0_0000_0000_0538;
+    chain[4] = 50'h0_0000_0000_0649;
+    chain[5] = 50'h0_0000_0000_075a;
+    fresh_prev = 50'h0_0000_0000_086b;
+    fresh_walk = 50'h0_0000_0000_097c;
+    pc = 64'h7d00_0140;
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (chain[i]) begin
+        exact_trigger(pc, chain[i], 4, $sformatf("training setup %0d", i), pushed);
+      end
+    end
+    parity_window = 1'b1;
+    par_reports.delete();
+
+    // The prev write of chain[0]'s trigger takes the flip in its n+3
+    taken_before = par_taken_count[ParPrev];
+    par_inject_i[ParPrev] = 1'b1;
+    exact_trigger(pc, chain[0], 4, "prev flip", pushed);
+    entry = plan_entry;
+    if (par_taken_count[ParPrev] != taken_before + 1 ||
+        par_taken_cycle[ParPrev] != take_cycle + 1) begin
+      error("prev flip: not taken by the prev write in n+3 of the trigger");
+    end
+    model_table[entry].valid = 1'b0;
+    exact_trigger(pc, fresh_prev, 4, "prev failing", pushed);
+    if (par_reports.size() != 0 && par_reports[0].cycle != take_cycle + 1) begin
+      error("prev failing: the report is not in n+3 of the trigger that read the word");
+    end
+    check_reports("prev failing", '{ParPrev}, '{entry});
+
+    // The walk word written at the end of chain[2]'s walk takes the flip
+    exact_trigger(pc, chain[1], 4, "walk setup", pushed);
+    taken_before = par_taken_count[ParWalk];
+    par_inject_i[ParWalk] = 1'b1;
+    exact_trigger(pc, chain[2], 4, "walk flip", pushed);
+    if (par_taken_count[ParWalk] != taken_before + 1) begin
+      error("walk flip: not taken by the walk of the trigger");
+    end
+    model_table[entry].valid = 1'b0;
+    exact_trigger(pc, fresh_walk, 4, "walk failing", pushed);
+    if (par_reports.size() != 0 && par_reports[0].cycle != take_cycle + 1) begin
+      error("walk failing: the report is not in n+3 of the trigger that read the word");
+    end
+    check_reports("walk failing", '{ParWalk}, '{entry});
+
+    // Neither failing trigger recorded a pair, so the chain still walks
+    exact_trigger(64'h7d00_0300, chain[0], 4, "training check 0", pushed);
+    exact_trigger(64'h7d00_0301, chain[2], 4, "training check 2", pushed);
+    exact_trigger(64'h7d00_0302, fresh_prev, 4, "training check prev", pushed);
+    exact_trigger(64'h7d00_0303, fresh_walk, 4, "training check walk", pushed);
+    check_reports("training after", '{}, '{});
+    parity_window = 1'b0;
+  endtask
+
+  // Flip the pairs of a line as a read response fills it. The walk that
+  // waited for the line gets no candidate from it, the line is dropped and
+  // reported once, and the next walk reads the line from the L2 again.
+  task automatic test_parity_pair_read();
+    yd_line_t x1;
+    yd_line_t y1;
+    yd_line_t x2;
+    yd_line_t z;
+    yd_line_t cands[$];
+    int pushed;
+    int first;
+    int entry;
+    int reads_before;
+    x1 = 50'h0_0000_0000_0041;
+    y1 = 50'h0_0000_0000_0113;
+    x2 = 50'h0_0000_0000_0081;
+    z  = 50'h0_0000_0000_0125;
+    do_reset();
+    repeat (80) @(negedge clk_i);
+
+    // Record (x1, y1) in line 1, then write it back for (x2, z)
+    exact_trigger(64'h7e00_0100, x1, 4, "pair read setup x1", pushed);
+    exact_trigger(64'h7e00_0100, y1, 4, "pair read setup y1", pushed);
+    exact_trigger(64'h7e00_0200, x2, 4, "pair read setup x2", pushed);
+    exact_trigger(64'h7e00_0200, z, 4, "pair read setup z", pushed);
+    if (!l2_written[12'h041]) error("pair read: index 041 was not written back");
+
+    parity_window = 1'b1;
+    par_reports.delete();
+    reads_before = reads_of.exists(12'h041) ? reads_of[12'h041] : 0;
+    arm_read_index = 12'h041;
+    model_trigger(64'h7e00_0300, x1, 4, cands);
+    entry = plan_entry;
+    if (cands.size() != 1 || cands[0] != y1) error("pair read: the model does not give y1");
+    first = cand_log.size();
+    drive(64'h7e00_0300, x1, 4);
+    wait_idle();
+    if (par_taken_count[ParSlots] == 0 || par_inject_i[ParSlots]) begin
+      error("pair read: the fill did not take the flip");
+    end
+    if (cand_log.size() != first) begin
+      error($sformatf("pair read: %0d candidates from a failing pair", cand_log.size() - first));
+    end
+    model_commit(0, cands);
+    model_table[entry].pred_valid = 1'b0;
+    check_reports("pair read", '{ParSlots}, '{1});
+
+    // The dropped line is read again and gives its pair
+    exact_trigger(64'h7e00_0400, x1, 4, "pair read again", pushed);
+    if (reads_of[12'h041] != reads_before + 2) begin
+      error($sformatf("pair read: index 041 read %0d times, two expected",
+                      reads_of[12'h041] - reads_before));
+    end
+    check_reports("pair read after", '{}, '{});
+    parity_window = 1'b0;
+  endtask
+
+  // Flip a pair recorded into a clean line, then evict the line. The
+  // write-back read fails, so the victim goes to the L2 as an empty line and
+  // is reported once.
+  task automatic test_parity_write_back();
+    yd_line_t x1;
+    yd_line_t w;
+    yd_line_t x3;
+    yd_line_t z3;
+    int pushed;
+    int taken_before;
+    x1 = 50'h0_0000_0000_0041;
+    w  = 50'h0_0000_0000_0237;
+    x3 = 50'h0_0000_0000_00c1;
+    z3 = 50'h0_0000_0000_0348;
+
+    // Line 1 holds index 041 clean, as the read of the test before left it
+    exact_trigger(64'h7f00_0100, x1, 4, "write-back setup x1", pushed);
+    parity_window = 1'b1;
+    par_reports.delete();
+    taken_before = par_taken_count[ParSlots];
+    par_inject_i[ParSlots] = 1'b1;
+    exact_trigger(64'h7f00_0100, w, 4, "write-back flip", pushed);
+    if (par_taken_count[ParSlots] != taken_before + 1) begin
+      error("write-back: the recorded pair did not take the flip");
+    end
+    check_reports("write-back flip", '{}, '{});
+
+    // Take line 1 for index 0c1, which writes 041 back
+    capture_index = 12'h041;
+    captures = 0;
+    exact_trigger(64'h7f00_0200, x3, 4, "write-back evict x3", pushed);
+    exact_trigger(64'h7f00_0200, z3, 4, "write-back evict z3", pushed);
+    if (captures != 1) begin
+      error($sformatf("write-back: %0d writes of index 041, one expected", captures));
+    end else if (captured_line != '0) begin
+      error("write-back: the failing victim was written with pairs");
+    end
+    capture_index = -1;
+    check_reports("write-back", '{ParSlots}, '{1});
+    for (int k = 0; k < 8; k++) begin
+      model_meta[12'h041][k] = '0;
+    end
+    exact_trigger(64'h7f00_0300, x1, 4, "write-back check", pushed);
+    if (pushed != 0) error("write-back: a candidate from the emptied line");
+    check_reports("write-back after", '{}, '{});
+    parity_window = 1'b0;
+  endtask
+
   // Drive random demands of a few PCs for a number of cycles
   task automatic drive_random_demands(int cycles_total);
     yd_line_t pool[$];
@@ -1610,6 +1901,10 @@ module tb_temporal_engine;
     gated_cycles = 0;
     clocked_cycles = 0;
     routed_i = '0;
+    par_inject_i = '0;
+    parity_window = 1'b0;
+    arm_read_index = -1;
+    par_taken_count = '{default: 0};
     md_rsp_valid_i = 1'b0;
     md_rsp_i = '0;
     md_req_ready_i = 1'b1;
@@ -1716,6 +2011,27 @@ module tb_temporal_engine;
     ready_percent = 80;
     test_flush_reset_sweep();
     if (errors == 0) $display("PASS temporal_flush_reset_sweep");
+
+    $display("[%0d] parity of the line states and the map after the sweep", cycle);
+    min_latency   = 12;
+    max_latency   = 12;
+    ready_percent = 100;
+    test_parity_sweep_words();
+    if (errors == 0) $display("PASS temporal_parity_sweep_words");
+
+    $display("[%0d] parity of the training words", cycle);
+    test_parity_training();
+    if (errors == 0) $display("PASS temporal_parity_training");
+
+    $display("[%0d] parity of a pair read by a walk", cycle);
+    test_parity_pair_read();
+    if (errors == 0) $display("PASS temporal_parity_pair_read");
+
+    $display("[%0d] parity of a victim's pairs in its write-back", cycle);
+    test_parity_write_back();
+    if (errors == 0) $display("PASS temporal_parity_write_back");
+    do_reset();
+    repeat (80) @(negedge clk_i);
 
     $display("[%0d] random traffic, half of it with the clock forced on", cycle);
     min_latency   = 4;

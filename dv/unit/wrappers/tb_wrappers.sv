@@ -9,7 +9,14 @@ module tb_wrappers;
   localparam int unsigned OnePortDepth = 16;
   localparam int unsigned OnePortWidth = 8;
   localparam int unsigned RandomOps = 4000;
-  localparam int unsigned WatchdogCycles = 20000;
+  localparam int unsigned PairEntryW = 23;
+  localparam int unsigned PairStoredW = Width + 2;
+  localparam int unsigned WideDepth = 8;
+  localparam int unsigned WideAddrW = $clog2(WideDepth);
+  localparam int unsigned WideWidth = 130;
+  localparam int unsigned WideGroups = 3;
+  localparam int unsigned WideStoredW = WideWidth + WideGroups;
+  localparam int unsigned WatchdogCycles = 40000;
   localparam time HalfPeriod = 5ns;
 
   logic                                   clk;
@@ -22,6 +29,26 @@ module tb_wrappers;
   logic                                   wr_en;
   logic        [               AddrW-1:0] wr_addr;
   logic        [               Width-1:0] wr_data;
+
+  // RAM with parity over two 23-bit entries a word
+  logic                                   pair_rd_en;
+  logic        [               AddrW-1:0] pair_rd_addr;
+  logic        [               Width-1:0] pair_rd_data;
+  logic        [                     1:0] pair_rd_error;
+  logic                                   pair_wr_en;
+  logic        [               AddrW-1:0] pair_wr_addr;
+  logic        [               Width-1:0] pair_wr_data;
+  logic        [                     1:0] pair_wr_inject;
+
+  // RAM with parity over one 130-bit entry, three groups a word
+  logic                                   wide_rd_en;
+  logic        [           WideAddrW-1:0] wide_rd_addr;
+  logic        [           WideWidth-1:0] wide_rd_data;
+  logic                                   wide_rd_error;
+  logic                                   wide_wr_en;
+  logic        [           WideAddrW-1:0] wide_wr_addr;
+  logic        [           WideWidth-1:0] wide_wr_data;
+  logic                                   wide_wr_inject;
 
   // Single-port RAM
   logic                                   sp_en;
@@ -40,9 +67,17 @@ module tb_wrappers;
   int unsigned                            gated_edges;
 
   // Reference contents
-  logic        [               Width-1:0] ref_mem     [       Depth];
-  logic        [        OnePortWidth-1:0] sp_ref_mem  [OnePortDepth];
+  logic        [               Width-1:0] ref_mem        [       Depth];
+  logic        [        OnePortWidth-1:0] sp_ref_mem     [OnePortDepth];
 
+  // Reference stored words, data below parity, with the test's own groups.
+  // The 130-bit entry splits into groups of 44, 44 and 42 bits.
+  logic        [         PairStoredW-1:0] pair_store     [       Depth];
+  logic        [         WideStoredW-1:0] wide_store     [   WideDepth];
+  int unsigned                            wide_group_lsb [  WideGroups] = '{0, 44, 88};
+  int unsigned                            wide_group_msb [  WideGroups] = '{43, 87, 129};
+
+  // Leave the error and inject ports open, as a table without parity does
   yd_ram_1r1w #(
       .DEPTH(Depth),
       .WIDTH(Width)
@@ -54,6 +89,39 @@ module tb_wrappers;
       .wr_en_i  (wr_en),
       .wr_addr_i(wr_addr),
       .wr_data_i(wr_data)
+  );
+
+  yd_ram_1r1w #(
+      .DEPTH      (Depth),
+      .WIDTH      (Width),
+      .PARITY     (1'b1),
+      .ENTRY_WIDTH(PairEntryW)
+  ) u_pair_ram (
+      .clk_i      (clk),
+      .rd_en_i    (pair_rd_en),
+      .rd_addr_i  (pair_rd_addr),
+      .rd_data_o  (pair_rd_data),
+      .rd_error_o (pair_rd_error),
+      .wr_en_i    (pair_wr_en),
+      .wr_addr_i  (pair_wr_addr),
+      .wr_data_i  (pair_wr_data),
+      .wr_inject_i(pair_wr_inject)
+  );
+
+  yd_ram_1r1w #(
+      .DEPTH (WideDepth),
+      .WIDTH (WideWidth),
+      .PARITY(1'b1)
+  ) u_wide_ram (
+      .clk_i      (clk),
+      .rd_en_i    (wide_rd_en),
+      .rd_addr_i  (wide_rd_addr),
+      .rd_data_o  (wide_rd_data),
+      .rd_error_o (wide_rd_error),
+      .wr_en_i    (wide_wr_en),
+      .wr_addr_i  (wide_wr_addr),
+      .wr_data_i  (wide_wr_data),
+      .wr_inject_i(wide_wr_inject)
   );
 
   yd_ram_1p #(
@@ -225,6 +293,351 @@ module tb_wrappers;
     step();
   endtask
 
+  task automatic idle_parity();
+    pair_rd_en     = 1'b0;
+    pair_rd_addr   = '0;
+    pair_wr_en     = 1'b0;
+    pair_wr_addr   = '0;
+    pair_wr_data   = '0;
+    pair_wr_inject = '0;
+    wide_rd_en     = 1'b0;
+    wide_rd_addr   = '0;
+    wide_wr_en     = 1'b0;
+    wide_wr_addr   = '0;
+    wide_wr_data   = '0;
+    wide_wr_inject = 1'b0;
+  endtask
+
+  // Stored word of the two-entry RAM: bit 46 covers entry 0, bit 47 entry 1
+  function automatic logic [PairStoredW-1:0] pair_encode(logic [Width-1:0] data,
+                                                         logic [1:0] inject);
+    logic [1:0] parity;
+    parity[0] = (^data[PairEntryW-1:0]) ^ inject[0];
+    parity[1] = (^data[Width-1:PairEntryW]) ^ inject[1];
+    return {parity, data};
+  endfunction
+
+  function automatic logic [1:0] pair_flags(logic [PairStoredW-1:0] stored);
+    return {
+      (^stored[Width-1:PairEntryW]) ^ stored[Width+1], (^stored[PairEntryW-1:0]) ^ stored[Width]
+    };
+  endfunction
+
+  // Stored word of the wide RAM, one parity bit per group above the data
+  function automatic logic [WideStoredW-1:0] wide_encode(logic [WideWidth-1:0] data, logic inject);
+    logic [WideStoredW-1:0] stored;
+    stored = WideStoredW'(data);
+    for (int unsigned group = 0; group < WideGroups; group++) begin
+      for (
+          int unsigned bit_index = wide_group_lsb[group];
+          bit_index <= wide_group_msb[group];
+          bit_index++
+      ) begin
+        stored[WideWidth+group] ^= data[bit_index];
+      end
+    end
+    stored[WideWidth] ^= inject;
+    return stored;
+  endfunction
+
+  function automatic logic wide_flag(logic [WideStoredW-1:0] stored);
+    logic [WideGroups-1:0] syndrome;
+    syndrome = '0;
+    for (int unsigned group = 0; group < WideGroups; group++) begin
+      syndrome[group] = stored[WideWidth+group];
+      for (
+          int unsigned bit_index = wide_group_lsb[group];
+          bit_index <= wide_group_msb[group];
+          bit_index++
+      ) begin
+        syndrome[group] ^= stored[bit_index];
+      end
+    end
+    return |syndrome;
+  endfunction
+
+  function automatic logic [Width-1:0] pair_random();
+    return Width'({$urandom(), $urandom()});
+  endfunction
+
+  function automatic logic [WideWidth-1:0] wide_random();
+    return WideWidth'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+  endfunction
+
+  // Write one word of each parity RAM and record what is stored
+  task automatic pair_write(int unsigned addr, logic [Width-1:0] data, logic [1:0] inject);
+    pair_wr_en = 1'b1;
+    pair_wr_addr = AddrW'(addr);
+    pair_wr_data = data;
+    pair_wr_inject = inject;
+    step();
+    pair_store[addr] = pair_encode(data, inject);
+    pair_wr_en = 1'b0;
+    pair_wr_inject = '0;
+  endtask
+
+  task automatic wide_write(int unsigned addr, logic [WideWidth-1:0] data, logic inject);
+    wide_wr_en = 1'b1;
+    wide_wr_addr = WideAddrW'(addr);
+    wide_wr_data = data;
+    wide_wr_inject = inject;
+    step();
+    wide_store[addr] = wide_encode(data, inject);
+    wide_wr_en = 1'b0;
+    wide_wr_inject = 1'b0;
+  endtask
+
+  // Read one word and compare data and flags with the reference
+  task automatic pair_read(int unsigned addr, string what);
+    pair_rd_en   = 1'b1;
+    pair_rd_addr = AddrW'(addr);
+    step();
+    pair_rd_en = 1'b0;
+    check(pair_rd_data === pair_store[addr][Width-1:0], $sformatf(
+          "%s: word %0d read %h, expected %h", what, addr, pair_rd_data, pair_store[addr][Width-1:0]
+          ));
+    check(pair_rd_error === pair_flags(pair_store[addr]), $sformatf(
+          "%s: word %0d flags %b, expected %b",
+          what,
+          addr,
+          pair_rd_error,
+          pair_flags(
+              pair_store[addr]
+          )
+          ));
+  endtask
+
+  task automatic wide_read(int unsigned addr, string what);
+    wide_rd_en   = 1'b1;
+    wide_rd_addr = WideAddrW'(addr);
+    step();
+    wide_rd_en = 1'b0;
+    check(wide_rd_data === wide_store[addr][WideWidth-1:0], $sformatf(
+          "%s: wide word %0d read %h", what, addr, wide_rd_data));
+    check(wide_rd_error === wide_flag(wide_store[addr]), $sformatf(
+          "%s: wide word %0d flag %b, expected %b",
+          what,
+          addr,
+          wide_rd_error,
+          wide_flag(
+              wide_store[addr]
+          )
+          ));
+  endtask
+
+  // Flip stored bits behind the RAM's back, as an upset would
+  task automatic pair_upset(int unsigned addr, int unsigned position);
+    u_pair_ram.mem_q[addr][position] = ~u_pair_ram.mem_q[addr][position];
+    pair_store[addr][position] = ~pair_store[addr][position];
+  endtask
+
+  task automatic wide_upset(int unsigned addr, int unsigned position);
+    u_wide_ram.mem_q[addr][position] = ~u_wide_ram.mem_q[addr][position];
+    wide_store[addr][position] = ~wide_store[addr][position];
+  endtask
+
+  // Clean words read back with no flag, in the cycle of their data
+  task automatic test_parity_clean();
+    logic [Width-1:0] previous_data;
+    logic [      1:0] previous_error;
+    $display("[tb_wrappers] parity generated and checked on clean words");
+    for (int unsigned addr = 0; addr < Depth; addr++) begin
+      pair_write(addr, pair_random(), 2'b00);
+    end
+    for (int unsigned addr = 0; addr < WideDepth; addr++) begin
+      wide_write(addr, wide_random(), 1'b0);
+    end
+
+    // Words of odd and even weight in each entry
+    pair_write(0, '0, 2'b00);
+    pair_write(1, {23'h000001, 23'h000000}, 2'b00);
+    pair_write(2, {23'h000000, 23'h000001}, 2'b00);
+    pair_write(3, '1, 2'b00);
+    wide_write(0, '0, 1'b0);
+    wide_write(1, '1, 1'b0);
+
+    for (int unsigned addr = 0; addr < Depth; addr++) begin
+      pair_read(addr, "clean");
+      check(pair_rd_error === 2'b00, $sformatf("clean word %0d flagged", addr));
+    end
+    for (int unsigned addr = 0; addr < WideDepth; addr++) begin
+      wide_read(addr, "clean");
+      check(wide_rd_error === 1'b0, $sformatf("clean wide word %0d flagged", addr));
+    end
+
+    // The flag follows the read data: not in the launch cycle, held after it
+    pair_upset(7, 3);
+    previous_data  = pair_rd_data;
+    previous_error = pair_rd_error;
+    pair_rd_en     = 1'b1;
+    pair_rd_addr   = AddrW'(7);
+    #1ns;
+    check(pair_rd_error === previous_error && pair_rd_data === previous_data,
+          "flag of a read visible in its launch cycle");
+    step();
+    pair_rd_en = 1'b0;
+    check(pair_rd_error === 2'b01, $sformatf("upset word flags %b, expected 01", pair_rd_error));
+    step(3);
+    check(pair_rd_error === 2'b01, "flag not held while no read is launched");
+    pair_write(7, pair_store[7][Width-1:0], 2'b00);
+    step();
+    check(pair_rd_error === 2'b01, "flag not held across a write of its word");
+    pair_read(7, "rewritten");
+    check(pair_rd_error === 2'b00, "rewrite of an upset word left its flag");
+    idle_parity();
+    step();
+  endtask
+
+  // An injected write flags its own entry and nothing else, and a rewrite
+  // clears it
+  task automatic test_parity_inject();
+    int unsigned flagged;
+    logic [1:0] seen;
+    $display("[tb_wrappers] parity injection");
+    for (int unsigned entry = 0; entry < 2; entry++) begin
+      for (int unsigned addr = 0; addr < Depth; addr++) begin
+        pair_write(addr, pair_random(), 2'b00);
+      end
+      pair_write(9 + entry, pair_random(), 2'(1 << entry));
+      flagged = 0;
+      for (int unsigned addr = 0; addr < Depth; addr++) begin
+        pair_read(addr, "inject sweep");
+        if (pair_rd_error != 2'b00) begin
+          flagged++;
+          seen = pair_rd_error;
+          check(addr == 9 + entry && seen == 2'(1 << entry), $sformatf(
+                "inject into entry %0d of word %0d flagged word %0d as %b",
+                entry,
+                9 + entry,
+                addr,
+                seen
+                ));
+        end
+      end
+      check(flagged == 1, $sformatf("inject into entry %0d flagged %0d words", entry, flagged));
+
+      // The next read flags it again, and a clean rewrite clears it
+      pair_read(9 + entry, "inject reread");
+      check(pair_rd_error === 2'(1 << entry), "injected word not flagged on a second read");
+      pair_write(9 + entry, pair_store[9+entry][Width-1:0], 2'b00);
+      pair_read(9 + entry, "inject rewrite");
+      check(pair_rd_error === 2'b00, "clean rewrite of an injected word left its flag");
+    end
+
+    // Both entries at once, and the wide RAM
+    pair_write(4, pair_random(), 2'b11);
+    pair_read(4, "inject both");
+    check(pair_rd_error === 2'b11, "inject into both entries not flagged on both");
+    wide_write(5, wide_random(), 1'b1);
+    wide_read(5, "wide inject");
+    check(wide_rd_error === 1'b1, "inject into the wide word not flagged");
+    wide_read(4, "wide neighbour");
+    wide_write(5, wide_store[5][WideWidth-1:0], 1'b0);
+    wide_read(5, "wide rewrite");
+    check(wide_rd_error === 1'b0, "clean rewrite of the wide word left its flag");
+    idle_parity();
+    step();
+  endtask
+
+  // Single flips anywhere are caught, and two flips are caught only when
+  // they fall in different groups. Entry and group edges are tried first.
+  task automatic test_parity_groups();
+    int unsigned first;
+    int unsigned second;
+    int unsigned edges[] = '{0, 22, 23, 45};
+    int unsigned wide_edges[] = '{0, 43, 44, 87, 88, 129};
+    $display("[tb_wrappers] parity group boundaries");
+    for (int unsigned position = 0; position < PairStoredW; position++) begin
+      pair_write(12, pair_random(), 2'b00);
+      pair_upset(12, position);
+      pair_read(12, $sformatf("single flip of bit %0d", position));
+      check(pair_rd_error === ((position < PairEntryW || position == Width) ? 2'b01 : 2'b10),
+            $sformatf("single flip of bit %0d flagged %b", position, pair_rd_error));
+    end
+    foreach (edges[i]) begin
+      foreach (edges[j]) begin
+        if (i < j) begin
+          pair_write(13, pair_random(), 2'b00);
+          pair_upset(13, edges[i]);
+          pair_upset(13, edges[j]);
+          pair_read(13, $sformatf("flips of bits %0d and %0d", edges[i], edges[j]));
+        end
+      end
+    end
+    for (int unsigned position = 0; position < WideStoredW; position++) begin
+      wide_write(2, wide_random(), 1'b0);
+      wide_upset(2, position);
+      wide_read(2, $sformatf("single flip of wide bit %0d", position));
+      check(wide_rd_error === 1'b1, $sformatf("single flip of wide bit %0d missed", position));
+    end
+    foreach (wide_edges[i]) begin
+      foreach (wide_edges[j]) begin
+        if (i < j) begin
+          wide_write(3, wide_random(), 1'b0);
+          wide_upset(3, wide_edges[i]);
+          wide_upset(3, wide_edges[j]);
+          wide_read(3, $sformatf("flips of wide bits %0d and %0d", wide_edges[i], wide_edges[j]));
+        end
+      end
+    end
+    for (int unsigned trial = 0; trial < 400; trial++) begin
+      first  = $urandom_range(0, WideStoredW - 1);
+      second = $urandom_range(0, WideStoredW - 2);
+      second = (second >= first) ? second + 1 : second;
+      wide_write(trial % WideDepth, wide_random(), 1'b0);
+      wide_upset(trial % WideDepth, first);
+      wide_upset(trial % WideDepth, second);
+      wide_read(trial % WideDepth, $sformatf("flips of wide bits %0d and %0d", first, second));
+    end
+    idle_parity();
+    step();
+  endtask
+
+  // Random reads, writes and injections against the reference
+  task automatic test_parity_random();
+    int unsigned read_addr;
+    logic [PairStoredW-1:0] expected;
+    logic expect_valid;
+    $display("[tb_wrappers] parity random traffic, %0d operations", RandomOps);
+    for (int unsigned addr = 0; addr < Depth; addr++) begin
+      pair_write(addr, pair_random(), 2'b00);
+    end
+    expect_valid = 1'b0;
+    expected = '0;
+    for (int unsigned op = 0; op < RandomOps; op++) begin
+      read_addr = $urandom_range(0, Depth - 1);
+      pair_rd_en = ($urandom_range(0, 99) < 60);
+      pair_rd_addr = AddrW'(read_addr);
+      pair_wr_en = ($urandom_range(0, 99) < 50);
+      pair_wr_addr = AddrW'($urandom_range(0, Depth - 1));
+      pair_wr_data = pair_random();
+      pair_wr_inject = pair_wr_en && ($urandom_range(0, 9) == 0) ? 2'($urandom_range(1, 3)) : 2'b00;
+      if (pair_rd_en) begin
+        expected     = pair_store[read_addr];
+        expect_valid = !(pair_wr_en && pair_wr_addr == pair_rd_addr);
+      end
+      step();
+      if (pair_wr_en) begin
+        pair_store[pair_wr_addr] = pair_encode(pair_wr_data, pair_wr_inject);
+      end
+      if (expect_valid) begin
+        check(pair_rd_data === expected[Width-1:0] && pair_rd_error === pair_flags(expected),
+              $sformatf(
+              "random op %0d: read %h flags %b, expected %h flags %b",
+              op,
+              pair_rd_data,
+              pair_rd_error,
+              expected[Width-1:0],
+              pair_flags(
+                  expected
+              )
+              ));
+      end
+    end
+    idle_parity();
+    step();
+  endtask
+
   // Single-port read latency, hold and write without read
   task automatic test_one_port();
     logic [OnePortWidth-1:0] last_read;
@@ -369,6 +782,7 @@ module tb_wrappers;
     $display("[tb_wrappers] seed %0d", seed);
 
     idle_ram();
+    idle_parity();
     sp_en    = 1'b0;
     sp_we    = 1'b0;
     sp_addr  = '0;
@@ -387,6 +801,10 @@ module tb_wrappers;
     test_read_timing();
     test_read_during_write();
     test_random_ram();
+    test_parity_clean();
+    test_parity_inject();
+    test_parity_groups();
+    test_parity_random();
     test_one_port();
     test_reset_sync();
     test_clock_gate();
