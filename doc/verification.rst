@@ -659,15 +659,20 @@ address, and the tests compare these in order with the design's reports.
    * - Sandbox ways
      - An insert, in both port copies
      - A filter compare of the set with a failing valid way drops the
-       candidate as a duplicate. On the confirmation compare the failing
-       way is a miss. Either compare invalidates an unpinned failing way. A
-       pinned one stays valid, and a queue drop of its line invalidates it
-       without a report (bank x 32 + set).
+       candidate as a duplicate. An unpinned failing way is invalidated and
+       reported. A pinned one stays valid and unreported on this port, and a
+       queue drop of its line invalidates it without a report. On the
+       confirmation compare a failing fresh way is a miss, pinned or not. It
+       is marked used and reported in that compare, and it stays valid and
+       pinned, unless the filter reported in the same cycle, which leaves it
+       for a later compare. A compare that takes the way from the insert
+       register sees no error (bank x 32 + set).
    * - Replacement trees
      - Every insert
-     - A victim choice in a set with four valid ways takes the first
-       unpinned way, or drops the candidate as pinned, and the tree is
-       rewritten from its stored bits with the normal update (bank x 32 +
+     - A victim choice in a set with four valid ways reads the failing tree
+       as zero and takes the first unpinned way, and the insert rewrites the
+       tree from zero with the normal update. A set with every way pinned
+       drops the candidate and leaves the tree to act again (bank x 32 +
        set).
    * - Queue payload
      - A survivor push, into the lowest slot free after the load and drop

@@ -1307,11 +1307,19 @@ package yd_model_pkg;
     bit [39:0] evicted_key;
     bit met_drop;
 
-    // Words written with a flipped parity bit: the way files (both ports)
-    // and the trees
+    // Words written with a flipped parity bit: the filter and confirmation
+    // copies of each way, and the trees
     yd_parity_model parity;
     bit way_bad[YD_SB_BANKS][YD_SB_SETS][YD_SB_WAYS];
+    bit confirm_bad[YD_SB_BANKS][YD_SB_SETS][YD_SB_WAYS];
     bit tree_bad[YD_SB_BANKS][YD_SB_SETS];
+    bit filter_reported;
+
+    // Cycle of each insert, because a compare that takes the word from the
+    // insert register sees no error
+    longint cycle;
+    longint inserted_at[YD_SB_BANKS][YD_SB_SETS][YD_SB_WAYS];
+    longint tree_written_at[YD_SB_BANKS][YD_SB_SETS];
     bit tree_rule;
     int tree_rule_way;
     int tree_choice_way;
@@ -1331,12 +1339,17 @@ package yd_model_pkg;
       tree_rule = 1'b0;
       tree_rule_way = -1;
       tree_choice_way = -1;
+      filter_reported = 1'b0;
+      cycle = 0;
       for (int b = 0; b < YD_SB_BANKS; b++) begin
         for (int s = 0; s < YD_SB_SETS; s++) begin
           plru[b][s] = '0;
           tree_bad[b][s] = 1'b0;
+          tree_written_at[b][s] = -2;
           for (int w = 0; w < YD_SB_WAYS; w++) begin
             way_bad[b][s][w] = 1'b0;
+            confirm_bad[b][s][w] = 1'b0;
+            inserted_at[b][s][w] = -2;
             valid[b][s][w] = 1'b0;
             used[b][s][w] = 1'b0;
             pinned[b][s][w] = 1'b0;
@@ -1393,6 +1406,7 @@ package yd_model_pkg;
       evicted_key = '0;
       met_drop = 1'b0;
       tree_rule = 1'b0;
+      filter_reported = 1'b0;
 
       // A failing valid way counts as a hit, and an unpinned one is invalidated
       if (failing_ways(bank, set)) return FILTER_DUP;
@@ -1408,20 +1422,24 @@ package yd_model_pkg;
       if (met_drop) invalidate(drop_loc);
 
       // Victim: lowest invalid way, else the tree choice among unpinned ways.
-      // A failing tree gives way to the first unpinned way and is rewritten.
+      // A failing tree reads as zero, which gives the first unpinned way, and
+      // the insert rewrites it. With every way pinned it is left to act again.
       way = -1;
       for (int w = YD_SB_WAYS - 1; w >= 0; w--) begin
         if (!valid[bank][set][w]) way = w;
       end
-      if (way < 0 && tree_bad[bank][set]) begin
+      if (way < 0 && tree_bad[bank][set] && tree_written_at[bank][set] != cycle - 1) begin
         tree_rule = 1'b1;
         tree_choice_way = victim(bank, set);
         for (int w = YD_SB_WAYS - 1; w >= 0; w--) begin
           if (!pinned[bank][set][w]) way = w;
         end
         tree_rule_way = way;
-        tree_bad[bank][set] = 1'b0;
-        parity.report(YD_PAR_SANDBOX_PLRU, bank * YD_SB_SETS + set);
+        if (way >= 0) begin
+          plru[bank][set] = '0;
+          tree_bad[bank][set] = 1'b0;
+          parity.report(YD_PAR_SANDBOX_PLRU, bank * YD_SB_SETS + set);
+        end
       end else if (way < 0) begin
         way = victim(bank, set);
       end
@@ -1439,7 +1457,10 @@ package yd_model_pkg;
       engine[bank][set][way] = req.engine;
       touch(bank, set, way);
       way_bad[bank][set][way] = take_flip(YD_PAR_SANDBOX_WAYS);
+      confirm_bad[bank][set][way] = way_bad[bank][set][way];
       tree_bad[bank][set] = take_flip(YD_PAR_SANDBOX_PLRU);
+      inserted_at[bank][set][way] = cycle;
+      tree_written_at[bank][set] = cycle;
       loc.bank = 1'(bank);
       loc.set  = 5'(set);
       loc.way  = 2'(way);
@@ -1459,10 +1480,18 @@ package yd_model_pkg;
       line_tag = model_sb_tag(line);
       hit_engine = YD_ENG_STREAM;
 
-      // A failing way is a miss here
-      void'(failing_ways(bank, set));
+      // A fresh way whose confirmation copy fails is a miss, pinned or not.
+      // It is marked used and reported, unless the filter reported in this
+      // cycle, which leaves it for a later read.
       for (int w = 0; w < YD_SB_WAYS; w++) begin
-        if (way_bad[bank][set][w]) continue;
+        if (confirm_failing(bank, set, w)) begin
+          if (!filter_reported) begin
+            used[bank][set][w] = 1'b1;
+            confirm_bad[bank][set][w] = 1'b0;
+            parity.report(YD_PAR_SANDBOX_WAYS, bank * YD_SB_SETS + set);
+          end
+          continue;
+        end
         if (valid[bank][set][w] && !used[bank][set][w] && tag[bank][set][w] == line_tag &&
             pc_hash[bank][set][w] == demand_hash) begin
           used[bank][set][w] = 1'b1;
@@ -1481,24 +1510,49 @@ package yd_model_pkg;
       valid[loc.bank][loc.set][loc.way]  = 1'b0;
       pinned[loc.bank][loc.set][loc.way] = 1'b0;
       way_bad[loc.bank][loc.set][loc.way] = 1'b0;
+      confirm_bad[loc.bank][loc.set][loc.way] = 1'b0;
     endfunction
 
-    // Read of a set: tells whether a valid way fails, and invalidates and
-    // reports the unpinned ones. A pinned failing way stays valid until its
-    // queue entry leaves and is handled by the first read after that.
+    // The confirmation copy acts while the way is fresh, and an insert of
+    // this cycle or the last one comes from the insert register
+    function bit confirm_failing(int unsigned bank, int unsigned set, int unsigned way);
+      return valid[bank][set][way] && !used[bank][set][way] && confirm_bad[bank][set][way] &&
+          inserted_at[bank][set][way] < cycle - 1;
+    endfunction
+
+    // Filter read of a set: tells whether a valid way fails, and invalidates
+    // and reports the unpinned ones. A pinned failing way stays valid until
+    // its queue entry leaves and is handled by the first read after that.
+    // The insert of the last cycle comes from the insert register.
     function bit failing_ways(int unsigned bank, int unsigned set);
       bit seen;
       seen = 1'b0;
       for (int w = 0; w < YD_SB_WAYS; w++) begin
         if (!valid[bank][set][w] || !way_bad[bank][set][w]) continue;
+        if (inserted_at[bank][set][w] == cycle - 1) continue;
         seen = 1'b1;
         if (!pinned[bank][set][w]) begin
           valid[bank][set][w] = 1'b0;
           way_bad[bank][set][w] = 1'b0;
+          confirm_bad[bank][set][w] = 1'b0;
+          filter_reported = 1'b1;
           parity.report(YD_PAR_SANDBOX_WAYS, bank * YD_SB_SETS + set);
         end
       end
       return seen;
+    endfunction
+
+    function bit resident_pinned(yd_line_t line);
+      int unsigned bank;
+      int unsigned set;
+      bank = 32'(line[0]);
+      set  = 32'(line[5:1]);
+      for (int w = 0; w < YD_SB_WAYS; w++) begin
+        if (valid[bank][set][w] && tag[bank][set][w] == model_sb_tag(line)) begin
+          return pinned[bank][set][w];
+        end
+      end
+      return 1'b0;
     endfunction
 
     function bit resident(yd_line_t line);
@@ -1858,6 +1912,8 @@ package yd_model_pkg;
     function void sandbox_compare(bit pf_valid, bit pf_ready);
       yd_engine_e engine;
       now = no_sandbox_step();
+      sandbox.cycle = cycle;
+      sandbox.filter_reported = 1'b0;
       now.accepted = pf_valid && pf_ready && queue.out_valid;
       if (now.accepted) begin
         now.issued = queue.out_entry;
