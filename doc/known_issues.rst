@@ -28,16 +28,6 @@ Failing tests
        ``top_sample_lane_ahead`` reaches both reports in the same cycle with
        lines issued ahead, and passes.
 
-   * - ``top_par_sandbox_ways``
-     - The design reports the flipped way while it is pinned (index 16, in
-       cycle 119, eight cycles after the take), when the demand of the
-       target meets the failing fresh way on the confirmation port. The
-       sandbox unit page (Sandbox, Parity) says that a confirmation failure
-       is reported. The verification plan (Parity checks), which the test
-       and the reference model follow, says that a pinned failing way stays
-       unreported until the first compare after its queue entry leaves. The
-       two documents disagree, and the specification has to settle which
-       side changes.
    * - ``top_par_sandbox_tree``
      - The take, the report with its index and the compare with the model
        pass. The recovery step then expects lines 0 and 1 of the set to
@@ -424,8 +414,9 @@ Verification
   register file contents do.
 - The top-level parity tests of the allocation states, sandbox ways and
   trees, queue payload, stride entries and stride jobs now run against the
-  connected design. ``top_par_queue_payload`` and ``top_par_stride_table``
-  pass, and the other four fail (see Failing tests). The model rules behind
+  connected design. ``top_par_queue_payload``, ``top_par_sandbox_ways``
+  and ``top_par_stride_table`` pass, and the other three fail (see Failing
+  tests). The model rules behind
   them (Parity checks in the verification plan) rest on choices the
   specification leaves open: the cycle in which an outcome acts, the slot
   of a push that meets a load, a first job passing through a wait slot, and

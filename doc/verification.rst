@@ -1373,12 +1373,15 @@ first check, the take of the flip (see the known issues).
        No report, no PSLVERR, the parity registers at zero and ``err_irq_o``
        low throughout.
    * - ``top_par_sandbox_ways`` (``+ENGINES=2``)
-     - Degree 1. Behind a closed port one insert takes the flip. A
-       candidate of the same line and one of another line of its set are
-       dropped as hits while the way is pinned, and a demand of the line
-       finds no confirmation. The line issues once. The next candidate of
-       the set after the issue reports the way (bank and set) and is
-       dropped, and two later lines of the set are taken and issued.
+     - Degree 1. Behind a closed port one insert takes the flip. The demand
+       of the line meets the failing confirmation copy while the way is
+       pinned, and must report the set in its compare (*n*\+2), with
+       PARITY_STATUS, PARITY_ERROR (bank and set, count 1) and
+       ``err_irq_o`` set. A candidate of the same line and one of another
+       line of its set are then dropped as hits, with no further report.
+       The line issues once. The next candidate of the set after the issue
+       reports the filter copy and is dropped, which makes the count 2, and
+       two later lines of the set are taken and issued.
    * - ``top_par_sandbox_tree`` (``+ENGINES=2``)
      - Four lines of one set are issued, and with the port closed a fifth
        line takes the tree's victim and writes the flipped tree. The sixth
@@ -2245,8 +2248,8 @@ expected from random traffic and nothing counts it.
      - ``top_par_counters``
      - directed
    * - Sandbox
-     - A failing pinned way under backpressure meets a candidate of its
-       line, of another line of its set, and a demand of its line.
+     - A failing pinned way under backpressure meets a demand of its line,
+       then a candidate of its line and one of another line of its set.
      - ``top_par_sandbox_ways``
      - directed
    * - Sandbox

@@ -674,20 +674,32 @@ endfunction
 // Sandbox ways (P2)
 // ---------------------------------------------------------------------------
 
-// A queued line's way fails under backpressure: its line and every other line
-// of its set are dropped as hits while it is pinned, the line issues once, a
-// demand of it is no confirmation, and after its issue the next read of the
-// set invalidates the way and reports it
+// Cycle of the latest record of a line, or -1
+function automatic longint par_record_cycle(yd_line_t line);
+  for (int i = obs_log.size() - 1; i >= 0; i--) begin
+    if (obs_log[i].obs.line == line) return obs_log[i].cycle;
+  end
+  return -1;
+endfunction
+
+// A queued line's way fails under backpressure. The demand of the line meets
+// the failing confirmation copy while the way is pinned, which is a miss and
+// reports at once. Every candidate of the set is then dropped as a hit while
+// the way is pinned, the line issues once, and after its issue the next filter
+// read of the set invalidates the way and reports the filter copy.
 task automatic test_par_sandbox_ways();
   yd_line_t target;
   longint armed;
   longint taken;
   longint mark;
+  longint demand_cycle;
   par_event_t report;
+  int unsigned index;
   par_begin(YD_PAR_TABLES'(1) << YD_PAR_SANDBOX_WAYS);
   begin_test(150_000);
   par_stride_setup(50'h40_0000);
   target = 50'h41_0020;
+  index = par_sb_index(target);
 
   // Write the target's way with a flipped parity bit, pinned behind a closed port
   use_tokens(0);
@@ -697,19 +709,40 @@ task automatic test_par_sandbox_ways();
   par_model_took(YD_PAR_SANDBOX_WAYS, 1, "insert of the target");
   par_wait_taken(YD_PAR_SANDBOX_WAYS, armed, "insert of the target under backpressure", taken);
 
-  // The same line and another line of its set are dropped while the way is pinned
+  // The shot's demand of the target finds the failing confirmation copy of the pinned way
+  par_wait_report(YD_PAR_SANDBOX_WAYS, taken, "demand of the target while its way is pinned",
+                  report);
+  demand_cycle = par_record_cycle(target);
+  if (demand_cycle < taken) fail("no record of the target after the take");
+  if (report.cycle != demand_cycle + 2) begin
+    fail($sformatf("confirmation report in cycle %0d, expected the compare of the demand in %0d",
+                   report.cycle, demand_cycle + 2));
+  end
+  if (report.index != index) begin
+    fail($sformatf("confirmation report index %0d, expected bank and set %0d", report.index,
+                   index));
+  end
+  if (!u_scoreboard.model.sandbox.resident_pinned(target)) begin
+    fail("the model does not hold the target's way valid and pinned after the confirmation report");
+  end
+  if (par_issues_of(target) != 0) fail("the target issued behind the closed port");
+  par_match_model(YD_PAR_SANDBOX_WAYS, "confirmation copy of the pinned way");
+  wait_cycles(4);
+  par_expect("confirmation copy of the pinned way", YD_PAR_TABLES'(1) << YD_PAR_SANDBOX_WAYS,
+             YD_PAR_SANDBOX_WAYS, index, 1);
+  if (err_irq !== 1'b1) fail($sformatf("err_irq_o %b after the confirmation report", err_irq));
+
+  // The same line and another line of its set are dropped while the way is
+  // pinned, and their demands find the way used, so nothing more is reported
   par_flush_history();
   mark = cycle;
   par_shot(target);
   par_shot(line_add(target, 64));
-  if (par_reports_of(YD_PAR_SANDBOX_WAYS) != 0) fail("a pinned failing way was reported");
+  if (par_reports_of(YD_PAR_SANDBOX_WAYS, mark) != 0) begin
+    fail("the pinned failing way was reported again before its issue");
+  end
 
-  // A demand of the target meets the failing way on the confirmation port
-  par_flush_history();
-  send(par_pc, target, 9);
-  wait_sent(20);
-
-  // Open the port: the target issues once; the next read of its set reports the way
+  // Open the port: the target issues once, and the next read of its set reports the filter copy
   set_ready(100);
   wait_issue_idle();
   if (par_issues_of(target) != 1) begin
@@ -719,18 +752,25 @@ task automatic test_par_sandbox_ways();
     fail($sformatf("line %h of the failing way's set was issued, expected a drop as a hit",
                    line_add(target, 64)));
   end
+  if (par_reports_of(YD_PAR_SANDBOX_WAYS) != 1) begin
+    fail($sformatf("%0d reports before the set was read again, expected the confirmation only",
+                   par_reports_of(YD_PAR_SANDBOX_WAYS)));
+  end
   mark = cycle;
   par_flush_history();
   par_shot(line_add(target, 128));
-  par_wait_report(YD_PAR_SANDBOX_WAYS, mark, "read of the set after the target's issue", report);
-  if (report.index != par_sb_index(target)) begin
-    fail($sformatf("report index %0d, expected bank and set %0d", report.index,
-                   par_sb_index(target)));
+  par_wait_report(YD_PAR_SANDBOX_WAYS, mark, "filter read of the set after the target's issue",
+                  report);
+  if (report.index != index) begin
+    fail($sformatf("filter report index %0d, expected bank and set %0d", report.index, index));
+  end
+  if (u_scoreboard.model.sandbox.resident(target)) begin
+    fail("the model still holds the failing way valid after the filter report");
   end
   par_match_model(YD_PAR_SANDBOX_WAYS, "sandbox ways");
   wait_cycles(4);
-  par_expect("sandbox ways", YD_PAR_TABLES'(1) << YD_PAR_SANDBOX_WAYS, YD_PAR_SANDBOX_WAYS,
-             par_sb_index(target), 1);
+  par_expect("sandbox ways", YD_PAR_TABLES'(1) << YD_PAR_SANDBOX_WAYS, YD_PAR_SANDBOX_WAYS, index,
+             2);
   par_irq_and_clear(YD_PAR_SANDBOX_WAYS, "sandbox ways");
 
   // Recovery: the set takes new lines again
