@@ -28,20 +28,6 @@ Failing tests
        ``top_sample_lane_ahead`` reaches both reports in the same cycle with
        lines issued ahead, and passes.
 
-   * - ``top_par_sandbox_tree``
-     - The take, the report with its index and the compare with the model
-       pass. The recovery step then expects lines 0 and 1 of the set to
-       issue again and lines 2 and 3 to stay resident, but line 2 issues
-       once. The scoreboard finds no candidate or issue error, so the design
-       and the model agree. The test's own expectation does not allow for
-       the victims chosen by the re-inserts of lines 0 and 1.
-   * - ``top_par_alloc_state``
-     - The take, the report, the miss allocation and the compare with the
-       model pass. The recovery step then waits for the PC to reach stride
-       IA0, but it is IA5 after 14 epochs, most likely because the 16
-       demands sent before the wait already close an epoch (not traced).
-       The state monitor finds no state error, so the test's own
-       expectation is off.
    * - ``top_par_stride_wait``
      - The scoreboard finds an unexpected stride candidate (offset 9 of the
        running job of nine candidates, cycle 119). The flip armed for the
@@ -414,13 +400,12 @@ Verification
   register file contents do.
 - The top-level parity tests of the allocation states, sandbox ways and
   trees, queue payload, stride entries and stride jobs now run against the
-  connected design. ``top_par_queue_payload``, ``top_par_sandbox_ways``
-  and ``top_par_stride_table`` pass, and the other three fail (see Failing
-  tests). The model rules behind
-  them (Parity checks in the verification plan) rest on choices the
-  specification leaves open: the cycle in which an outcome acts, the slot
-  of a push that meets a load, a first job passing through a wait slot, and
-  no report for a pinned failing way that leaves through a queue drop.
+  connected design. ``top_par_stride_wait`` fails (see Failing tests), and
+  the other five pass. The model rules behind them (Parity checks in the
+  verification plan) rest on choices the specification leaves open: the
+  cycle in which an outcome acts, the slot of a push that meets a load, a
+  first job passing through a wait slot, and no report for a pinned failing
+  way that leaves through a queue drop.
 - The reference model has no parity rule for the sample counts, the demand
   and dead counters, the counts waiting for evaluation, the spatial and
   stream training words, the pattern history rows and the five temporal
@@ -448,11 +433,10 @@ Verification
 - The parity outcomes of tables 0 to 3 are checked in the ``alloc_table``
   and ``sample_table`` unit tests, which arm flips through the units'
   ``par_inject_i``. Only ``top_par_alloc_state`` writes PARITY_INJECT for
-  one of them (table 0, and it fails in its recovery step). For tables 1 to
-  3 the path through ``yd_regs`` and ``yd_pf`` and the outcome at the ports
-  are not simulated, and the top-level tests only check that no error is
-  reported without injection. No test flips a stored data bit of these
-  tables with ``+ram_upset_rate``.
+  one of them (table 0). For tables 1 to 3 the path through ``yd_regs`` and
+  ``yd_pf`` and the outcome at the ports are not simulated, and the
+  top-level tests only check that no error is reported without injection.
+  No test flips a stored data bit of these tables with ``+ram_upset_rate``.
 - The counter parity tests reach a failing word only through the inject
   register. The flip of one counter word is observed at the register file's
   write port by ``tb_regs``, whose model then follows the restart. No test

@@ -1386,8 +1386,9 @@ first check, the take of the flip (see the known issues).
      - Four lines of one set are issued, and with the port closed a fifth
        line takes the tree's victim and writes the flipped tree. The sixth
        line reads it, reports the set and takes the first unpinned way
-       (the model's tree choice differs). The first four lines are then
-       sent again, and the issue stream follows the model.
+       (the model's tree choice differs). Candidates of lines 2 and 3,
+       which are still resident, must then be dropped, and lines 1 and 0,
+       which were replaced, must issue once each.
    * - ``top_par_queue_payload`` (``+ENGINES=2``)
      - A full queue behind a closed port. A push takes the flip and ages out
        through 34 overflow drops unread and unreported, and its line is
@@ -1397,7 +1398,7 @@ first check, the take of the flip (see the known issues).
    * - ``top_par_alloc_state`` (``+ENGINES=2``)
      - The epoch result that makes a PC IA takes the flip. The next demand
        is routed as a miss allocation with UI states, the set is reported,
-       and the PC qualifies again.
+       and the PC qualifies again to IA0, in the state the model holds.
    * - ``top_par_stride_table`` (``+ENGINES=2``)
      - A training write of a confident entry takes the flip. The next
        demand gives no candidate and reports the entry, and candidates come

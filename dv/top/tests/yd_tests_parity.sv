@@ -666,6 +666,17 @@ function automatic int par_issues_of(yd_line_t line, longint from_cycle = 0);
   return count;
 endfunction
 
+function automatic int par_cands_of(yd_line_t line, longint from_cycle = 0);
+  int count;
+  count = 0;
+  foreach (cand_log[i]) begin
+    if (yd_model_pkg::cand_line(cand_log[i].cand) == line && cand_log[i].cycle >= from_cycle) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
 function automatic int unsigned par_sb_index(yd_line_t line);
   return 32'(line[0]) * YD_SB_SETS + 32'(line[5:1]);
 endfunction
@@ -794,6 +805,7 @@ endtask
 // unpinned way, not the tree's choice, and the tree is rewritten
 task automatic test_par_sandbox_tree();
   yd_line_t set_line[6];
+  int unsigned recovery_order[4] = '{2, 3, 1, 0};
   longint armed;
   longint taken;
   longint mark;
@@ -833,17 +845,31 @@ task automatic test_par_sandbox_tree();
              par_sb_index(set_line[0]), 1);
   par_irq_and_clear(YD_PAR_SANDBOX_PLRU, "replacement tree");
 
-  // Recovery. The fill touched ways 0 to 3 in order and the fifth line took
-  // way 0, so the tree would have given way 2 to the sixth line, and the
-  // rule gives the first unpinned way, 1. Lines 0 and 1 are therefore new
-  // again, and lines 2 and 3 are still resident.
+  // Recovery. The fifth line took the tree's victim, way 0, and the failing
+  // tree gave the sixth line the first unpinned way, 1, where the tree would
+  // have given way 2. Lines 2 and 3 are therefore still resident and lines 0
+  // and 1 are not. Candidates of lines 2 and 3 go first, because a duplicate
+  // moves neither the ways nor the tree, and each must be dropped. Lines 1
+  // and 0 then pass whichever ways their inserts take.
   set_ready(100);
   wait_issue_idle();
+  for (int i = 0; i < 4; i++) begin
+    if (u_scoreboard.model.sandbox.resident(set_line[i]) != (i >= 2)) begin
+      fail($sformatf("line %0d of the set is %0s in the model after the failing tree", i,
+                     i >= 2 ? "not resident" : "resident"));
+    end
+  end
   mark = cycle;
   par_flush_history();
-  for (int i = 0; i < 4; i++) par_shot(set_line[i]);
+  foreach (recovery_order[k]) par_shot(set_line[recovery_order[k]]);
   wait_issue_idle();
-  for (int i = 0; i < 4; i++) begin
+  foreach (recovery_order[k]) begin
+    int i;
+    i = recovery_order[k];
+    if (par_cands_of(set_line[i], mark) != 1) begin
+      fail($sformatf("line %0d of the set was a candidate %0d times after the failing tree",
+                     i, par_cands_of(set_line[i], mark)));
+    end
     if (par_issues_of(set_line[i], mark) != (i < 2 ? 1 : 0)) begin
       fail($sformatf("line %0d of the set issued %0d times after the failing tree, expected %0d",
                      i, par_issues_of(set_line[i], mark), i < 2 ? 1 : 0));
@@ -999,13 +1025,20 @@ task automatic test_par_alloc_state();
              report.index, 1);
   par_irq_and_clear(YD_PAR_ALLOC_STATE, "allocation states");
 
-  // Recovery: the PC qualifies again
-  for (int i = 0; i < 15; i++) begin
-    line = line_add(line, 1);
-    send(pc, line, 7);
-  end
-  wait_sent(16);
+  // Recovery: the miss allocation restarted the PC's counts, so each batch of
+  // 16 demands closes one epoch, and the PC qualifies again as the model says
   train_to_ia(pc, line, 1, 0);
+  begin
+    int entry;
+    yd_state_e model_state;
+    entry = u_scoreboard.model.alloc.find(pc_fold(pc));
+    if (entry < 0) fail("the model holds no entry for the PC after recovery");
+    model_state = u_scoreboard.model.alloc.state[entry][YD_ENG_STRIDE];
+    if (model_state != state_of(pc_fold(pc), YD_ENG_STRIDE)) begin
+      fail($sformatf("stride state %s after recovery, the model holds %s",
+                     state_text(state_of(pc_fold(pc), YD_ENG_STRIDE)), state_text(model_state)));
+    end
+  end
   par_match_model(YD_PAR_ALLOC_STATE, "allocation states after recovery");
   par_expect("allocation states after recovery", '0, 0, 0, 0);
 endtask
