@@ -404,11 +404,13 @@ Verification
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return``
   inside a function, so those arms are excluded from the branch figure and
   their coverage is not measured.
-- No top-level test arms PARITY_INJECT for a table of the stream or spatial
-  engine. Their outcomes, reports and takes are checked only in the unit
-  testbenches through ``par_inject_i``, and the connection of their slices
-  in ``yd_pf`` only by lint, elaboration and the top-level check that no
-  parity error is reported without injection.
+- No top-level test arms PARITY_INJECT for the pattern history rows, whose
+  outcome, report and take are checked only in the spatial engine's unit
+  testbench through ``par_inject_i``. ``top_par_stream_words`` and
+  ``top_par_spatial_words`` arm the tracker and region words with directed
+  stimulus, with every read far enough from the last write that no word is
+  forwarded, so the model's forwarding distances for these words are not
+  met at the top level.
 - ``make gls`` runs one directed stride test with zero-delay cells (100 ps on
   flop outputs) and no timing checks. No unit netlist is simulated at gate
   level. Its check that ``err_irq_o`` is known and low out of reset has not
@@ -430,11 +432,12 @@ Verification
   specification leaves open: the cycle in which an outcome acts, the slot
   of a push that meets a load, a first job passing through a wait slot, and
   no report for a pinned failing way that leaves through a queue drop.
-- The reference model has no parity rule for the sample counts, the demand
-  and dead counters, the counts waiting for evaluation, the spatial and
-  stream training words, the pattern history rows and the five temporal
-  tables, and no top-level test injects into them. The specification gives
-  no outcome for the queue release locations, which has no test either.
+- The reference model has no parity rule for the sample counts, the counts
+  waiting for evaluation, the pattern history rows and the five temporal
+  tables, and no top-level test injects into them. The queue release
+  locations have no register file, and ``top_par_queue_release`` checks
+  only that their flip is never taken and stays armed until it is
+  cancelled.
 - The model cannot tell which of several close writes of a table carries a
   flip, so every parity test causes exactly one write after arming. No test
   arms a flip under random traffic for a table other than the event
@@ -456,12 +459,13 @@ Verification
   pending line or a failing map row with bits set.
 - The parity outcomes of tables 0 to 3 are checked in the ``alloc_table``
   and ``sample_table`` unit tests, which arm flips through the units'
-  ``par_inject_i``. Only ``top_par_alloc_state`` writes PARITY_INJECT for
-  one of them (table 0, and it fails in its recovery step). For tables 1 to
-  3 the path through ``yd_regs`` and ``yd_pf`` and the outcome at the ports
-  are not simulated, and the top-level tests only check that no error is
-  reported without injection. No test flips a stored data bit of these
-  tables with ``+ram_upset_rate``.
+  ``par_inject_i``. At the top level ``top_par_alloc_state`` writes
+  PARITY_INJECT for table 0 (and fails in its recovery step) and
+  ``top_par_demand_state`` for table 2. For tables 1 and 3 the path through
+  ``yd_regs`` and ``yd_pf`` and the outcome at the ports are not simulated,
+  and the top-level tests only check that no error is reported without
+  injection. No test flips a stored data bit of these tables with
+  ``+ram_upset_rate``.
 - The counter parity tests reach a failing word only through the inject
   register. The flip of one counter word is observed at the register file's
   write port by ``tb_regs``, whose model then follows the restart. No test

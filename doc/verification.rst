@@ -666,9 +666,10 @@ address, and the tests compare these in order with the design's reports.
    * - Replacement trees
      - Every insert
      - A victim choice in a set with four valid ways takes the first
-       unpinned way, or drops the candidate as pinned, and the tree is
-       rewritten from its stored bits with the normal update (bank x 32 +
-       set).
+       unpinned way, and the tree is rewritten from its stored bits with the
+       normal update (bank x 32 + set). With every way pinned the candidate
+       is dropped as pinned, and the tree is left failing and unreported
+       until its next read.
    * - Queue payload
      - A survivor push, into the lowest slot free after the load and drop
        of its cycle
@@ -684,6 +685,23 @@ address, and the tests compare these in order with the design's reports.
        starts at 0 after reset
      - The job is dropped with all its candidates when it comes to the head
        of the buffer (slot).
+   * - Stream tracker words
+     - A taken allocation, or a taken hit that moves
+     - A hit more than two cycles after the latest write of its tracker
+       allocates the same tracker again, with no candidate and no page cut,
+       and writes it (tracker). A hit within two cycles takes the word from
+       the forward registers and ignores the flip.
+   * - Spatial training words
+     - An allocation, and a hit that adds a line to the footprint
+     - A hit more than one cycle after the latest write of its entry
+       allocates the entry again in place with a fresh word. A valid victim
+       whose word fails sends no pattern update (entry).
+   * - Demand and dead counters
+     - Every demand, at the end of its sample table step
+     - A demand of the entry two or more cycles after that write, other
+       than an allocation, reads both counters as zero, counts as the first
+       demand of a new epoch, takes no close and restarts the counts as a
+       close does (entry).
 
 The model does not follow the RTL's write timing, so it cannot tell which of
 several writes close together carries the flip. Every parity test therefore
@@ -693,13 +711,15 @@ design and the model both took the flip. Where the specification leaves a
 detail open, the model takes the choice named in the table above: the cycle
 in which an outcome acts, the slot of a push that meets a load, that the
 first job into an idle generation buffer also passes through a wait slot,
-and that a pinned failing way that leaves through a queue drop reports
-nothing. A failing tree met by a candidate that is a duplicate is not
-modelled, and no test reaches it. The model has no rule yet for the sample
-counts, the demand and dead counters, the counts waiting for evaluation, the
-spatial and stream training words, the pattern history rows, the five
-temporal tables and the queue release locations, and no test injects into
-them. The specification gives no outcome for the queue release locations.
+that a pinned failing way that leaves through a queue drop reports
+nothing, and the forwarding distances of the stream, spatial and demand
+state words given above. A failing tree met by a candidate that is a
+duplicate is not modelled, and no test reaches it. The model has no rule
+yet for the sample counts, the counts waiting for evaluation, the pattern
+history rows and the five temporal tables, and no top-level test injects
+into them. The queue release locations have no register file, so no write
+of the model takes their flip, which stays armed as the interface
+specification (Parity errors) gives it.
 
 Top-level tests
 ---------------
@@ -1339,9 +1359,11 @@ follows the ports cycle by cycle (``RECORD``, ``DEMAND``, ``SUPPRESSED``,
      - The mixed trace set, prefetch accuracy and coverage. See the
        measurements below.
 
-The parity tests run with the parity checks above. Only the event counters
-have parity on this tree, so the tests of the other tables fail at their
-first check, the take of the flip (see the known issues).
+The parity tests run with the parity checks above and the scoreboard's
+candidate, issue and duplicate checks. Each injecting test arms one flip at a
+time through PARITY_INJECT, causes exactly one write of its table and expects the
+report index that it works out from the stimulus, as well as the model's.
+The tests that fail today are listed in the known issues.
 
 .. list-table:: Parity tests (``dv/top/tests_parity.txt``)
    :header-rows: 1
@@ -1398,6 +1420,47 @@ first check, the take of the flip (see the known issues).
      - At degree 9, a job that waits behind a running one takes the flip and
        is dropped at the head, with its slot reported. Later jobs generate
        in full.
+   * - ``top_par_queue_release`` (``+ENGINES=2``)
+     - A flip of the release copy is armed through three rounds of pushes,
+       issues under backpressure and overflow drops behind a closed port. It
+       is never taken, PARITY_INJECT reads 0x8000_0011 after every round,
+       nothing is reported and ``err_irq_o`` stays low. A write without
+       ARMED cancels it and leaves TABLE. A counter flip armed next is
+       taken and reported.
+   * - ``top_par_stream_words``
+     - Stream engine alone. Tracker 0 trains on lines 10 to 13 of a page,
+       and the move to line 14 takes the flip. Line 15 reports tracker 0
+       and gives no candidate. Line 16 gives none and line 17 pushes three
+       lines.
+   * - ``top_par_sandbox_backpressure`` (``+ENGINES=2``)
+     - Behind a closed port, the fourth queued line of one set takes a tree
+       flip, and a fifth line of the set is dropped as pinned with no
+       report. A queued line of a second set takes a way flip, and a line of
+       that set made by a demand outside it is dropped as a hit. No demand
+       reads the second set. The port then drains at 30% ready. Every queued
+       line issues once and the dropped ones never. The next line of the
+       first set reports its tree and takes way 0, and the next line of the
+       second set reports the way and is dropped. FILTER_DUP and
+       FILTER_PINNED follow the model, the first error is the tree with a
+       count of 2, and the interrupt follows both enables. Both sets then
+       take and issue new lines.
+   * - ``top_par_queue_drops`` (``+ENGINES=2``)
+     - A full queue behind a closed port. A push takes the payload flip and
+       ages to the head through overflow drops. One take then loads it while
+       pushes go on dropping the oldest entries. It is reported with its
+       slot, dropped and never issued, at least four overflow drops follow,
+       and QUEUE_DROP counts the overflow drops and the failing payload. Its
+       line is taken and issued again.
+   * - ``top_par_demand_state`` (``+ENGINES=2``)
+     - Epoch of 16. The sixth demand of a PC takes the flip and the seventh
+       reports its entry (set x 4, way 0). The PC closes no epoch up to its
+       21st demand, closes at the 22nd, and closes again 16 demands later.
+   * - ``top_par_spatial_words``
+     - Spatial engine alone. The allocation of a region takes the flip, and
+       its next hit reports entry 0. A second flip is taken by the
+       allocation of entry 1, and its eviction by 32 new regions reports
+       entry 1 and sends no pattern update in the model. Eight more regions
+       report nothing.
 
 Every test that injects also checks ``err_irq_o`` with the table's enable
 on and off, and W1C of its status bit with and without its byte strobe.

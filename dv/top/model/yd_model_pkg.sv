@@ -703,6 +703,15 @@ package yd_model_pkg;
     int unsigned undo_dead_count;
     bit undo_exact;
 
+    // Demand state words written with a flipped parity bit, and the cycle of
+    // each entry's latest demand write. A demand in the cycle after the write
+    // takes the word from the forward register, which is not checked.
+    yd_parity_model parity;
+    bit state_bad[NumEntries];
+    longint state_written[NumEntries];
+    longint now;
+    int unsigned par_state_restarts;
+
     function new(yd_alloc_model alloc_model);
       alloc = alloc_model;
       reset();
@@ -720,9 +729,20 @@ package yd_model_pkg;
     endfunction
 
     function void reset();
-      for (int i = 0; i < NumEntries; i++) clear_entry(i);
+      for (int i = 0; i < NumEntries; i++) begin
+        clear_entry(i);
+        state_bad[i] = 1'b0;
+        state_written[i] = -100;
+      end
       queue.delete();
       undo_valid = 1'b0;
+      now = 0;
+      par_state_restarts = 0;
+    endfunction
+
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
     endfunction
 
     // Bring back the state of the last step as if its dead reset had not fired
@@ -746,6 +766,7 @@ package yd_model_pkg;
         demand_count[i] = 0;
         dead_count[i] = 0;
         filter_flag[i] = 1'b0;
+        state_bad[i] = 1'b0;
       end
       queue.delete();
       undo_valid = 1'b0;
@@ -789,6 +810,7 @@ package yd_model_pkg;
       int filter_entry;
       int issue_entry;
       int confirm_entry;
+      bit state_fails;
       out.dead = 1'b0;
       out.closed = 1'b0;
       out.postponed = 1'b0;
@@ -833,6 +855,23 @@ package yd_model_pkg;
       end
       if (!in.demand_valid) return out;
 
+      // A failing demand state word reads as zero, takes no close and clears
+      // the entry's counts as a close does
+      state_fails = !in.allocated && state_bad[in.entry] && now - state_written[in.entry] >= 2;
+      state_bad[in.entry] = 1'b0;
+      if (state_fails) begin
+        demand_count[in.entry] = 0;
+        dead_count[in.entry] = 0;
+        for (int e = 0; e < NumEng; e++) begin
+          issued[in.entry][e] = 32'(inc_issued[e]);
+          confirmed[in.entry][e] = 32'(inc_confirmed[e]);
+        end
+        exact[in.entry] = 1'b1;
+        par_state_restarts++;
+        parity.report(YD_PAR_DEMAND_STATE, in.entry);
+      end
+      state_written[in.entry] = now;
+
       // Dead counter
       if (in.has_ia) begin
         if (filter_flag[in.entry]) begin
@@ -846,7 +885,7 @@ package yd_model_pkg;
 
       // Demand counter and epoch close
       if (demand_count[in.entry] < MaxCount) demand_count[in.entry]++;
-      if (demand_count[in.entry] >= cfg.epoch_len) begin
+      if (!state_fails && demand_count[in.entry] >= cfg.epoch_len) begin
         if (start_size < YD_EVAL_QUEUE_DEPTH) begin
           yd_model_snap_t snap;
           snap.entry   = in.entry;
@@ -890,6 +929,9 @@ package yd_model_pkg;
           confirmed[in.entry][e] = 32'(inc_confirmed[e]);
         end
       end
+
+      // The demand writes its entry's state word
+      state_bad[in.entry] = take_flip(YD_PAR_DEMAND_STATE);
       return out;
     endfunction
   endclass
@@ -1315,6 +1357,7 @@ package yd_model_pkg;
     bit tree_rule;
     int tree_rule_way;
     int tree_choice_way;
+    int unsigned tree_pinned_drops;
 
     // Take a flip only when a parity model is attached. The unit test of the
     // model builds this class alone, without one.
@@ -1331,6 +1374,7 @@ package yd_model_pkg;
       tree_rule = 1'b0;
       tree_rule_way = -1;
       tree_choice_way = -1;
+      tree_pinned_drops = 0;
       for (int b = 0; b < YD_SB_BANKS; b++) begin
         for (int s = 0; s < YD_SB_SETS; s++) begin
           plru[b][s] = '0;
@@ -1408,7 +1452,9 @@ package yd_model_pkg;
       if (met_drop) invalidate(drop_loc);
 
       // Victim: lowest invalid way, else the tree choice among unpinned ways.
-      // A failing tree gives way to the first unpinned way and is rewritten.
+      // A failing tree gives way to the first unpinned way and is rewritten
+      // by the insert. With every way pinned the candidate is dropped and the
+      // tree is left failing for its next read.
       way = -1;
       for (int w = YD_SB_WAYS - 1; w >= 0; w--) begin
         if (!valid[bank][set][w]) way = w;
@@ -1420,6 +1466,10 @@ package yd_model_pkg;
           if (!pinned[bank][set][w]) way = w;
         end
         tree_rule_way = way;
+        if (way < 0) begin
+          tree_pinned_drops++;
+          return FILTER_PINNED;
+        end
         tree_bad[bank][set] = 1'b0;
         parity.report(YD_PAR_SANDBOX_PLRU, bank * YD_SB_SETS + set);
       end else if (way < 0) begin
@@ -1813,6 +1863,9 @@ package yd_model_pkg;
       parity  = new();
       alloc.parity = parity;
       stride.parity = parity;
+      stream.parity = parity;
+      spatial.parity = parity;
+      sample.parity = parity;
       sandbox.parity = parity;
       queue.parity = parity;
       follow_caps = 1'b0;
@@ -1930,6 +1983,7 @@ package yd_model_pkg;
       in.confirm = confirm_q;
       in.issue = now.issue_report;
       in.pop = pop;
+      sample.now = cycle;
       return sample.step(in, cfg);
     endfunction
 

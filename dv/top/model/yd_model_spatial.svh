@@ -33,6 +33,7 @@ class yd_spatial_model;
   bit write_valid;
   int unsigned write_row;
   logic [63:0] write_data;
+  bit write_fails;
 
   // Prediction read of this cycle's lookup, used by its training next cycle
   bit predict_valid_d;
@@ -54,6 +55,24 @@ class yd_spatial_model;
   int unsigned updates_dropped;
   int unsigned bank_writes[4];
 
+  // Region words written with a flipped parity bit, and the cycle of each
+  // entry's latest word write. A training in the cycle after a write takes
+  // the word from word_q, which is not checked.
+  yd_parity_model parity;
+  bit bad[SpatialEntries];
+  longint written[SpatialEntries];
+  longint now;
+  int unsigned par_hits;
+  int unsigned par_victims;
+
+  // Pattern rows written with a flipped parity bit. The design keeps one
+  // valid flop per row address across the four banks, and the first write
+  // of an address zeroes the other three banks, which take the flip as well.
+  bit row_bad[SpatialRows];
+  bit address_filled[SpatialRows/4];
+  int unsigned par_zero_predictions;
+  int unsigned par_zero_updates;
+
   function new();
     reset();
   endfunction
@@ -66,15 +85,25 @@ class yd_spatial_model;
       pc_hash[i] = '0;
       trigger[i] = 0;
       footprint[i] = '0;
+      bad[i] = 1'b0;
+      written[i] = -100;
     end
+    now = 0;
+    par_hits = 0;
+    par_victims = 0;
     for (int r = 0; r < SpatialRows; r++) begin
       row[r] = '0;
       row_valid[r] = 1'b0;
+      row_bad[r] = 1'b0;
     end
+    foreach (address_filled[a]) address_filled[a] = 1'b0;
+    par_zero_predictions = 0;
+    par_zero_updates = 0;
     buffer.delete();
     write_valid = 1'b0;
     write_row = 0;
     write_data = '0;
+    write_fails = 1'b0;
     predict_valid_d = 1'b0;
     predict_d = '0;
     predict_valid_q = 1'b0;
@@ -89,6 +118,21 @@ class yd_spatial_model;
     updates_made = 0;
     updates_dropped = 0;
     bank_writes = '{0, 0, 0, 0};
+  endfunction
+
+  function bit take_flip(yd_par_table_e table_id);
+    if (parity == null) return 1'b0;
+    return parity.take(table_id);
+  endfunction
+
+  function void write_word(int unsigned entry);
+    bad[entry] = take_flip(YD_PAR_SPATIAL_WORDS);
+    written[entry] = now;
+  endfunction
+
+  // A word read from the macro that fails
+  function bit word_fails(int unsigned entry);
+    return bad[entry] && now - written[entry] > 1;
   endfunction
 
   static function logic [15:0] region_tag(yd_line_t line);
@@ -194,19 +238,36 @@ class yd_spatial_model;
     position = 32'(demand.line[4:0]);
     entry = find(demand.line);
 
-    // Hit: mark the line in the footprint
+    // Hit: mark the line in the footprint. A failing word is allocated
+    // again in place with a fresh word, and no candidate comes from it.
     if (entry >= 0) begin
       touch(entry);
+      if (word_fails(entry)) begin
+        pc_hash[entry] = demand.pc_hash;
+        trigger[entry] = position;
+        footprint[entry] = '0;
+        footprint[entry][position] = 1'b1;
+        activity++;
+        par_hits++;
+        parity.report(YD_PAR_SPATIAL_WORDS, entry);
+        write_word(entry);
+        return 1'b0;
+      end
       if (!footprint[entry][position]) begin
         footprint[entry][position] = 1'b1;
         activity++;
+        write_word(entry);
       end
       return 1'b0;
     end
 
-    // Miss: evict the oldest entry and allocate it
+    // Miss: evict the oldest entry and allocate it. A victim whose word
+    // fails sends no pattern update.
     entry = victim();
-    if (valid[entry]) begin
+    if (valid[entry] && word_fails(entry)) begin
+      par_victims++;
+      parity.report(YD_PAR_SPATIAL_WORDS, entry);
+    end else if (valid[entry]) begin
       update.row = pattern_index(pc_hash[entry], trigger[entry]);
       update.footprint = footprint[entry];
       evicted = 1'b1;
@@ -219,6 +280,7 @@ class yd_spatial_model;
     footprint[entry][position] = 1'b1;
     touch(entry);
     activity++;
+    write_word(entry);
     allocation_cands(demand, degree, level, cands);
     foreach (cands[i]) pending.push_back('{cand: cands[i], job: next_job});
     if (cands.size() != 0) next_job++;
@@ -271,6 +333,10 @@ class yd_spatial_model;
         predict_bank = index % 4;
         predict_valid_d = !flush && row_valid[index];
         predict_d = row[index];
+        if (!flush && address_filled[index/4] && row_bad[index]) begin
+          predict_d = '0;
+          par_zero_predictions++;
+        end
         activity++;
       end
     end
@@ -301,34 +367,52 @@ class yd_spatial_model;
       end
     end
 
-    // Write of the update read last cycle, then this cycle's read
+    // Write of the update read last cycle, then this cycle's read. A
+    // failing update read is taken as zero and reported with its write.
     if (write_valid) begin
+      bit flipped;
+      flipped = parity != null && parity.take(YD_PAR_SPATIAL_PATTERN);
+      if (write_fails) parity.report(YD_PAR_SPATIAL_PATTERN, write_row / 4);
+      if (!address_filled[write_row/4]) begin
+        for (int b = 0; b < 4; b++) row_bad[(write_row/4)*4+b] = flipped;
+      end
+      row_bad[write_row] = flipped;
+      address_filled[write_row/4] = 1'b1;
       row[write_row] = write_data;
       row_valid[write_row] = 1'b1;
       bank_writes[write_row%4]++;
       activity++;
     end
     write_valid = 1'b0;
+    write_fails = 1'b0;
     if (reads) begin
       activity++;
       write_valid = 1'b1;
       write_row = reader.row;
-      write_data = updated_row(row_valid[reader.row] ? row[reader.row] : 64'd0,
+      write_fails = address_filled[reader.row/4] && row_bad[reader.row];
+      if (write_fails) par_zero_updates++;
+      write_data = updated_row((row_valid[reader.row] && !write_fails) ? row[reader.row] : 64'd0,
                                reader.footprint);
     end
 
     // Flush: tables and pending updates go, the reads above were still made
     if (flush) begin
-      for (int i = 0; i < SpatialEntries; i++) valid[i] = 1'b0;
+      for (int i = 0; i < SpatialEntries; i++) begin
+        valid[i] = 1'b0;
+        bad[i] = 1'b0;
+      end
       for (int r = 0; r < SpatialRows; r++) row_valid[r] = 1'b0;
+      foreach (address_filled[a]) address_filled[a] = 1'b0;
       buffer.delete();
       write_valid = 1'b0;
+      write_fails = 1'b0;
     end
   endfunction
 
   // Register the next candidate and the prediction at the end of the cycle
   function void end_cycle();
     yd_spatial_slot_t slot;
+    now++;
     predict_valid_q = predict_valid_d;
     predict_q = predict_d;
     predict_valid_d = 1'b0;

@@ -35,12 +35,38 @@ class yd_stream_model;
   yd_stream_kind_e last_kind;
   int unsigned cut;
 
+  // Trackers whose word write took a flip, and the cycle of each tracker's
+  // latest word write. A training within two cycles of a write of its tracker
+  // takes the word from the write or retire register, which is not checked.
+  yd_parity_model parity;
+  bit bad[StreamTrackers];
+  longint written[StreamTrackers];
+  longint now;
+  bit trying;
+  int unsigned par_rewrites;
+
   function new();
     reset();
   endfunction
 
   function void clear_trackers();
-    for (int i = 0; i < StreamTrackers; i++) valid[i] = 1'b0;
+    for (int i = 0; i < StreamTrackers; i++) begin
+      valid[i] = 1'b0;
+      bad[i] = 1'b0;
+    end
+  endfunction
+
+  // Take a flip only when a parity model is attached and the training is real
+  function bit take_flip();
+    if (parity == null || trying) return 1'b0;
+    return parity.take(YD_PAR_STREAM_WORDS);
+  endfunction
+
+  // Word write of a training
+  function void write_word(int unsigned tracker);
+    if (trying) return;
+    bad[tracker] = take_flip();
+    written[tracker] = now;
   endfunction
 
   function void reset();
@@ -53,7 +79,12 @@ class yd_stream_model;
       run[i] = 0;
       down[i] = 1'b0;
       ahead[i] = 0;
+      bad[i] = 1'b0;
+      written[i] = -100;
     end
+    now = 0;
+    trying = 1'b0;
+    par_rewrites = 0;
     pending.delete();
     pending_job.delete();
     out_valid = 1'b0;
@@ -136,6 +167,24 @@ class yd_stream_model;
       touch(tracker);
       last_tracker = tracker;
       last_kind = STREAM_ALLOC;
+      write_word(tracker);
+      return;
+    end
+
+    // A failing word from the macro is allocated again in the same tracker
+    if (bad[tracker] && now - written[tracker] > 2) begin
+      last[tracker] = p;
+      run[tracker] = 0;
+      down[tracker] = 1'b0;
+      ahead[tracker] = 0;
+      touch(tracker);
+      last_tracker = tracker;
+      last_kind = STREAM_ALLOC;
+      if (!trying) begin
+        parity.report(YD_PAR_STREAM_WORDS, tracker);
+        par_rewrites++;
+      end
+      write_word(tracker);
       return;
     end
     touch(tracker);
@@ -146,6 +195,7 @@ class yd_stream_model;
       return;
     end
     last_kind = STREAM_MOVE;
+    write_word(tracker);
 
     // Direction and run
     move_down = move < 0;
@@ -207,7 +257,9 @@ class yd_stream_model;
     saved_tracker = last_tracker;
     saved_kind = last_kind;
     saved_cut = cut;
+    trying = 1'b1;
     train(demand, degree, level, cands);
+    trying = 1'b0;
     valid = saved_valid;
     huge = saved_huge;
     tag = saved_tag;
@@ -271,6 +323,7 @@ class yd_stream_model;
 
   // Register the next candidate at the end of the cycle
   function void end_cycle();
+    now++;
     out_valid = pending.size() != 0;
     if (!out_valid) return;
     out_cand = pending.pop_front();
