@@ -404,13 +404,12 @@ Verification
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return``
   inside a function, so those arms are excluded from the branch figure and
   their coverage is not measured.
-- No top-level test arms PARITY_INJECT for the pattern history rows, whose
-  outcome, report and take are checked only in the spatial engine's unit
-  testbench through ``par_inject_i``. ``top_par_stream_words`` and
-  ``top_par_spatial_words`` arm the tracker and region words with directed
-  stimulus, with every read far enough from the last write that no word is
-  forwarded, so the model's forwarding distances for these words are not
-  met at the top level.
+- ``top_par_stream_words``, ``top_par_spatial_words`` and
+  ``top_par_spatial_pattern`` arm the stream and spatial tables with
+  directed stimulus, with every read far enough from the last write that no
+  word is forwarded, so the model's forwarding distances for these words
+  are not met at the top level. No top-level test flips a pattern row at
+  its first write, whose zeroed banks take the flip too.
 - ``make gls`` runs one directed stride test with zero-delay cells (100 ps on
   flop outputs) and no timing checks. No unit netlist is simulated at gate
   level. Its check that ``err_irq_o`` is known and low out of reset has not
@@ -427,14 +426,17 @@ Verification
 - The top-level parity tests of the allocation states, sandbox ways and
   trees, queue payload, stride entries and stride jobs now run against the
   connected design. ``top_par_queue_payload`` and ``top_par_stride_table``
-  pass, and the other four fail (see Failing tests). The model rules behind
+  pass, and the other four fail (see Failing tests). The later tests of the
+  release copy, the stream and spatial words, the pattern rows, the demand
+  state and the sandbox and queue words under backpressure and drops pass
+  on seed 1 and run on that seed only. The model rules behind
   them (Parity checks in the verification plan) rest on choices the
   specification leaves open: the cycle in which an outcome acts, the slot
   of a push that meets a load, a first job passing through a wait slot, and
   no report for a pinned failing way that leaves through a queue drop.
 - The reference model has no parity rule for the sample counts, the counts
-  waiting for evaluation, the pattern history rows and the five temporal
-  tables, and no top-level test injects into them. The queue release
+  waiting for evaluation and the five temporal tables, and no top-level
+  test injects into them. The queue release
   locations have no register file, and ``top_par_queue_release`` checks
   only that their flip is never taken and stays armed until it is
   cancelled.

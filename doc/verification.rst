@@ -696,6 +696,12 @@ address, and the tests compare these in order with the design's reports.
      - A hit more than one cycle after the latest write of its entry
        allocates the entry again in place with a fresh word. A valid victim
        whose word fails sends no pattern update (entry).
+   * - Pattern history rows
+     - An update write. The first write of a row address also zeroes the
+       three other banks at that address, and they take the flip with it.
+     - A prediction read of a failing row at a written address reads zero
+       and makes no job, with no report. A failing update read is taken as
+       zero, and its write reports the row (*P*\[8:2]).
    * - Demand and dead counters
      - Every demand, at the end of its sample table step
      - A demand of the entry two or more cycles after that write, other
@@ -715,9 +721,8 @@ that a pinned failing way that leaves through a queue drop reports
 nothing, and the forwarding distances of the stream, spatial and demand
 state words given above. A failing tree met by a candidate that is a
 duplicate is not modelled, and no test reaches it. The model has no rule
-yet for the sample counts, the counts waiting for evaluation, the pattern
-history rows and the five temporal tables, and no top-level test injects
-into them. The queue release locations have no register file, so no write
+yet for the sample counts, the counts waiting for evaluation and the five
+temporal tables, and no top-level test injects into them. The queue release locations have no register file, so no write
 of the model takes their flip, which stays armed as the interface
 specification (Parity errors) gives it.
 
@@ -1461,6 +1466,13 @@ The tests that fail today are listed in the known issues.
        allocation of entry 1, and its eviction by 32 new regions reports
        entry 1 and sends no pattern update in the model. Eight more regions
        report nothing.
+   * - ``top_par_spatial_pattern``
+     - Spatial engine alone. 34 regions of one PC at trigger offset 4 train
+       one row over two evictions, and the third eviction's update takes
+       the flip. The next region gives no candidate from its prediction, and
+       the eviction behind it reports the row address. After one more
+       update the row predicts again, with as many lines as the degree
+       allows of the four it holds.
 
 Every test that injects also checks ``err_irq_o`` with the table's enable
 on and off, and W1C of its status bit with and without its byte strobe.
