@@ -853,11 +853,14 @@ candidates after it. A job whose last candidate is on the output still
 occupies the buffer in that cycle, so up to eight jobs wait behind it and the
 drop rule above counts the job at the head as the one being pushed. The
 waiting jobs are a second ``yd_ram_1r1w`` of 8 x 85 (two 32 x 46 tiles),
-written at the tail and read at the head one cycle ahead of the pop. The
-file is read only when a job will still wait after the cycle's pop, not
-counting a job pushed in the cycle. A job that becomes the head in the cycle
-it is written would be read from the slot being written, so the read is
-skipped, and the job is loaded into a bypass register and taken from there.
+written at the tail and read at the head one cycle ahead of the pop. A job
+pushed while none waits and the output is empty or holds the last candidate
+of its job is loaded straight into the output and is never written into the
+file, so it takes no flip and moves no slot. The file is read only when a
+job will still wait after the cycle's pop, not counting a job pushed in the
+cycle. A job that becomes the head in the cycle it is written would be read
+from the slot being written, so the read is skipped, and the job is loaded
+into a bypass register and taken from there.
 
 Stride parity
 ~~~~~~~~~~~~~
