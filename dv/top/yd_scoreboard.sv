@@ -944,6 +944,7 @@ module yd_scoreboard
   function automatic void routed_cycle(yd_routed_t routed, bit train_drop);
     bit injected;
     bit training;
+    bit job_failing;
     yd_route_t expected;
     yd_cand_t cands[$];
     longint unsigned stride_writes;
@@ -1003,8 +1004,12 @@ module yd_scoreboard
       ));
     end
 
-    // Training drop predicted from the generation buffer
+    // Training drop predicted from the generation buffer. A failing waiting
+    // job that leaves the buffer in this cycle also pulses train_drop_o, and
+    // no training is dropped with it.
     if (!engine_on[YD_ENG_STRIDE]) return;
+    job_failing = model.stride.head_fails();
+    if (job_failing) events["stride job dropped for its parity"]++;
     training = routed.demand.valid && routed.route.eng[YD_ENG_STRIDE].train;
     if (training) begin
       bit predicted;
@@ -1020,26 +1025,31 @@ module yd_scoreboard
       injected = take_injection("TRAIN_DROP");
       void'(check(
           "TRAIN_DROP",
-          train_drop == (predicted ^ injected),
+          train_drop == ((predicted || job_failing) ^ injected),
           injected,
           $sformatf(
-              "%s: drop expected %0d seen %0d (%0d candidates, %0d jobs, %0d left in the first)",
+              {"%s: drop expected %0d seen %0d (%0d candidates, %0d jobs, %0d left in the first, ",
+               "failing waiting job %0d)"},
               demand_text(
                   routed.demand
               ),
-              predicted ^ injected,
+              (predicted || job_failing) ^ injected,
               train_drop,
               pushes,
               model.stride.jobs.size(),
-              model.stride.jobs.size() != 0 ? model.stride.jobs[0] : 0)
+              model.stride.jobs.size() != 0 ? model.stride.jobs[0] : 0,
+              job_failing)
       ));
-    end else if (train_drop) begin
-      void'(check("TRAIN_DROP", 1'b0, 1'b0, "train_drop_o high without a routed training demand"));
+    end else if (train_drop || job_failing) begin
+      void'(check("TRAIN_DROP", train_drop == job_failing, 1'b0, job_failing ?
+                  $sformatf("train_drop_o low while the waiting job of slot %0d fails",
+                            model.stride.job_slot[0]) :
+                  "train_drop_o high without a routed training or a failing waiting job"));
     end
 
     // Train the model on what the engine was given
     stride_writes = model.stride.writes;
-    model.stride_train(routed, train_drop, cands);
+    model.stride_train(routed, train_drop && !job_failing, cands);
     if (model.stride.writes != stride_writes) events["stride table write"]++;
     foreach (cands[i]) trace(cands[i].pc_hash, {"expect candidate ", cand_text(cands[i])});
   endfunction

@@ -920,14 +920,17 @@ package yd_model_pkg;
     // Page cut of the latest training
     int unsigned cut;
 
-    // Entries whose table write took a flip, jobs whose wait slot write took
-    // one, and the wait slot that the next job takes. A trial leaves all of
+    // Entries whose table write took a flip. For each job: whether its write
+    // into the wait file took one, its slot and the cycle of its push. The
+    // wait tail moves only on writes into the file. A trial leaves all of
     // them alone.
     yd_parity_model parity;
     bit bad[StrideEntries];
     bit job_bad[$];
     int unsigned job_slot[$];
+    longint unsigned job_pushed[$];
     int unsigned wait_tail;
+    longint unsigned now;
     bit trying;
     bit head_started;
     int unsigned par_jobs_dropped;
@@ -943,9 +946,11 @@ package yd_model_pkg;
       trying = 1'b0;
       head_started = 1'b0;
       wait_tail = 0;
+      now = 0;
       par_jobs_dropped = 0;
       job_bad.delete();
       job_slot.delete();
+      job_pushed.delete();
       for (int i = 0; i < StrideEntries; i++) begin
         bad[i] = 1'b0;
         valid[i] = 1'b0;
@@ -1008,8 +1013,17 @@ package yd_model_pkg;
       return cands.size();
     endfunction
 
-    // Drop rule at the start of a routed demand's n+2 cycle
+    // The head leaves unloaded at the end of this cycle: it was read from the
+    // wait file and fails. A job popped in the cycle after its push comes from
+    // the bypass register and is not checked.
+    function bit head_fails();
+      return jobs.size() != 0 && !head_started && job_bad[0] && job_pushed[0] + 1 != now;
+    endfunction
+
+    // Drop rule at the start of a routed demand's n+2 cycle. A failing head
+    // leaves the buffer in its cycle, so it never drops a training.
     function bit drop_rule(int unsigned pushes);
+      if (head_fails()) return 1'b0;
       return pushes != 0 && jobs.size() == StrideJobs && jobs[0] >= 2;
     endfunction
 
@@ -1020,6 +1034,8 @@ package yd_model_pkg;
     // Train a routed demand and queue its job, unless the job is dropped
     function void take(yd_demand_t demand, int unsigned degree, yd_level_t level,
                        ref yd_cand_t cands[$], input bit dropped = 1'b0);
+      bit queued;
+      bit flipped;
       cands.delete();
       train(demand, degree, level, cands, dropped);
       if (wrote) begin
@@ -1027,35 +1043,58 @@ package yd_model_pkg;
         bad[32'(demand.pc_hash[6:0])] = take_flip(YD_PAR_STRIDE_TABLE);
       end
       if (cands.size() == 0) return;
+
+      // Only a job that waits behind another is written into the wait file.
+      // One that finds no job waiting and the output empty or on its last
+      // candidate is loaded straight into the output.
+      queued = head_started || jobs.size() != 0;
+      flipped = 1'b0;
+      if (queued) begin
+        flipped = take_flip(YD_PAR_STRIDE_WAIT);
+        job_slot.push_back(wait_tail);
+        wait_tail = (wait_tail + 1) % StrideJobs;
+      end else begin
+        job_slot.push_back(0);
+      end
       jobs.push_back(cands.size());
-      job_bad.push_back(take_flip(YD_PAR_STRIDE_WAIT));
-      job_slot.push_back(wait_tail);
-      wait_tail = (wait_tail + 1) % StrideJobs;
+      job_bad.push_back(flipped);
+      job_pushed.push_back(now);
       foreach (cands[i]) pending.push_back(cands[i]);
     endfunction
 
-    // Register the next candidate at the end of the cycle. A job whose wait
-    // slot fails is dropped when it comes to the head, before it pushes.
+    function void pop_job();
+      void'(jobs.pop_front());
+      void'(job_bad.pop_front());
+      void'(job_slot.pop_front());
+      void'(job_pushed.pop_front());
+    endfunction
+
+    // Register the next candidate at the end of the cycle
     function void end_cycle();
-      while (jobs.size() != 0 && job_bad[0] && !head_started) begin
+
+      // Drop a failing head unloaded, which leaves the output empty for a cycle
+      if (head_fails()) begin
         parity.report(YD_PAR_STRIDE_WAIT, job_slot[0]);
         par_jobs_dropped++;
         repeat (jobs[0]) void'(pending.pop_front());
-        void'(jobs.pop_front());
-        void'(job_bad.pop_front());
-        void'(job_slot.pop_front());
+        pop_job();
+        out_valid = 1'b0;
+        now++;
+        return;
       end
+
+      // Push the next candidate
       out_valid = jobs.size() != 0;
-      if (!out_valid) return;
-      out_cand = pending.pop_front();
-      head_started = 1'b1;
-      jobs[0]--;
-      if (jobs[0] == 0) begin
-        head_started = 1'b0;
-        void'(jobs.pop_front());
-        void'(job_bad.pop_front());
-        void'(job_slot.pop_front());
+      if (out_valid) begin
+        out_cand = pending.pop_front();
+        head_started = 1'b1;
+        jobs[0]--;
+        if (jobs[0] == 0) begin
+          head_started = 1'b0;
+          pop_job();
+        end
       end
+      now++;
     endfunction
 
     // Candidates still to come, the registered one included

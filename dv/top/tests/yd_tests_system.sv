@@ -512,7 +512,8 @@ task automatic test_sys_counters();
   sys_expect_equal(YD_CNT_TRAIN_DROP + 0, values[YD_CNT_TRAIN_DROP+0], sys_sb(
                    "YD_ENG_STREAM training drop predicted"), "stream model");
   sys_expect_equal(YD_CNT_TRAIN_DROP + 1, values[YD_CNT_TRAIN_DROP+1], sys_sb(
-                   "training drop predicted"), "stride model");
+                   "training drop predicted") + sys_sb("stride job dropped for its parity"),
+                   "stride model, trainings and failing waiting jobs");
   sys_expect_equal(YD_CNT_TRAIN_DROP + 2, values[YD_CNT_TRAIN_DROP+2], sys_sb(
                    "YD_ENG_SPATIAL training drop predicted") + sys_sb("spatial update drop seen"),
                    "spatial model and checked update drops");
