@@ -52,17 +52,6 @@ Failing tests
        demands sent before the wait already close an epoch (not traced).
        The state monitor finds no state error, so the test's own
        expectation is off.
-   * - ``top_par_stride_wait``
-     - The second demand is sent 20 idle cycles after the flip is armed. The
-       job of nine candidates has left the output by then, so the job of one
-       candidate is loaded straight into the output and is never written
-       into the waiting-job register file. The design takes no flip, as the
-       design specification gives (Stride engine, Stride parity), and
-       PARITY_INJECT still reads 0x8000_000A after 200 cycles. The
-       reference model takes the flip with every job that has candidates
-       and drops the job at the head, so the scoreboard finds the design's
-       candidate (trigger 0x90_0005, offset 9, cycle 119) unexpected. The
-       test and the model have to change, not the design.
 
 Missed targets
 --------------
@@ -428,28 +417,17 @@ Verification
   register file contents do.
 - The top-level parity tests of the allocation states, sandbox ways and
   trees, queue payload, stride entries and stride jobs now run against the
-  connected design. ``top_par_queue_payload`` and ``top_par_stride_table``
-  pass, and the other four fail (see Failing tests). The model rules behind
-  them (Parity checks in the verification plan) rest on choices the
-  specification leaves open: the cycle in which an outcome acts, the slot
-  of a push that meets a load, and no report for a pinned failing way that
-  leaves through a queue drop. The plan also counts a first job passing
-  through a wait slot among them, but the design specification settles it
-  (Stride engine, Stride storage and Stride parity). Only waiting jobs are
-  written into the register file, and the first candidate of a demand that
-  finds the engine idle is registered at the end of *n*\+2, which a pass
-  through the file would delay.
-- The stride checks of the waiting jobs differ from the design
-  specification in three more points. A run of a local copy of
-  ``top_par_stride_wait`` that sends the second demand at once showed two
-  of them. The model reports slot 3 where the design reports slot 0, the
-  slot of the first job written into the file, because the model moves its
-  slot ring on every job. The scoreboard flags the ``train_drop_o`` pulse
-  of the dropped waiting job as a drop without a routed training, although
-  the pulse is specified (Stride engine, Generation buffer and drop rule).
-  The third was found by reading the model and was not run: it drops a
-  flipped job that starts from the bypass register, which the design does
-  not check.
+  connected design. ``top_par_queue_payload``, ``top_par_stride_table`` and
+  ``top_par_stride_wait`` pass, and the other three fail (see Failing
+  tests). The model rules behind them (Parity checks in the verification
+  plan) rest on choices the specification leaves open: the cycle in which an
+  outcome acts, the slot of a push that meets a load, and no report for a
+  pinned failing way that leaves through a queue drop.
+- A flip taken by a waiting stride job that is popped in the cycle after
+  its push is never checked, because the job starts from the bypass
+  register, as the design specification gives (Stride engine, Stride
+  parity). The take is the only trace of it. ``top_par_stride_wait`` runs
+  this case once and checks that the job pushes its candidate unreported.
 - The reference model has no parity rule for the sample counts, the demand
   and dead counters, the counts waiting for evaluation, the spatial and
   stream training words, the pattern history rows and the five temporal

@@ -643,6 +643,10 @@ checks on in the parity tests. A PARITY_INJECT write with PSTRB[3] arms the
 model in its first access cycle, and the model's next write of the table
 carries the flip. Each outcome adds one report of its table and word
 address, and the tests compare these in order with the design's reports.
+In the cycle in which a failing waiting stride job leaves the buffer, the
+scoreboard expects one ``train_drop_o`` pulse for it and drops no training
+of that cycle. A pulse in any other cycle without a routed stride training
+is an error, and TRAIN_DROP1 counts both kinds of drop.
 
 .. list-table:: Parity rules of the reference model
    :header-rows: 1
@@ -680,10 +684,14 @@ address, and the tests compare these in order with the design's reports.
      - The next training of the entry takes it as invalid and claims it,
        with no candidate (entry).
    * - Waiting stride jobs
-     - The push of a job with candidates, into a ring of eight slots that
-       starts at 0 after reset
-     - The job is dropped with all its candidates when it comes to the head
-       of the buffer (slot).
+     - The push of a job that waits behind another, into a ring of eight
+       slots that starts at 0 after reset and moves only on these writes. A
+       job that finds no job waiting and the output empty or on its last
+       candidate goes straight to the output and takes no flip.
+     - A failing job read from the file is dropped with all its candidates
+       when it comes to the head, the output stays empty for one cycle, and
+       the drop pulses ``train_drop_o`` (slot). A job popped in the cycle
+       after its push comes from the bypass register and is not checked.
 
 The model does not follow the RTL's write timing, so it cannot tell which of
 several writes close together carries the flip. Every parity test therefore
@@ -691,15 +699,14 @@ arms the flip while its table is idle and then causes exactly one write of
 it, for example one insert, one push or one training, and checks that the
 design and the model both took the flip. Where the specification leaves a
 detail open, the model takes the choice named in the table above: the cycle
-in which an outcome acts, the slot of a push that meets a load, that the
-first job into an idle generation buffer also passes through a wait slot,
-and that a pinned failing way that leaves through a queue drop reports
-nothing. A failing tree met by a candidate that is a duplicate is not
-modelled, and no test reaches it. The model has no rule yet for the sample
-counts, the demand and dead counters, the counts waiting for evaluation, the
-spatial and stream training words, the pattern history rows, the five
-temporal tables and the queue release locations, and no test injects into
-them. The specification gives no outcome for the queue release locations.
+in which an outcome acts, the slot of a push that meets a load, and that a
+pinned failing way that leaves through a queue drop reports nothing. A
+failing tree met by a candidate that is a duplicate is not modelled, and no
+test reaches it. The model has no rule yet for the sample counts, the demand
+and dead counters, the counts waiting for evaluation, the spatial and stream
+training words, the pattern history rows, the five temporal tables and the
+queue release locations, and no test injects into them. The specification
+gives no outcome for the queue release locations.
 
 Top-level tests
 ---------------
@@ -1395,9 +1402,14 @@ first check, the take of the flip (see the known issues).
        demand gives no candidate and reports the entry, and candidates come
        back as confidence builds. The candidates match the training replay.
    * - ``top_par_stride_wait`` (``+ENGINES=2``)
-     - At degree 9, a job that waits behind a running one takes the flip and
-       is dropped at the head, with its slot reported. Later jobs generate
-       in full.
+     - At degree 9, a job sent to the idle engine goes straight to the
+       output, pushes its candidate and leaves the flip armed. A job pushed
+       while the running job's eighth candidate is on the output takes the
+       flip, starts from the bypass register and pushes its candidate
+       unreported. After a new arm, a job that waits behind a running one
+       takes the flip and is dropped at the head with slot 1 reported, one
+       ``train_drop_o`` pulse in the cycle of the report and one count in
+       TRAIN_DROP1. The next jobs push their candidates.
 
 Every test that injects also checks ``err_irq_o`` with the table's enable
 on and off, and W1C of its status bit with and without its byte strobe.

@@ -1016,47 +1016,153 @@ task automatic test_par_stride_table();
   par_expect("stride table after recovery", '0, 0, 0, 0);
 endtask
 
-// A job that waits behind a running one takes the flip: it is dropped when it
-// comes to the head, and no candidate comes from it
+function automatic int unsigned par_stride_cands_of(yd_line_t trigger, longint from_cycle);
+  int unsigned count;
+  count = 0;
+  foreach (cand_log[i]) begin
+    if (cand_log[i].cand.trigger == trigger && cand_log[i].cycle >= from_cycle) count++;
+  end
+  return count;
+endfunction
+
+function automatic int unsigned par_train_drops_from(longint from_cycle);
+  int unsigned count;
+  count = 0;
+  foreach (train_drop_log[i]) if (train_drop_log[i] >= from_cycle) count++;
+  return count;
+endfunction
+
+// A job that finds the engine idle goes straight to the output and leaves the
+// flip armed. A job pushed one candidate before the end of the running job
+// takes the flip but starts from the bypass register, so it is not checked.
+// A job that waits longer takes the next flip, and is dropped with a report
+// and a training drop pulse when it comes to the head.
 task automatic test_par_stride_wait();
   yd_line_t line;
+  yd_line_t lost;
   longint armed;
   longint taken;
   longint mark;
   par_event_t report;
+  logic [31:0] data;
+  longint unsigned drops_before;
+  longint unsigned drops_after;
   par_begin(YD_PAR_TABLES'(1) << YD_PAR_STRIDE_WAIT);
   begin_test(100_000);
   par_stride_setup(50'h90_0000);
   reg_write(YD_REG_DEGREE, 32'd9);
   line = line_add(50'h90_0000, 3);
 
-  // A job of nine candidates runs while the flip is armed behind its push,
-  // and the next job, of one candidate, waits behind it
+  // Run a job of nine candidates, then arm the flip
   line = line_add(line, 1);
   send(par_pc, line, 0);
   wait_sent(0);
   wait_cycles(1);
   par_arm(YD_PAR_STRIDE_WAIT, armed);
+
+  // Send a demand once the engine is idle. Its job of one candidate goes
+  // straight to the output, so nothing is written into the wait file.
+  mark = cycle;
   line = line_add(line, 1);
   send(par_pc, line, 20);
   wait_sent(40);
-  par_model_took(YD_PAR_STRIDE_WAIT, 1, "job waiting behind a running job");
+  note("idle engine: checking that the flip stays armed");
+  if (par_take_log.size() != 0) begin
+    fail($sformatf("a job loaded straight into the idle output took the flip in cycle %0d",
+                   par_take_log[0].cycle));
+  end
+  par_model_took(YD_PAR_STRIDE_WAIT, 0, "job loaded straight into the idle output");
+  par_read(YD_REG_PARITY_INJECT, data);
+  if (data != {1'b1, 26'd0, 5'(YD_PAR_STRIDE_WAIT)}) begin
+    fail($sformatf("PARITY_INJECT reads %h after a job that bypassed the wait file", data));
+  end
+  if (par_stride_cands_of(line, mark) != 1 || par_issues_of(line_add(line, 9), mark) != 1) begin
+    fail($sformatf("job of %h pushed %0d candidates and issued line %h %0d times, expected 1 and 1",
+                   line, par_stride_cands_of(line, mark), line_add(line, 9),
+                   par_issues_of(line_add(line, 9), mark)));
+  end
+  if (par_report_log.size() != 0) fail("a report came from a job that bypassed the wait file");
+
+  // Jump to the next page, which keeps the stride and starts a job of nine
+  // candidates. The next line comes eight cycles later, while the eighth
+  // candidate is on the output, so its job is written into the wait file and
+  // popped in the next cycle from the bypass register.
+  mark = cycle;
+  line = 50'h90_0040;
+  send(par_pc, line, 0);
+  line = line_add(line, 1);
+  send(par_pc, line, 7);
+  wait_sent(40);
+  note("bypass register: checking the take and the unchecked job");
+  par_model_took(YD_PAR_STRIDE_WAIT, 1, "job written into the wait file behind a running job");
+  par_wait_taken(YD_PAR_STRIDE_WAIT, armed, "job written into the wait file behind a running job",
+                 taken);
+  if (par_stride_cands_of(line, mark) != 1 || par_issues_of(line_add(line, 9), mark) != 1) begin
+    fail($sformatf("bypass job of %h pushed %0d candidates and issued line %h %0d times, expected 1 and 1",
+                   line, par_stride_cands_of(line, mark), line_add(line, 9),
+                   par_issues_of(line_add(line, 9), mark)));
+  end
+  if (par_report_log.size() != 0) fail("a report came from a job taken from the bypass register");
+  if (par_train_drops_from(mark) != 0) fail("a training drop pulse came from the bypass register");
+  par_expect("bypass register", '0, 0, 0, 0);
+
+  // Jump to the next page again and send the next line at once, so its job
+  // of one candidate (line + 9) waits behind the job of nine
+  read_event_counter(YD_CNT_TRAIN_DROP + YD_ENG_STRIDE, drops_before);
+  par_arm(YD_PAR_STRIDE_WAIT, armed);
+  mark = cycle;
+  line = 50'h90_0080;
+  send(par_pc, line, 0);
+  line = line_add(line, 1);
+  lost = line_add(line, 9);
+  send(par_pc, line, 0);
+  wait_sent(40);
+  note("waiting job: checking the take, the drop and its report");
+  par_model_took(YD_PAR_STRIDE_WAIT, 2, "job waiting behind a running job");
   par_wait_taken(YD_PAR_STRIDE_WAIT, armed, "job waiting behind a running job", taken);
   par_wait_report(YD_PAR_STRIDE_WAIT, taken, "head read of the waiting job", report);
   if (u_scoreboard.model.stride.par_jobs_dropped != 1) begin
-    fail("the model dropped no waiting job");
+    fail($sformatf("the model dropped %0d waiting jobs, expected 1",
+                   u_scoreboard.model.stride.par_jobs_dropped));
+  end
+
+  // The second write into the wait file since reset goes to slot 1
+  if (report.index != 1) fail($sformatf("report index %0d, expected slot 1", report.index));
+  if (par_stride_cands_of(line_add(line, -1), mark) != 9) begin
+    fail($sformatf("the running job pushed %0d candidates, expected 9",
+                   par_stride_cands_of(line_add(line, -1), mark)));
+  end
+  if (par_stride_cands_of(line, mark) != 0 || par_issues_of(lost, mark) != 0) begin
+    fail($sformatf("the failing job pushed %0d candidates and line %h issued %0d times",
+                   par_stride_cands_of(line, mark), lost, par_issues_of(lost, mark)));
+  end
+  if (par_train_drops_from(mark) != 1 || train_drop_log[$] != report.cycle) begin
+    fail($sformatf("%0d training drop pulses from cycle %0d, expected one in cycle %0d",
+                   par_train_drops_from(mark), mark, report.cycle));
+  end
+  read_event_counter(YD_CNT_TRAIN_DROP + YD_ENG_STRIDE, drops_after);
+  if (drops_after != drops_before + 1) begin
+    fail($sformatf("TRAIN_DROP1 went from %0d to %0d, expected one count for the dropped job",
+                   drops_before, drops_after));
   end
   par_match_model(YD_PAR_STRIDE_WAIT, "stride jobs");
   par_expect("stride jobs", YD_PAR_TABLES'(1) << YD_PAR_STRIDE_WAIT, YD_PAR_STRIDE_WAIT,
              report.index, 1);
   par_irq_and_clear(YD_PAR_STRIDE_WAIT, "stride jobs");
 
-  // Recovery: the next jobs generate in full
+  // Recovery: the next demands each push their candidate
+  mark = cycle;
   for (int i = 0; i < 4; i++) begin
     line = line_add(line, 1);
     send(par_pc, line, 12);
   end
   wait_sent(40);
+  note("recovery: checking the candidates of the next demands");
+  if (cand_log.size() == 0 || cand_log[$].cycle < mark) fail("no candidate after recovery");
+  if (par_issues_of(line_add(line, 9), mark) != 1) begin
+    fail($sformatf("line %h of the last demand issued %0d times, expected once", line_add(line, 9),
+                   par_issues_of(line_add(line, 9), mark)));
+  end
   par_match_model(YD_PAR_STRIDE_WAIT, "stride jobs after recovery");
   par_expect("stride jobs after recovery", '0, 0, 0, 0);
 endtask
