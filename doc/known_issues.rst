@@ -28,13 +28,6 @@ Failing tests
        ``top_sample_lane_ahead`` reaches both reports in the same cycle with
        lines issued ahead, and passes.
 
-   * - ``top_par_stride_wait``
-     - The scoreboard finds an unexpected stride candidate (offset 9 of the
-       running job of nine candidates, cycle 119). The flip armed for the
-       push of the job that waits behind it is taken by the reference model
-       but never by the design, and PARITY_INJECT still reads 0x8000_000A
-       after 200 cycles. The design and the model disagree on the jobs of
-       the second demand, and the cause has not been traced.
 
 Missed targets
 --------------
@@ -401,14 +394,19 @@ Verification
   register file contents do.
 - The top-level parity tests of the allocation states, sandbox ways and
   trees, queue payload, stride entries and stride jobs now run against the
-  connected design. ``top_par_stride_wait`` fails (see Failing tests), and
-  the other five pass. The later tests of the release copy, the stream and
-  spatial words, the pattern rows, the demand state and the sandbox and
-  queue words under backpressure and drops pass on seed 1 and run on that
-  seed only. The model rules behind them (Parity checks in the verification
-  plan) rest on choices the specification leaves open: the cycle in which
-  an outcome acts, the slot of a push that meets a load, and no report for a
-  pinned failing way that leaves through a queue drop.
+  connected design, and every one of them passes. The later tests of the
+  release copy, the stream and spatial words, the pattern rows, the demand
+  state and the sandbox and queue words under backpressure and drops pass
+  on seed 1 and run on that seed only. The model rules behind them (Parity
+  checks in the verification plan) rest on choices the specification leaves
+  open: the cycle in which an outcome acts, the slot of a push that meets a
+  load, and no report for a pinned failing way that leaves through a queue
+  drop.
+- A flip taken by a waiting stride job that is popped in the cycle after
+  its push is never checked, because the job starts from the bypass
+  register, as the design specification gives (Stride engine, Stride
+  parity). The take is the only trace of it. ``top_par_stride_wait`` runs
+  this case once and checks that the job pushes its candidate unreported.
 - The reference model has no parity rule for the sample counts, the counts
   waiting for evaluation and the five temporal tables, and no top-level
   test injects into them. The queue release locations have no register
