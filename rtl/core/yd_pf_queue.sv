@@ -121,8 +121,8 @@ module yd_pf_queue
   word_t                      staged_q;
   logic                       staged_push_q;
   release_t                   release_q           [DEPTH];
-  release_t                   oldest;
-  release_t                   pick_release;
+  slot_t                      release_slot;
+  release_t                   slot_release;
   word_t                      ram_word;
   word_t                      pick_word;
   payload_t                   pick_payload;
@@ -325,17 +325,31 @@ module yd_pf_queue
     staged_q <= '{line: push_i.line, pc_hash: push_i.pc_hash};
   end
 
-  // Keep the engine and location of each slot in flops
-  always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
-      if (push_valid_i && (push_slot == slot_t'(slot))) begin
-        release_q[slot] <= '{engine: push_i.engine, loc: push_i.loc};
-      end
+  // Keep the engine and location of each slot in flops, each slot behind a
+  // clock gate that opens for its push
+  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_release
+    logic     release_clk;
+    release_t row_q;
+
+    yd_clock_gate u_release_gate (
+        .clk_i    (clk_i),
+        .en_i     (push_valid_i && (push_slot == slot_t'(slot))),
+        .test_en_i(test_en_i),
+        .clk_o    (release_clk)
+    );
+
+    always_ff @(posedge release_clk) begin
+      row_q <= '{engine: push_i.engine, loc: push_i.loc};
     end
+
+    assign release_q[slot] = row_q;
   end
 
-  assign oldest = release_q[order_q[0].slot];
-  assign pick_release = release_q[select_slot];
+  // Read one slot's release a cycle, the pick's for a take and the oldest
+  // entry's otherwise. A drop never falls in the cycle of a take, so both
+  // share the read.
+  assign release_slot = take ? select_slot : order_q[0].slot;
+  assign slot_release = release_q[release_slot];
 
   // Keep the line and PC hash in two register files with parity
   assign {ram_wr_high, ram_wr_low} = {push_i.line, push_i.pc_hash};
@@ -381,8 +395,8 @@ module yd_pf_queue
   assign pick_payload = '{
           line: pick_word.line,
           pc_hash: pick_word.pc_hash,
-          engine: pick_release.engine,
-          loc: pick_release.loc
+          engine: slot_release.engine,
+          loc: slot_release.loc
       };
 
   // Load the output register and fix its fill level
@@ -431,14 +445,14 @@ module yd_pf_queue
   assign unpin_valid_o = handshake;
   assign unpin_loc_o = out_q.loc;
   assign invalidate_valid_o = drop || failed_q;
-  assign invalidate_loc_o = failed_q ? out_q.loc : oldest.loc;
+  assign invalidate_loc_o = failed_q ? out_q.loc : slot_release.loc;
   assign drop_armed_o = occupied_q[DEPTH-1] && !take;
   assign issue_report_o = '{valid: handshake, pc_hash: out_q.pc_hash, engine: out_q.engine};
 
   always_comb begin
     for (int unsigned engine = 0; engine < YD_NUM_ENGINES; engine++) begin
       evt_issued_o[engine] = handshake && (out_q.engine == yd_engine_e'(engine));
-      evt_queue_drop_o[engine] = (drop && (oldest.engine == yd_engine_e'(engine)))
+      evt_queue_drop_o[engine] = (drop && (slot_release.engine == yd_engine_e'(engine)))
                                  || (failed_q && (out_q.engine == yd_engine_e'(engine)));
     end
   end
@@ -504,6 +518,7 @@ module yd_pf_queue
   `YD_ASSERT(payload_inject_on_push, par_inject_taken_o[ParPayload] |-> par_inject_i[ParPayload])
   `YD_ASSERT_KNOWN(par_report_known, {par_error_o[ParPayload].valid, par_inject_taken_o})
   `YD_ASSERT(armed_loc_known, drop_armed_o |-> !$isunknown(invalidate_loc_o))
+  `YD_ASSERT(armed_loc_oldest, drop_armed_o |-> invalidate_loc_o == release_q[order_q[0].slot].loc)
   `YD_ASSERT_ONEHOT0(issued_onehot, evt_issued_o)
   `YD_ASSERT_ONEHOT0(drop_onehot, evt_queue_drop_o)
 
