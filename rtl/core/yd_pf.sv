@@ -142,18 +142,14 @@ module yd_pf
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Parity reports and injection requests, one entry per table. The
-  // register block forms the event counters' entries itself, so their
-  // entries here are tied off.
+  // register block forms the event counters' entries itself, so the reports
+  // and takes stop short of them.
   /* verilator lint_off UNUSEDSIGNAL */
   yd_par_inject_t                                                  par_inject;
   /* verilator lint_on UNUSEDSIGNAL */
-  yd_par_errors_t                                                  par_error;
-  yd_par_inject_t                                                  par_inject_taken;
+  yd_par_unit_errors_t                                             par_error;
+  yd_par_unit_inject_t                                             par_inject_taken;
   logic                 [YD_ALLOC_ENTRIES-1:0]                     alloc_state_lost;
-
-  // Tie off the counters' own entry
-  assign par_error[YD_PAR_EVENT_COUNTERS] = '0;
-  assign par_inject_taken[YD_PAR_EVENT_COUNTERS] = 1'b0;
 
   // Synchronize reset deassertion
   yd_reset_sync u_reset_sync (

@@ -29,11 +29,10 @@ module yd_regs
     input  yd_event_strobes_t         strobes_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  yd_throttle_status_t       throttle_i,
-    // The event counters' entries are formed inside the block
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  yd_par_errors_t            par_error_i,
-    input  yd_par_inject_t            par_inject_taken_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Every table but the event counters, whose entries are formed inside
+    // the block
+    input  yd_par_unit_errors_t       par_error_i,
+    input  yd_par_unit_inject_t       par_inject_taken_i,
     output yd_par_inject_t            par_inject_o,
     output logic                      err_irq_o,
     output yd_cfg_t                   cfg_o
@@ -550,12 +549,15 @@ module yd_regs
     end
   end
 
+  // The counters' entries sit above those of every unit
+  if (32'(YD_PAR_EVENT_COUNTERS) != YD_PAR_UNIT_TABLES) begin : g_bad_counter_table
+    $error("yd_regs: the event counters must be the last parity table");
+  end
+
   // Gather the parity reports and takes, the counters' own among them
   always_comb begin
-    par_errors = par_error_i;
-    par_errors[YD_PAR_EVENT_COUNTERS] = counter_par_error;
-    par_taken = par_inject_taken_i;
-    par_taken[YD_PAR_EVENT_COUNTERS] = counter_inject_taken;
+    par_errors = {counter_par_error, par_error_i};
+    par_taken  = {counter_inject_taken, par_inject_taken_i};
     for (int t = 0; t < YD_PAR_TABLES; t++) begin
       par_hits[t] = par_errors[t].valid;
     end

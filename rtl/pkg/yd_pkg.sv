@@ -423,6 +423,12 @@ package yd_pkg;
   typedef logic [YD_PAR_TABLES-1:0] yd_par_inject_t;
   typedef yd_par_error_t [YD_PAR_TABLES-1:0] yd_par_errors_t;
 
+  // Reports and takes of the tables held outside the register block, which
+  // are all but the event counters, the last table
+  localparam int unsigned YD_PAR_UNIT_TABLES = YD_PAR_TABLES - 1;
+  typedef logic [YD_PAR_UNIT_TABLES-1:0] yd_par_unit_inject_t;
+  typedef yd_par_error_t [YD_PAR_UNIT_TABLES-1:0] yd_par_unit_errors_t;
+
   // State helpers. Each one reads only its own field of the state.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic state_is_ia(yd_state_e state);

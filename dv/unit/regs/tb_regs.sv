@@ -188,8 +188,8 @@ module tb_regs;
       .flush_active_i    (flush_active),
       .strobes_i         (strobes),
       .throttle_i        (throttle_status),
-      .par_error_i       (par_error),
-      .par_inject_taken_i(par_taken),
+      .par_error_i       (par_error[YD_PAR_UNIT_TABLES-1:0]),
+      .par_inject_taken_i(par_taken[YD_PAR_UNIT_TABLES-1:0]),
       .par_inject_o      (par_inject),
       .err_irq_o         (err_irq),
       .cfg_o             (cfg)
