@@ -110,8 +110,8 @@ module yd_pf_queue
   endfunction
 
   // Age order, position 0 the oldest, occupied positions contiguous from 0
-  order_t                     order_q             [DEPTH];
-  order_t                     order_d             [DEPTH];
+  order_t                     order_q              [DEPTH];
+  order_t                     order_d              [DEPTH];
   slot_mask_t                 occupied_q;
   slot_mask_t                 occupied_d;
   slot_mask_t                 used_q;
@@ -120,7 +120,10 @@ module yd_pf_queue
   // Payload of the next pick, staged from the push or read from the RAMs
   word_t                      staged_q;
   logic                       staged_push_q;
-  release_t                   release_q           [DEPTH];
+  release_t                   release_q            [DEPTH];
+  logic                       release_write_q;
+  slot_t                      release_write_slot_q;
+  release_t                   release_write_data_q;
   slot_t                      release_slot;
   release_t                   slot_release;
   word_t                      ram_word;
@@ -325,31 +328,54 @@ module yd_pf_queue
     staged_q <= '{line: push_i.line, pc_hash: push_i.pc_hash};
   end
 
-  // Keep the engine and location of each slot in flops, each slot behind a
-  // clock gate that opens for its push
+  // Hold the push's engine, location and slot for a cycle. A gate enable
+  // must settle early, and the push and its slot come late from the
+  // sandbox's compare and from pf_ready_i, so each slot's row is written in
+  // the cycle after its push.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_write_q <= 1'b0;
+    end else begin
+      release_write_q <= push_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    release_write_slot_q <= push_slot;
+    release_write_data_q <= '{engine: push_i.engine, loc: push_i.loc};
+  end
+
+  // Keep the engine and location of each slot in flops behind a gate per slot
   for (genvar slot = 0; slot < DEPTH; slot++) begin : g_release
+    logic     row_open;
     logic     release_clk;
     release_t row_q;
 
+    assign row_open = release_write_q && (release_write_slot_q == slot_t'(slot));
+
     yd_clock_gate u_release_gate (
         .clk_i    (clk_i),
-        .en_i     (push_valid_i && (push_slot == slot_t'(slot))),
+        .en_i     (row_open),
         .test_en_i(test_en_i),
         .clk_o    (release_clk)
     );
 
     always_ff @(posedge release_clk) begin
-      row_q <= '{engine: push_i.engine, loc: push_i.loc};
+      row_q <= release_write_data_q;
     end
 
     assign release_q[slot] = row_q;
+
+    `YD_ASSERT(release_row_holds, !$past(row_open) && !$past(test_en_i) |-> $stable(row_q))
   end
 
   // Read one slot's release a cycle, the pick's for a take and the oldest
   // entry's otherwise. A drop never falls in the cycle of a take, so both
-  // share the read.
+  // share the read. A slot pushed in the last cycle is taken from the
+  // held push.
   assign release_slot = take ? select_slot : order_q[0].slot;
-  assign slot_release = release_q[release_slot];
+  assign slot_release = (release_write_q && (release_write_slot_q == release_slot)) ?
+      release_write_data_q : release_q[release_slot];
 
   // Keep the line and PC hash in two register files with parity
   assign {ram_wr_high, ram_wr_low} = {push_i.line, push_i.pc_hash};
@@ -518,7 +544,6 @@ module yd_pf_queue
   `YD_ASSERT(payload_inject_on_push, par_inject_taken_o[ParPayload] |-> par_inject_i[ParPayload])
   `YD_ASSERT_KNOWN(par_report_known, {par_error_o[ParPayload].valid, par_inject_taken_o})
   `YD_ASSERT(armed_loc_known, drop_armed_o |-> !$isunknown(invalidate_loc_o))
-  `YD_ASSERT(armed_loc_oldest, drop_armed_o |-> invalidate_loc_o == release_q[order_q[0].slot].loc)
   `YD_ASSERT_ONEHOT0(issued_onehot, evt_issued_o)
   `YD_ASSERT_ONEHOT0(drop_onehot, evt_queue_drop_o)
 
@@ -547,10 +572,20 @@ module yd_pf_queue
   yd_queue_entry_t entry_q        [DEPTH];
   /* verilator lint_on UNUSEDSIGNAL */
   word_t           slot_word      [DEPTH];
+  release_t        slot_view      [DEPTH];
   slot_mask_t      used_by_order;
   logic            slots_unique;
   logic            pick_matches;
   logic            select_checked;
+
+  // Give each slot's release as it stands, with the write held from the
+  // last cycle's push
+  always_comb begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      slot_view[slot] = (release_write_q && (release_write_slot_q == slot_t'(slot))) ?
+          release_write_data_q : release_q[slot];
+    end
+  end
 
   always_comb begin
     for (int unsigned p = 0; p < DEPTH; p++) begin
@@ -560,10 +595,10 @@ module yd_pf_queue
       };
       entry_q[p] = '{
           line: slot_word[p].line,
-          engine: release_q[order_q[p].slot].engine,
+          engine: slot_view[order_q[p].slot].engine,
           pc_hash: slot_word[p].pc_hash,
           level: order_q[p].level,
-          loc: release_q[order_q[p].slot].loc
+          loc: slot_view[order_q[p].slot].loc
       };
     end
   end
@@ -600,6 +635,9 @@ module yd_pf_queue
     if (rst_ni) begin
       slots_consistent : assert (slots_unique && (used_by_order == used_q));
       pick_payload_ready : assert (pick_matches);
+      armed_loc_oldest :
+      assert (!drop_armed_o || (invalidate_loc_o == slot_view[order_q[0].slot].loc));
+      pick_release_ready : assert (!take || (slot_release == slot_view[select_slot]));
     end
   end
 
