@@ -366,7 +366,18 @@ module yd_pf_queue
 
     assign release_q[slot] = row_q;
 
-    `YD_ASSERT(release_row_holds, !$past(row_open) && !$past(test_en_i) |-> $stable(row_q))
+`ifndef SYNTHESIS
+    // Closed gate holds the row
+    logic     row_open_q;
+    release_t row_seen_q;
+
+    always_ff @(posedge clk_i) begin
+      row_open_q <= row_open || test_en_i;
+      row_seen_q <= row_q;
+    end
+
+    `YD_ASSERT(release_row_holds, !row_open_q |-> row_q == row_seen_q)
+`endif
   end
 
   // Read one slot's release a cycle, the pick's for a take and the oldest
