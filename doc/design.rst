@@ -205,8 +205,8 @@ lists every file in compile order.
      - none
      - FIFO slots
    * - ``yd_pf_queue``
-     - Payloads (two files) and the release copy
-     - Output register
+     - Payloads (two files)
+     - Output register, release copy
    * - ``yd_regs``
      - Event counter words
      - Configuration words, high half latch
@@ -611,7 +611,8 @@ The queue drops its oldest entry in the cycle of the push that overflows it,
 which is the filter compare cycle of that survivor. So that the compare can
 order the drop first, the queue reports in every cycle whether a push would
 drop (``drop_armed_o``, high when it holds 32 entries and none moves to the
-output register) and the oldest entry's location (``invalidate_loc_o``). When
+output register) and, while a drop is armed, the oldest entry's location
+(``invalidate_loc_o``). When
 the candidate's tag matches the way at that location, the way counts as
 invalid for the compare. The candidate is then a miss, its set is not full,
 and its victim is the lowest-numbered invalid way, which is the dropped way

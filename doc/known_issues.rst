@@ -70,13 +70,6 @@ Missed targets
    * - Target
      - Best figure
      - Reason
-   * - Standard cells after synthesis, at most 60,000, and at most 66,000
-       for the block with parity
-     - 66,828 flat, with 67 register file macros, in ``make synth`` with
-       parity on every table
-     - Parity adds about 9,100 cells to the 57,746 without it, and 22
-       macros to the 45 left once the queue's release locations moved to
-       flops. Nothing has been taken out yet.
    * - Place and route of the whole block at 320 MHz, no negative setup or
        hold slack at WC and BC, every net routed, no DRC violation
      - With the reference-pin port model, in two runs: no setup violation
@@ -132,12 +125,12 @@ Units over their guide shares
 -----------------------------
 
 Without parity the block met its budget of 60,000 standard cells (57,746
-flat in ``make synth``). With parity on every table it gives 66,828 flat
-(see Missed targets). The shares of the architecture are a guide. The table
+flat in ``make synth``). With parity on every table it gives 65,522 flat in
+``make synth``, under the 66,000 allowed for the block with parity. The shares of the architecture are a guide. The table
 below holds the figures of the hierarchical run without parity, whose total
 (61,483) is higher than the flat figure because it optimizes each unit
 build alone. The unit figures with parity are in Register file parity
-(Block synthesis), with a total of 71,189.
+(Block synthesis), with a total of 69,765.
 
 .. list-table::
    :header-rows: 1
@@ -304,19 +297,17 @@ Implementation
   4,500) and 8,139 with 10 macros for ``yd_spatial_engine``, with worst
   register to register slacks of 1,721, 1,717 and 1,599 ps at the slow
   corner before placement.
-- ``make synth`` of the block with parity on every table gives 66,828 flat
-  standard cells and 67 macros (Register file parity, Block synthesis),
-  over both the 60,000-cell budget and the 66,000 cells allowed for the
-  block with parity. No cell has been taken out yet. The new paths into
-  PARITY_ERROR.COUNT are the worst at WC before placement (+489.0 ps from
-  ``md_req_ready_i``, +938.2 ps from a metadata line macro), and none of
-  the parity paths has been through placement or a layout.
-- The hierarchical run of ``make synth`` finds one tie cell directly in
-  ``yd_pf``, so its check that every cell belongs to a unit build fails.
-  The cell ties off the counters' entry of ``par_error_i`` and
-  ``par_inject_taken_i``, which ``yd_regs`` replaces with its own. Taking
-  that entry out of the port, or tying it inside ``yd_regs``, would remove
-  it.
+- The paths into PARITY_ERROR.COUNT are the worst of ``make synth`` at WC
+  before placement (+291.4 ps from ``md_req_ready_i``, +765.1 ps from a
+  metadata line macro), down from +489.0 ps and +938.2 ps in the first run
+  with parity although the count logic did not change. None of the parity
+  paths has been through placement or a layout.
+- The prefetch queue's shared release read is addressed by ``take``, so
+  ``pf_ready_i`` now reaches ``invalidate_loc_o`` and the per-engine
+  ``evt_queue_drop_o``. In unit synthesis of ``yd_pf_queue`` the worst port
+  to port path (``pf_ready_i`` to ``evt_queue_drop_o``) went from +693.4 ps
+  to +507.4 ps. ``make budget`` has not been run again, so the port budgets
+  of the queue and the sandbox do not reflect this yet.
 - In the same unit synthesis of ``yd_stride_engine`` the path from
   ``routed_i`` to ``par_inject_taken_o[1]`` (a push into the waiting-job
   file that carries a flip) misses the default port budgets of 1,000 ps on

@@ -199,7 +199,9 @@ group's only possible enable comes from a port or from a deep compare of the
 same cycle, the group opens its gate on a registered condition that covers
 every write and loads a value that leaves it unchanged otherwise (the
 allocation table's tags and ages), loads a slot that is not yet read (the
-sample queue), or loads in every cycle without a gate (the sample lanes, the
+sample queue), registers the write and makes it in the next cycle, with the
+register forwarded to the readers in between (the release rows of the
+prefetch queue), or loads in every cycle without a gate (the sample lanes, the
 intake's record register, the temporal engine's response register and the
 entry registers of ``yd_throttle``). These flops keep their hold multiplexers
 instead:
@@ -378,6 +380,10 @@ its flops hold in a cycle that follows one with the gate enable low.
      - Output register payload and fill level
      - 1
      - The queue holds an entry (``occupied_q[0]``)
+   * -
+     - Release row of slot *s*
+     - 32
+     - The registered push of the last cycle names slot *s*
    * - ``yd_regs``
      - Each configuration word
      - 7
@@ -387,7 +393,7 @@ its flops hold in a cycle that follows one with the gate enable low.
      - 1
      - The sum cycle of a low counter read, or reset
 
-The gates in the table come to 306, which is the number of ``ICGx1`` cells
+The gates in the table come to 338, which is the number of ``ICGx1`` cells
 in the netlist of ``make synth``. ``make elab`` checks that every gate is
 clocked by ``clk_i``.
 

@@ -527,11 +527,12 @@ table value it owns, in the order of the values.
        flip. It may only be high while the table's ``par_inject_i`` bit is,
        and ``yd_regs`` drops the request at the next edge.
 
-``yd_regs`` takes ``par_error_i`` (``yd_par_errors_t``) and
-``par_inject_taken_i`` (``yd_par_inject_t``) for every table and drives
-``par_inject_o`` (``yd_par_inject_t``). ``yd_pf`` connects each unit's
-entries to the slices of its own values. The entries of the event counters
-are formed inside ``yd_regs``, which ignores those slices of its inputs.
+``yd_regs`` takes ``par_error_i`` (``yd_par_unit_errors_t``) and
+``par_inject_taken_i`` (``yd_par_unit_inject_t``) for every table but the
+event counters, the last one (``YD_PAR_UNIT_TABLES`` entries), and drives
+``par_inject_o`` (``yd_par_inject_t``) for every table. ``yd_pf`` connects
+each unit's entries to the slices of its own values. The entries of the
+event counters are formed inside ``yd_regs`` and placed above the others.
 An entry valid in slot *t* must name table *t*, which an assertion checks.
 
 ``yd_regs`` sets the status bit of every valid entry of a cycle and adds
@@ -542,8 +543,7 @@ are described in the interface specification (Parity errors).
 
 The units were connected one at a time. ``yd_pf`` connects the three parity
 ports of each unit straight to the slices of its tables, so it holds no logic
-of its own for parity. Only the event counters' entry is tied off there,
-because ``yd_regs`` forms it itself.
+of its own for parity and ties off no entry.
 
 A unit with several readers of one table can find two failing words of it in
 one cycle (the two state copies, or the two count lanes and the snapshot).
@@ -699,14 +699,24 @@ the status and inject registers and ``err_irq_o`` are not in this figure.
 Block synthesis
 ~~~~~~~~~~~~~~~
 
-``make synth`` of the block with parity on every table gave 66,828
-standard cells in the flat run, with 67 register file macros, 11,224 flops,
-306 clock gates and 5,534 buffers. This is 828 cells over the limit of
-66,000 for the block with parity, and 6,828 over the budget of 60,000. The
-worst setup slack at WC before placement was +489.0 ps (from
-``md_req_ready_i`` to PARITY_ERROR.COUNT) and +938.2 ps register to register
-(from a metadata line macro to PARITY_ERROR.COUNT). The hierarchical run
-gave the unit builds below.
+``make synth`` of the block with parity on every table gives 65,522
+standard cells in the flat run, with 67 register file macros, 11,229 flops,
+338 clock gates and 5,425 buffers. This is 478 cells under the limit of
+66,000 for the block with parity. The worst setup slack at WC before
+placement is +291.4 ps (from ``md_req_ready_i`` to PARITY_ERROR.COUNT) and
++765.1 ps register to register (from a metadata line macro to
+PARITY_ERROR.COUNT).
+
+The first run with parity gave 66,828 standard cells and 306 clock gates,
+with slacks of +489.0 ps and +938.2 ps on the same two paths. Most of the
+cells taken out since then were in the queue's release copy. Its 32 rows
+kept a hold multiplexer each, and the pick and the oldest entry each had a
+10-bit read over the 32 rows. The rows now sit behind a clock gate each and
+share one read (Prefetch queue, Queue storage). Neither change moves a
+cycle at the block's ports or changes a parity outcome.
+
+The hierarchical run gives the unit builds below, and every cell of its
+netlist lies in exactly one build (``syn/unit_builds.py``).
 
 .. list-table:: Unit builds in the hierarchical run of ``make synth``
    :header-rows: 1
@@ -719,7 +729,7 @@ gave the unit builds below.
      - 2,329
      - 0
    * - ``yd_alloc_table``
-     - 7,252
+     - 7,325
      - 4
    * - ``yd_sample_table``
      - 9,279
@@ -731,7 +741,7 @@ gave the unit builds below.
      - 4,550
      - 1
    * - ``yd_stride_engine``
-     - 3,895
+     - 3,803
      - 3
    * - ``yd_spatial_engine``
      - 8,018
@@ -746,10 +756,10 @@ gave the unit builds below.
      - 6,793
      - 9
    * - ``yd_pf_queue``
-     - 7,176
+     - 5,718
      - 2
    * - ``yd_throttle``
-     - 1,333
+     - 1,386
      - 0
    * - ``yd_regs``
      - 4,235
@@ -761,10 +771,9 @@ gave the unit builds below.
      - 7
      - 0
    * - All builds
-     - 71,189
+     - 69,765
      - 67
 
-One tie cell is left directly in ``yd_pf``, so the check that every cell
-belongs to a unit build fails. It drives the counters' own entry of
-``par_error_i`` and ``par_inject_taken_i``, which ``yd_regs`` replaces with
-its own.
+The figures of ``yd_alloc_table``, ``yd_stride_engine`` and ``yd_throttle``
+moved by up to 92 cells against the first run although their sources did
+not change.

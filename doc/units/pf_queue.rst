@@ -16,6 +16,14 @@ while the two files are busy reading the next pick, and every entry that
 leaves must release its sandbox way even when its payload word fails, so
 these fields never go through a register file.
 
+The push's engine, location and slot are registered, and the slot's release
+row is written from that register in the next cycle, behind a clock gate of
+its own. A read of the slot in that cycle takes the registered push instead
+of the row. One read of the release rows serves the whole queue. It names
+the pick's slot in a cycle with a ``take`` and the oldest entry's slot in
+every other cycle, which is enough because a drop never falls in the cycle of
+a take.
+
 .. list-table:: Queue state
    :header-rows: 1
    :widths: 26 22 52
@@ -34,7 +42,11 @@ these fields never go through a register file.
      - Line and PC hash of each slot
    * - Release copy
      - 32 x 10 flops
-     - Engine and sandbox location of each slot, written by the push
+     - Engine and sandbox location of each slot, written in the cycle after
+       its push
+   * - Release write
+     - 16 flops, the valid flop cleared at reset
+     - Engine, location and slot of the last cycle's push
    * - Staging register
      - 60 flops
      - Line and PC hash of the cycle's push
@@ -61,7 +73,7 @@ payload is then taken straight into the staging register. In every other case
 the next pick's word is read from the payload register files. In the following
 cycle the output register loads the line and PC hash from the staging
 register or from the read data, whichever the previous cycle chose, and the
-engine and location from the release flops of the pick's slot.
+engine and location from the release read of the pick's slot.
 
 .. list-table:: Survivor that outranks every waiting entry, record in cycle *n*
    :header-rows: 1
@@ -92,7 +104,8 @@ that leaves in the same cycle, either the slot of the pick that moves to the
 output register or the slot of the oldest entry that is dropped. The read of
 the next pick always names an entry that stays, so a slot is never read and
 written in one cycle. The drop report takes the oldest entry's engine and
-location straight from the release flops of its slot.
+location from the release read, which names the oldest entry's slot in every
+cycle without a take.
 
 Drop report
 ~~~~~~~~~~~
@@ -104,7 +117,11 @@ the same cycle, and that compare must know the drop beforehand to order it
 first for a candidate of the dropped line. The queue therefore drives
 ``drop_armed_o`` in every cycle, high when the last position is occupied and
 no entry moves to the output register, and keeps ``invalidate_loc_o`` on the
-oldest entry's location whatever the push. ``invalidate_valid_o`` equals
+oldest entry's location whatever the push while ``drop_armed_o`` is high. In
+a cycle with a take, ``invalidate_loc_o`` shows the pick's location, which no
+reader uses, because neither a drop nor an armed drop can fall in that cycle.
+An immediate assertion checks the armed location against the oldest entry
+(``armed_loc_oldest``). ``invalidate_valid_o`` equals
 ``push_valid_i`` and ``drop_armed_o``, which an assertion checks
 (``invalidate_when_armed``). ``drop_armed_o`` is formed from
 ``occupied_q``, ``out_valid_q`` and ``pf_ready_i`` in a few gates.
@@ -190,10 +207,14 @@ stalls. The gate takes ``test_en_i``, which forces it open.
    * - Output register payload and fill level
      - 71
      - ``occupied_q[0]``: an entry is held
+   * - Release row of slot *s*, 32 gates
+     - 10 each
+     - The registered push of the last cycle names slot *s*
 
 Assertions check that the register keeps its value in a cycle that follows
 one with its gate enable low, and in every cycle that follows one without a
-``take``.
+``take``, and that each release row keeps its value in a cycle that follows
+one with its gate enable low (``release_row_holds``).
 
 The order positions keep their hold multiplexers. A position is written by a
 shift or by the push, and both depend on ``push_valid_i``, which the sandbox
@@ -213,8 +234,13 @@ Unit synthesis of ``yd_pf_queue`` (``YD_TOP=yd_pf_queue make synth``) gave
 x 46, against a share of 5,000 cells, with a worst register to register slack
 of 1,720 ps at 320 MHz at the slow corner. With ``take`` as the gate enable
 and no hold multiplexer the unit gave 4,483 cells, and with a hold multiplexer
-and no gate 4,820 cells. These runs predate the drop report and the release
-flops, which have not been synthesized. The release flops replace a 32 x 46
-macro with 320 flops, their write enables and two 10-bit multiplexers over
-the 32 slots, an estimate of roughly 1,300 cells that no synthesis has
-checked.
+and no gate 4,820 cells. These runs predate the drop report, parity and the
+release flops.
+
+With parity and the release flops, the unit gave 7,110 standard cells and 774
+flops while every release row kept a hold multiplexer and the pick and the
+oldest entry each had a read of their own. With the rows behind their gates,
+written in the cycle after the push, and one shared read, it gave 5,608
+standard cells, 790 flops, 33 clock gates and two register files of 32 x 46,
+with a worst register to register slack of 1,627.2 ps at the slow corner
+before placement.
