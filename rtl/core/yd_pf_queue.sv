@@ -110,8 +110,8 @@ module yd_pf_queue
   endfunction
 
   // Age order, position 0 the oldest, occupied positions contiguous from 0
-  order_t                     order_q             [DEPTH];
-  order_t                     order_d             [DEPTH];
+  order_t                     order_q              [DEPTH];
+  order_t                     order_d              [DEPTH];
   slot_mask_t                 occupied_q;
   slot_mask_t                 occupied_d;
   slot_mask_t                 used_q;
@@ -120,9 +120,12 @@ module yd_pf_queue
   // Payload of the next pick, staged from the push or read from the RAMs
   word_t                      staged_q;
   logic                       staged_push_q;
-  release_t                   release_q           [DEPTH];
-  release_t                   oldest;
-  release_t                   pick_release;
+  release_t                   release_q            [DEPTH];
+  logic                       release_write_q;
+  slot_t                      release_write_slot_q;
+  release_t                   release_write_data_q;
+  slot_t                      release_slot;
+  release_t                   slot_release;
   word_t                      ram_word;
   word_t                      pick_word;
   payload_t                   pick_payload;
@@ -325,17 +328,65 @@ module yd_pf_queue
     staged_q <= '{line: push_i.line, pc_hash: push_i.pc_hash};
   end
 
-  // Keep the engine and location of each slot in flops
-  always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
-      if (push_valid_i && (push_slot == slot_t'(slot))) begin
-        release_q[slot] <= '{engine: push_i.engine, loc: push_i.loc};
-      end
+  // Hold the push's engine, location and slot for a cycle. A gate enable
+  // must settle early, and the push and its slot come late from the
+  // sandbox's compare and from pf_ready_i, so each slot's row is written in
+  // the cycle after its push.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_write_q <= 1'b0;
+    end else begin
+      release_write_q <= push_valid_i;
     end
   end
 
-  assign oldest = release_q[order_q[0].slot];
-  assign pick_release = release_q[select_slot];
+  always_ff @(posedge clk_i) begin
+    release_write_slot_q <= push_slot;
+    release_write_data_q <= '{engine: push_i.engine, loc: push_i.loc};
+  end
+
+  // Keep the engine and location of each slot in flops behind a gate per slot
+  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_release
+    logic     row_open;
+    logic     release_clk;
+    release_t row_q;
+
+    assign row_open = release_write_q && (release_write_slot_q == slot_t'(slot));
+
+    yd_clock_gate u_release_gate (
+        .clk_i    (clk_i),
+        .en_i     (row_open),
+        .test_en_i(test_en_i),
+        .clk_o    (release_clk)
+    );
+
+    always_ff @(posedge release_clk) begin
+      row_q <= release_write_data_q;
+    end
+
+    assign release_q[slot] = row_q;
+
+`ifndef SYNTHESIS
+    // Closed gate holds the row
+    logic     row_open_q;
+    release_t row_seen_q;
+
+    always_ff @(posedge clk_i) begin
+      row_open_q <= row_open || test_en_i;
+      row_seen_q <= row_q;
+    end
+
+    `YD_ASSERT(release_row_holds, !row_open_q |-> row_q == row_seen_q)
+`endif
+  end
+
+  // Read one slot's release a cycle, the pick's for a take and the oldest
+  // entry's otherwise. A drop never falls in the cycle of a take, so both
+  // share the read. A slot pushed in the last cycle is taken from the
+  // held push.
+  assign release_slot = take ? select_slot : order_q[0].slot;
+  assign slot_release = (release_write_q && (release_write_slot_q == release_slot)) ?
+      release_write_data_q : release_q[release_slot];
 
   // Keep the line and PC hash in two register files with parity
   assign {ram_wr_high, ram_wr_low} = {push_i.line, push_i.pc_hash};
@@ -381,8 +432,8 @@ module yd_pf_queue
   assign pick_payload = '{
           line: pick_word.line,
           pc_hash: pick_word.pc_hash,
-          engine: pick_release.engine,
-          loc: pick_release.loc
+          engine: slot_release.engine,
+          loc: slot_release.loc
       };
 
   // Load the output register and fix its fill level
@@ -431,14 +482,14 @@ module yd_pf_queue
   assign unpin_valid_o = handshake;
   assign unpin_loc_o = out_q.loc;
   assign invalidate_valid_o = drop || failed_q;
-  assign invalidate_loc_o = failed_q ? out_q.loc : oldest.loc;
+  assign invalidate_loc_o = failed_q ? out_q.loc : slot_release.loc;
   assign drop_armed_o = occupied_q[DEPTH-1] && !take;
   assign issue_report_o = '{valid: handshake, pc_hash: out_q.pc_hash, engine: out_q.engine};
 
   always_comb begin
     for (int unsigned engine = 0; engine < YD_NUM_ENGINES; engine++) begin
       evt_issued_o[engine] = handshake && (out_q.engine == yd_engine_e'(engine));
-      evt_queue_drop_o[engine] = (drop && (oldest.engine == yd_engine_e'(engine)))
+      evt_queue_drop_o[engine] = (drop && (slot_release.engine == yd_engine_e'(engine)))
                                  || (failed_q && (out_q.engine == yd_engine_e'(engine)));
     end
   end
@@ -532,10 +583,20 @@ module yd_pf_queue
   yd_queue_entry_t entry_q        [DEPTH];
   /* verilator lint_on UNUSEDSIGNAL */
   word_t           slot_word      [DEPTH];
+  release_t        slot_view      [DEPTH];
   slot_mask_t      used_by_order;
   logic            slots_unique;
   logic            pick_matches;
   logic            select_checked;
+
+  // Give each slot's release as it stands, with the write held from the
+  // last cycle's push
+  always_comb begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      slot_view[slot] = (release_write_q && (release_write_slot_q == slot_t'(slot))) ?
+          release_write_data_q : release_q[slot];
+    end
+  end
 
   always_comb begin
     for (int unsigned p = 0; p < DEPTH; p++) begin
@@ -545,10 +606,10 @@ module yd_pf_queue
       };
       entry_q[p] = '{
           line: slot_word[p].line,
-          engine: release_q[order_q[p].slot].engine,
+          engine: slot_view[order_q[p].slot].engine,
           pc_hash: slot_word[p].pc_hash,
           level: order_q[p].level,
-          loc: release_q[order_q[p].slot].loc
+          loc: slot_view[order_q[p].slot].loc
       };
     end
   end
@@ -585,6 +646,9 @@ module yd_pf_queue
     if (rst_ni) begin
       slots_consistent : assert (slots_unique && (used_by_order == used_q));
       pick_payload_ready : assert (pick_matches);
+      armed_loc_oldest :
+      assert (!drop_armed_o || (invalidate_loc_o == slot_view[order_q[0].slot].loc));
+      pick_release_ready : assert (!take || (slot_release == slot_view[select_slot]));
     end
   end
 
