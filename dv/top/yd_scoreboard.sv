@@ -565,6 +565,9 @@ module yd_scoreboard
     bit pop;
     bit injected;
 
+    // A failing queued row leaves the head before the offer
+    model.sample_head();
+
     // Evaluator handshake pattern
     injected = take_injection("SNAP_READY");
     expected_ready = model.snap_ready() ^ injected;

@@ -26,6 +26,11 @@ package yd_model_pkg;
     int unsigned issued[NumEng];
     int unsigned confirmed[NumEng];
     bit exact;
+    int unsigned slot;
+    bit bad;
+    bit from_push;
+    bit owner_kept;
+    longint pushed;
   } yd_model_snap_t;
 
   // Outcome of an intake record
@@ -712,6 +717,26 @@ package yd_model_pkg;
     longint now;
     int unsigned par_state_restarts;
 
+    // Count words: the report step of each entry's latest lane write, whether
+    // it took a flip, the increments of that step, and a demand counter
+    // restart due in a later step. A lane read two steps after the write, or
+    // a snapshot three steps after it, finds the flipped word in its file.
+    bit counts_bad[NumEntries];
+    longint counts_written[NumEntries];
+    int unsigned step_issued[NumEntries][NumEng];
+    int unsigned step_confirmed[NumEntries][NumEng];
+    longint restart_at[NumEntries];
+    bit lane_failed[NumEntries];
+    bit before_bad[NumEntries];
+    longint before_written[NumEntries];
+    int unsigned par_lane_restarts;
+    int unsigned par_snapshot_restarts;
+
+    // Queued snapshots dropped at the head, and the entry whose counts and
+    // epoch restart after the demand of this step
+    int unsigned par_heads_dropped;
+    int queue_restart;
+
     function new(yd_alloc_model alloc_model);
       alloc = alloc_model;
       reset();
@@ -726,18 +751,33 @@ package yd_model_pkg;
       dead_count[entry] = 0;
       filter_flag[entry] = 1'b0;
       exact[entry] = 1'b1;
+      clear_counts_word(entry);
+      restart_at[entry] = -1;
+    endfunction
+
+    // A pending clear hides the stored count word; a lane write of this step
+    // lands after the clear and keeps its flip
+    function void clear_counts_word(int unsigned entry);
+      if (counts_written[entry] != now) counts_bad[entry] = 1'b0;
     endfunction
 
     function void reset();
+      now = 0;
       for (int i = 0; i < NumEntries; i++) begin
+        counts_written[i] = -100;
         clear_entry(i);
         state_bad[i] = 1'b0;
         state_written[i] = -100;
+        counts_bad[i] = 1'b0;
+        lane_failed[i] = 1'b0;
       end
       queue.delete();
       undo_valid = 1'b0;
-      now = 0;
       par_state_restarts = 0;
+      par_lane_restarts = 0;
+      par_snapshot_restarts = 0;
+      par_heads_dropped = 0;
+      queue_restart = -1;
     endfunction
 
     function bit take_flip(yd_par_table_e table_id);
@@ -787,8 +827,35 @@ package yd_model_pkg;
       foreach (queue[i]) queue[i].exact = 1'b0;
     endfunction
 
-    // Count one increment pair of an entry and engine, halving first on overflow
+    // Count one increment pair of an entry and engine, halving first on
+    // overflow. The lane that counts it reads the entry's word and writes it
+    // back in the next cycle; the first write of a step takes an armed flip.
     function void count(int unsigned entry, int unsigned engine, bit inc_issued, bit inc_confirmed);
+      if (counts_written[entry] != now) begin
+        before_bad[entry] = counts_bad[entry];
+        before_written[entry] = counts_written[entry];
+        for (int e = 0; e < NumEng; e++) begin
+          step_issued[entry][e] = 0;
+          step_confirmed[entry][e] = 0;
+        end
+
+        // A failing word restarts the counts from this step's increments and the epoch
+        if (counts_bad[entry] && now - counts_written[entry] >= 2) begin
+          for (int e = 0; e < NumEng; e++) begin
+            issued[entry][e] = 0;
+            confirmed[entry][e] = 0;
+          end
+          exact[entry] = 1'b1;
+          restart_at[entry] = now + 1;
+          lane_failed[entry] = 1'b1;
+          par_lane_restarts++;
+          parity.report(YD_PAR_SAMPLE_COUNTS, entry);
+        end
+        counts_written[entry] = now;
+        counts_bad[entry] = take_flip(YD_PAR_SAMPLE_COUNTS);
+      end
+      if (inc_issued) step_issued[entry][engine]++;
+      if (inc_confirmed) step_confirmed[entry][engine]++;
       if ((inc_issued && issued[entry][engine] == MaxCount) ||
           (inc_confirmed && confirmed[entry][engine] == MaxCount)) begin
         issued[entry][engine] >>= 1;
@@ -798,9 +865,53 @@ package yd_model_pkg;
       if (inc_confirmed) confirmed[entry][engine]++;
     endfunction
 
+    // Lowest slot free at the start of the step
+    function int unsigned free_slot();
+      bit used[YD_EVAL_QUEUE_DEPTH];
+      foreach (used[s]) used[s] = 1'b0;
+      foreach (queue[i]) used[queue[i].slot] = 1'b1;
+      for (int s = 0; s < YD_EVAL_QUEUE_DEPTH; s++) if (!used[s]) return s;
+      return 0;
+    endfunction
+
+    // Head of the step, before it is offered. A failing row leaves unoffered,
+    // unless the head was pushed into an emptied queue in the step before and
+    // comes from the push register.
+    function void head_check(longint step_cycle);
+      yd_model_snap_t head;
+      now = step_cycle;
+      queue_restart = -1;
+      if (queue.size() == 0 || !queue[0].bad) return;
+      if (queue[0].from_push && now == queue[0].pushed + 1) return;
+      head = queue.pop_front();
+      par_heads_dropped++;
+      parity.report(YD_PAR_SAMPLE_QUEUE, head.slot);
+      if (head.owner_kept) queue_restart = int'(head.entry);
+    endfunction
+
+    // Counts and epoch of an entry restart after the demand of the step
+    function void restart_counts(int unsigned entry);
+      for (int e = 0; e < NumEng; e++) begin
+        issued[entry][e] = counts_written[entry] == now ? step_issued[entry][e] : 0;
+        confirmed[entry][e] = counts_written[entry] == now ? step_confirmed[entry][e] : 0;
+      end
+      demand_count[entry] = 0;
+      exact[entry] = 1'b1;
+      clear_counts_word(entry);
+    endfunction
+
     // One cycle. Entries are found through the tags as they stand at the
     // start of the cycle, so call it before the cycle's allocation.
     function yd_sample_out_t step(yd_sample_in_t in, yd_cfg_t cfg);
+      yd_sample_out_t out;
+      out = step_body(in, cfg);
+      if (queue_restart >= 0) restart_counts(32'(queue_restart));
+      queue_restart = -1;
+      foreach (lane_failed[i]) lane_failed[i] = 1'b0;
+      return out;
+    endfunction
+
+    function yd_sample_out_t step_body(yd_sample_in_t in, yd_cfg_t cfg);
       yd_sample_out_t out;
       int unsigned start_size;
       int unsigned start_issued[NumEng];
@@ -811,12 +922,15 @@ package yd_model_pkg;
       int issue_entry;
       int confirm_entry;
       bit state_fails;
+      bit snap_fails;
+      int unsigned slot;
       out.dead = 1'b0;
       out.closed = 1'b0;
       out.postponed = 1'b0;
       out.popped = 1'b0;
       out.snap.exact = 1'b0;
       start_size = queue.size();
+      slot = free_slot();
 
       // Hand the oldest snapshot over
       if (in.pop && queue.size() != 0) begin
@@ -824,8 +938,11 @@ package yd_model_pkg;
         out.popped = 1'b1;
       end
 
-      // Clear on allocation
-      if (in.demand_valid && in.allocated) clear_entry(in.entry);
+      // Clear on allocation, which also ends the claim of the entry's queued snapshots
+      if (in.demand_valid && in.allocated) begin
+        clear_entry(in.entry);
+        foreach (queue[i]) if (queue[i].entry == in.entry) queue[i].owner_kept = 1'b0;
+      end
       if (in.demand_valid) begin
         for (int e = 0; e < NumEng; e++) begin
           start_issued[e] = issued[in.entry][e];
@@ -855,6 +972,10 @@ package yd_model_pkg;
       end
       if (!in.demand_valid) return out;
 
+      // A restart of the epoch from a failing lane read of an earlier step
+      if (restart_at[in.entry] >= 0 && now >= restart_at[in.entry]) demand_count[in.entry] = 0;
+      restart_at[in.entry] = -1;
+
       // A failing demand state word reads as zero, takes no close and clears
       // the entry's counts as a close does
       state_fails = !in.allocated && state_bad[in.entry] && now - state_written[in.entry] >= 2;
@@ -867,10 +988,33 @@ package yd_model_pkg;
           confirmed[in.entry][e] = 32'(inc_confirmed[e]);
         end
         exact[in.entry] = 1'b1;
+        clear_counts_word(in.entry);
         par_state_restarts++;
         parity.report(YD_PAR_DEMAND_STATE, in.entry);
       end
       state_written[in.entry] = now;
+
+      // A failing count word read for the snapshot: the demand counts from
+      // zero, takes no close, and the counts clear as at a close. The
+      // snapshot was read before a lane write of this step, and a lane that
+      // failed on the entry in this step has already reported the table.
+      if (counts_written[in.entry] == now) begin
+        snap_fails = before_bad[in.entry] && now - before_written[in.entry] >= 3;
+      end else begin
+        snap_fails = counts_bad[in.entry] && now - counts_written[in.entry] >= 3;
+      end
+      snap_fails &= !in.allocated;
+      if (snap_fails) begin
+        demand_count[in.entry] = 0;
+        for (int e = 0; e < NumEng; e++) begin
+          issued[in.entry][e] = 32'(inc_issued[e]);
+          confirmed[in.entry][e] = 32'(inc_confirmed[e]);
+        end
+        exact[in.entry] = 1'b1;
+        clear_counts_word(in.entry);
+        par_snapshot_restarts++;
+        if (!lane_failed[in.entry]) parity.report(YD_PAR_SAMPLE_COUNTS, in.entry);
+      end
 
       // Dead counter
       if (in.has_ia) begin
@@ -885,12 +1029,17 @@ package yd_model_pkg;
 
       // Demand counter and epoch close
       if (demand_count[in.entry] < MaxCount) demand_count[in.entry]++;
-      if (!state_fails && demand_count[in.entry] >= cfg.epoch_len) begin
+      if (!state_fails && !snap_fails && demand_count[in.entry] >= cfg.epoch_len) begin
         if (start_size < YD_EVAL_QUEUE_DEPTH) begin
           yd_model_snap_t snap;
           snap.entry   = in.entry;
           snap.pc_hash = in.pc_hash;
           snap.exact   = exact[in.entry];
+          snap.slot    = slot;
+          snap.from_push = queue.size() == 0;
+          snap.pushed  = now;
+          snap.owner_kept = 1'b1;
+          snap.bad     = take_flip(YD_PAR_SAMPLE_QUEUE);
           for (int e = 0; e < NumEng; e++) begin
             snap.issued[e] = start_issued[e];
             snap.confirmed[e] = start_confirmed[e];
@@ -900,6 +1049,7 @@ package yd_model_pkg;
           queue.push_back(snap);
           demand_count[in.entry] = 0;
           exact[in.entry] = 1'b1;
+          clear_counts_word(in.entry);
           out.closed = !out.dead;
         end else begin
           demand_count[in.entry] = 32'(cfg.epoch_len);
@@ -2060,6 +2210,11 @@ package yd_model_pkg;
 
     function bit snap_ready();
       return cycle > eval_busy_until;
+    endfunction
+
+    // Queued snapshot at the head, checked before the cycle's offer
+    function void sample_head();
+      sample.head_check(cycle);
     endfunction
 
     // Sample table with the demand of n+2, last cycle's confirmation and this
