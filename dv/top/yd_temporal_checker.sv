@@ -9,6 +9,7 @@
 module yd_temporal_checker
   import yd_pkg::*;
   import yd_model_pkg::*;
+  import yd_reg_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni
@@ -33,6 +34,9 @@ module yd_temporal_checker
 
   yd_temporal_model model;
   yd_tp_walk_t walk;
+
+  // Flips armed through PARITY_INJECT, taken at the model's writes of the training words
+  yd_parity_model parity;
 
   typedef struct {
     longint     cycle;
@@ -103,6 +107,8 @@ module yd_temporal_checker
 
   initial begin
     model = new();
+    parity = new();
+    model.parity = parity;
     errors = 0;
     checks = 0;
     cycle = 0;
@@ -137,6 +143,7 @@ module yd_temporal_checker
   // Reset of the block: every table, slot and walk is gone
   function automatic void restart();
     model.reset();
+    parity.reset();
     walk.started = 1'b0;
     pending.delete();
     last_records_pair = 1'b0;
@@ -483,6 +490,8 @@ module yd_temporal_checker
         bit flush_active;
         routed = tb_top.u_dut.u_alloc_table.routed_o;
         drop = tb_top.u_dut.u_temporal_engine.train_drop_o === 1'b1;
+        model.now = tb_top.cycle;
+        parity.cycle = tb_top.cycle;
         flush_active = tb_top.u_dut.u_temporal_engine.flush_active_i === 1'b1;
 
         // Walks whose trigger is two cycles old take this cycle's candidate
@@ -565,6 +574,12 @@ module yd_temporal_checker
           model.flush();
         end
         flush_active_q = flush_active;
+
+        // PARITY_INJECT arms or cancels a flip for the model's next write of the table
+        if (tb_top.u_apb.first_access() && tb_top.u_dut.pwrite_i &&
+            {tb_top.u_dut.paddr_i[11:2], 2'b00} == YD_REG_PARITY_INJECT && tb_top.u_dut.pstrb_i[3]) begin
+          parity.arm(32'(tb_top.u_dut.pwdata_i[4:0]), tb_top.u_dut.pwdata_i[31]);
+        end
       end
     end
   end

@@ -110,6 +110,18 @@
     longint unsigned pairs_recorded;
     longint unsigned triggers;
 
+    // Training words written with a flipped parity bit. A prev word is
+    // written in the cycle after its trigger, and a walk word in the cycle
+    // after a missing trigger (the zero word) or when a walk ends. A trigger
+    // in the cycle of the write takes the word from its writer unchecked.
+    yd_parity_model parity;
+    longint now;
+    bit prev_bad[TpEntries];
+    longint prev_written[TpEntries];
+    bit walk_bad[TpEntries];
+    longint walk_written[TpEntries];
+    int unsigned par_misses;
+
     function new();
       reset();
     endfunction
@@ -122,6 +134,19 @@
       foreach (alts[i]) alts[i].delete();
       pairs_recorded = 0;
       triggers = 0;
+      now = 0;
+      par_misses = 0;
+      foreach (prev_bad[i]) begin
+        prev_bad[i] = 1'b0;
+        prev_written[i] = -100;
+        walk_bad[i] = 1'b0;
+        walk_written[i] = -100;
+      end
+    endfunction
+
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
     endfunction
 
     // Clear the valid and walk-valid bits of the training table, keep every pair
@@ -232,6 +257,20 @@
       hit = entry.valid && entry.pc_tag == pc[35:0];
       trained_line[line] = 1'b1;
 
+      // A failing word of a valid entry makes the trigger a miss
+      if (entry.valid) begin
+        bit prev_fails;
+        bit walk_fails;
+        prev_fails = prev_bad[index] && cycle != prev_written[index];
+        walk_fails = walk_bad[index] && cycle != walk_written[index];
+        if (prev_fails) parity.report(YD_PAR_TEMPORAL_PREV, index);
+        if (walk_fails) parity.report(YD_PAR_TEMPORAL_WALK, index);
+        if (prev_fails || walk_fails) begin
+          hit = 1'b0;
+          par_misses++;
+        end
+      end
+
       // Record the pair of the previous trigger
       records_pair = hit && entry.prev != key;
       if (records_pair) record(entry.prev, line, cycle);
@@ -271,9 +310,13 @@
       entry.valid = 1'b1;
       entry.pc_tag = pc[35:0];
       entry.prev = key;
+      prev_bad[index] = take_flip(YD_PAR_TEMPORAL_PREV);
+      prev_written[index] = cycle + 1;
       if (!hit) begin
         entry.walk_valid = 1'b0;
         alts[index].delete();
+        walk_bad[index] = take_flip(YD_PAR_TEMPORAL_WALK);
+        walk_written[index] = cycle + 1;
       end
       entries[index] = entry;
       return walk;
@@ -314,6 +357,8 @@
       end else begin
         alts[walk.table_index].delete();
       end
+      walk_bad[walk.table_index] = take_flip(YD_PAR_TEMPORAL_WALK);
+      walk_written[walk.table_index] = now;
       entry.walk_valid = 1'b1;
       entry.pred_valid = walk.pred_valid;
       entry.pred = walk.pred;

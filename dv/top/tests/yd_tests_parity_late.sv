@@ -241,9 +241,117 @@ task automatic test_par_sample_queue();
   par_expect("queued counts after recovery", '0, 0, 0, 0);
 endtask
 
+// ---------------------------------------------------------------------------
+// Temporal training words (11, 12)
+// ---------------------------------------------------------------------------
+
+// Compare the design's reports of a table with those of the temporal checker's model
+function automatic void par_match_tp(yd_par_table_e table_id, string what);
+  int unsigned model_indices[$];
+  int unsigned seen_indices[$];
+  foreach (u_temporal_checker.parity.reports[i]) begin
+    if (u_temporal_checker.parity.reports[i].table_id == table_id) begin
+      model_indices.push_back(u_temporal_checker.parity.reports[i].index);
+    end
+  end
+  foreach (par_report_log[i]) begin
+    if (par_report_log[i].table_id == table_id) seen_indices.push_back(par_report_log[i].index);
+  end
+  if (model_indices != seen_indices) begin
+    fail($sformatf("%s: reports of %s at indices %p, the temporal model gives %p", what,
+                   par_table_name(table_id), seen_indices, model_indices));
+  end
+endfunction
+
+function automatic void par_tp_took(yd_par_table_e table_id, int unsigned expected, string what);
+  if (u_temporal_checker.parity.taken[table_id] != expected) begin
+    fail($sformatf("%s: the temporal model took %0d flips of %s, expected %0d", what,
+                   u_temporal_checker.parity.taken[table_id], par_table_name(table_id), expected));
+  end
+endfunction
+
+// The first trigger of a PC misses its training entry and writes both words,
+// and the armed table's word takes the flip. The PC's second trigger finds
+// the entry valid with a failing word, so it counts as a miss: it records no
+// pair from the first trigger and rewrites both words. The third trigger
+// hits again and records its pair, so a walk from the first line finds
+// nothing and a walk from the second finds the chain after it.
+task automatic par_tp_words(yd_par_table_e table_id, string what);
+  yd_pc_t pc;
+  yd_line_t lines[4];
+  yd_line_t expected[$];
+  longint armed;
+  longint taken;
+  longint mark;
+  par_event_t report;
+  int unsigned entry;
+  par_begin(YD_PAR_TABLES'(1) << table_id);
+  tp_begin(100_000);
+  u_md.set_fixed(4);
+  tp_only();
+  tp_forget_lines();
+  tp_wait_until(reset_end_cycle() + 70);
+  pc = pc_for_hash(10'h2d3, 6);
+  entry = 32'(pc_fold(pc)[5:0]);
+  foreach (lines[i]) lines[i] = tp_new_line();
+
+  // The first trigger writes the flipped word
+  par_arm(table_id, armed);
+  send(pc, lines[0], 15);
+  wait_sent(10);
+  par_tp_took(table_id, 1, $sformatf("%s: first trigger of the PC", what));
+  par_wait_taken(table_id, armed, $sformatf("%s: first trigger of the PC", what), taken);
+  if (par_report_log.size() != 0) fail($sformatf("%s: reported before the entry was read", what));
+
+  // The second trigger reads it and counts as a miss
+  mark = cycle;
+  send(pc, lines[1], 15);
+  wait_sent(10);
+  par_wait_report(table_id, mark, $sformatf("%s: second trigger of the PC", what), report);
+  par_expect_index(report, entry, what);
+  if (u_temporal_checker.model.par_misses != 1) begin
+    fail($sformatf("%s: the temporal model took %0d triggers as failing misses, expected 1", what,
+                   u_temporal_checker.model.par_misses));
+  end
+  par_match_tp(table_id, what);
+  wait_cycles(4);
+  par_expect(what, YD_PAR_TABLES'(1) << table_id, table_id, entry, 1);
+  par_irq_and_clear(table_id, what);
+
+  // Recovery: the next triggers hit and record their pairs
+  send(pc, lines[2], 15);
+  send(pc, lines[3], 15);
+  tp_drain();
+
+  // No pair was recorded from the first line, and the second walks on to the others
+  mark = cycle;
+  send(pc_for_hash(10'h0e4, 6), tp_key_twin(lines[0]), 0);
+  wait_sent(100);
+  expected.delete();
+  tp_expect_cands(mark, expected, $sformatf("%s: walk of the first line's key", what));
+  mark = cycle;
+  send(pc_for_hash(10'h1a5, 6), tp_key_twin(lines[1]), 0);
+  wait_sent(100);
+  expected = '{lines[2], lines[3]};
+  tp_expect_cands(mark, expected, $sformatf("%s: walk of the second line's key", what));
+  par_match_tp(table_id, $sformatf("%s after recovery", what));
+  par_expect($sformatf("%s after recovery", what), '0, 0, 0, 0);
+  tp_end();
+endtask
+
+task automatic test_par_tp_prev();
+  par_tp_words(YD_PAR_TEMPORAL_PREV, "prev word");
+endtask
+
+task automatic test_par_tp_walk();
+  par_tp_words(YD_PAR_TEMPORAL_WALK, "walk word");
+endtask
+
 /* verilator lint_on WIDTHEXPAND */
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on UNUSEDSIGNAL */
 
 `YD_TOP_TEST("top_par_sample_counts", test_par_sample_counts)
 `YD_TOP_TEST("top_par_sample_queue", test_par_sample_queue)
+`YD_TOP_TEST("top_par_tp_prev", test_par_tp_prev)
+`YD_TOP_TEST("top_par_tp_walk", test_par_tp_walk)
