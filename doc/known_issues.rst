@@ -396,22 +396,28 @@ Verification
   trees, queue payload, stride entries and stride jobs now run against the
   connected design, and every one of them passes. The later tests of the
   release copy, the stream and spatial words, the pattern rows, the demand
-  state and the sandbox and queue words under backpressure and drops pass
-  on seed 1 and run on that seed only. The model rules behind them (Parity
-  checks in the verification plan) rest on choices the specification leaves
-  open: the cycle in which an outcome acts, the slot of a push that meets a
-  load, and no report for a pinned failing way that leaves through a queue
-  drop.
+  state and the sandbox and queue words under backpressure and drops, and
+  the tests of the sample counts, the queued counts and the temporal prev
+  and walk words, pass on seed 1 and run on that seed only. The model rules
+  behind them (Parity checks in the verification plan) rest on choices the
+  specification leaves open: the cycle in which an outcome acts, the slot
+  of a push that meets a load, that a demand in the cycle of a failing
+  count lane read keeps its count, and no report for a pinned failing way
+  that leaves through a queue drop.
 - A flip taken by a waiting stride job that is popped in the cycle after
   its push is never checked, because the job starts from the bypass
   register, as the design specification gives (Stride engine, Stride
   parity). The take is the only trace of it. ``top_par_stride_wait`` runs
   this case once and checks that the job pushes its candidate unreported.
-- The reference model has no parity rule for the sample counts, the counts
-  waiting for evaluation and the five temporal tables, and no top-level
-  test injects into them. The queue release locations have no register
-  file, and ``top_par_queue_release`` checks only that their flip is never
-  taken and stays armed until it is cancelled.
+- The reference model and the temporal checker have no parity rule for the
+  metadata line states, the metadata pairs and the written-line map, and no
+  top-level test injects into them. The queue release locations have no
+  register file, and ``top_par_queue_release`` checks only that their flip
+  is never taken and stays armed until it is cancelled.
+- The temporal checker writes the walk word of a walk that ends on its own
+  when the next trigger comes, not in the cycle the walk ends, so it cannot
+  follow a flip taken by such a write. ``top_par_tp_walk`` arms the flip for
+  the zero word of a missing entry instead.
 - The model cannot tell which of several close writes of a table carries a
   flip, so every parity test causes exactly one write after arming. No test
   arms a flip under random traffic for a table other than the event
@@ -424,21 +430,21 @@ Verification
   word never written since reset never reports is met for that one set
   only, now that every register-file table checks parity.
 - The temporal parity outcomes are tested in the engine's unit testbench
-  only, with one directed flip of each table through ``par_inject_i``: a
-  prev word, a walk word, line state 1 and map row 1 as the sweep writes
-  them, the pairs of a line filled by a read response and read by a walk,
-  and a recorded pair found in a write-back read. No top-level test arms a
-  temporal table through ``PARITY_INJECT``, no run injects flips into
-  random traffic or uses ``+ram_upset_rate``, and no test reaches a failing
-  pending line or a failing map row with bits set.
+  with one directed flip of each table through ``par_inject_i``: a prev
+  word, a walk word, line state 1 and map row 1 as the sweep writes them,
+  the pairs of a line filled by a read response and read by a walk, and a
+  recorded pair found in a write-back read. At the top level only
+  ``top_par_tp_prev`` and ``top_par_tp_walk`` arm a temporal table through
+  ``PARITY_INJECT``. No top-level test arms the line states, the pairs or
+  the map, no run injects flips into random traffic or uses
+  ``+ram_upset_rate``, and no test reaches a failing pending line or a
+  failing map row with bits set.
 - The parity outcomes of tables 0 to 3 are checked in the ``alloc_table``
   and ``sample_table`` unit tests, which arm flips through the units'
-  ``par_inject_i``. At the top level ``top_par_alloc_state`` writes
-  PARITY_INJECT for table 0 and ``top_par_demand_state`` for table 2. For
-  tables 1 and 3 the path through ``yd_regs`` and ``yd_pf`` and the outcome
-  at the ports are not simulated, and the top-level tests only check that
-  no error is reported without injection. No test flips a stored data bit
-  of these tables with ``+ram_upset_rate``.
+  ``par_inject_i``. At the top level ``top_par_alloc_state``,
+  ``top_par_sample_counts``, ``top_par_demand_state`` and
+  ``top_par_sample_queue`` write PARITY_INJECT for tables 0 to 3. No test
+  flips a stored data bit of these tables with ``+ram_upset_rate``.
 - The counter parity tests reach a failing word only through the inject
   register. The flip of one counter word is observed at the register file's
   write port by ``tb_regs``, whose model then follows the restart. No test

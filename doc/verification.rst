@@ -720,6 +720,32 @@ is an error, and TRAIN_DROP1 counts both kinds of drop.
        than an allocation, reads both counters as zero, counts as the first
        demand of a new epoch, takes no close and restarts the counts as a
        close does (entry).
+   * - Sample counts
+     - A lane write, that is the first count of an entry in a cycle, in the
+       order issue lane then confirmation lane
+     - A report of the entry two or more cycles after that write fails on
+       its lane. The counts restart from the increments of that cycle, and
+       the next demand from the following cycle on counts from zero (entry).
+       A demand three or more cycles after the write, other than an
+       allocation, fails on its snapshot. It counts as the first demand of a
+       new epoch, takes no close, and the counts restart as at a close
+       (entry). An allocation, a close or a dead reset hides the word,
+       unless the write is in the same cycle.
+   * - Counts waiting for evaluation
+     - An epoch close, into the lowest slot free at the start of its cycle
+     - A failing snapshot at the head leaves the queue unoffered, unless it
+       was pushed into an emptied queue in the cycle before and comes from
+       the push register. Unless its entry was allocated since the push,
+       the entry's counts and epoch restart after the demand of that cycle
+       (slot).
+   * - Temporal prev words and walk words (temporal checker)
+     - The prev word of every taken trigger, one cycle after it. The walk
+       word of a trigger that misses, one cycle after it, and the walk word
+       of a walk that the next trigger ends, in that trigger's cycle.
+     - A trigger that finds its entry valid with a failing word counts as a
+       miss. It records no pair, its walk starts fresh and both words are
+       rewritten (entry). A word written in the trigger's own cycle is
+       forwarded and not checked.
 
 The model does not follow the RTL's write timing, so it cannot tell which of
 several writes close together carries the flip. Every parity test therefore
@@ -728,12 +754,17 @@ it, for example one insert, one push or one training, and checks that the
 design and the model both took the flip. Where the specification leaves a
 detail open, the model takes the choice named in the table above: the cycle
 in which an outcome acts, the slot of a push that meets a load, that a
-pinned failing way that leaves through a queue drop reports nothing, and
-the forwarding distances of the stream, spatial and demand state words
-given above. A failing tree met by a candidate that is a duplicate is not
-modelled, and no test reaches it. The model has no rule yet for the sample
-counts, the counts waiting for evaluation and the five temporal tables, and
-no top-level test injects into them. The queue release locations have no
+pinned failing way that leaves through a queue drop reports nothing, that
+a demand in the cycle of a failing count lane read keeps its count, and
+the forwarding distances of the stream, spatial, demand state and count
+words given above. A failing tree met by a candidate that is a duplicate is not
+modelled, and no test reaches it. The temporal checker keeps its own flip
+and report model beside its pair model, armed by the same PARITY_INJECT
+writes. It writes the walk word of a walk that ends on its own when the next
+trigger comes, later than the design does, so a flip taken by such a write
+is not modelled, and no test arms one. The metadata line states, the
+metadata pairs and the written-line map have no rule in the checker yet,
+and no top-level test injects into them. The queue release locations have no
 register file, so no write of the model takes their flip, which stays armed
 as the interface specification (Parity errors) gives it.
 
@@ -1493,6 +1524,30 @@ The tests that fail today are listed in the known issues.
        the eviction behind it reports the row address. After one more
        update the row predicts again, with as many lines as the degree
        allows of the four it holds.
+   * - ``top_par_sample_counts`` (``+ENGINES=2``)
+     - Epoch of 16, degree 1. Behind a closed port the confirmation of the
+       seventh demand takes the flip. The issue of the queued candidate
+       reads the word on its lane and reports the entry (set x 4, way 0),
+       and the PC closes no epoch up to 15 demands later and closes at the
+       16th. A second flip is taken the same way by the first demand of the
+       next epoch, and the demand after it reads the word for its snapshot.
+       It counts as the first demand of a new epoch, so the next close comes
+       15 demands later, and the epoch after it is 16 demands long.
+   * - ``top_par_sample_queue`` (``+ENGINES=2``)
+     - Epoch of 16. Eight PCs close their epochs in eight cycles in a row,
+       and the flip is armed while their snapshots wait for the evaluator.
+       The close of a ninth PC takes it, two more demands of that PC follow,
+       and its snapshot reaches the head, reports its slot and leaves
+       without a handover. The slot depends on the evaluator's takes, so
+       the test compares it with the model's. The restart undoes the two
+       demands, so the PC closes next at its 34th demand, and that snapshot
+       is handed over.
+   * - ``top_par_tp_prev``, ``top_par_tp_walk``
+     - Temporal engine alone. The first trigger of a PC writes the flipped
+       prev word or walk word. The second trigger reports the entry and
+       records no pair, and the next two triggers record theirs. A walk of
+       the first line's key then pushes nothing, and a walk of the second
+       line's key pushes the third and fourth lines.
 
 Every test that injects also checks ``err_irq_o`` with the table's enable
 on and off, and W1C of its status bit with and without its byte strobe.
