@@ -352,10 +352,28 @@ module yd_temporal_checker
   // Check one written line against the pairs the model recorded
   function automatic void check_write(yd_md_req_t req);
     string problem;
+    bit sent_empty;
+    logic [YD_MD_DATA_W-1:0] held;
+
+    // A victim with a failing word goes out as an empty line
+    model.write_back(int'(req.index), sent_empty);
+    if (sent_empty) begin
+      count("EMPTY");
+      if (req.wdata != '0) begin
+        error("EMPTY", $sformatf("write of index %0d after a failing write-back read is not empty",
+                                 req.index));
+      end
+    end
     count("FORMAT");
     problem = md_line_problem(req.index, req.wdata);
     if (problem != "") error("FORMAT", $sformatf("write of index %0d: %s", req.index, problem));
-    if (!check_writes) return;
+    if (!check_writes) begin
+      for (int s = 0; s < MdSlots; s++) begin
+        held[s*MdSlotW+:MdSlotW] = model.slot_word({3'(s), 12'(req.index)});
+      end
+      model.written_back(int'(req.index), held);
+      return;
+    end
     writes_checked++;
     for (int s = 0; s < MdSlots; s++) begin
       yd_md_fold_t fold;
@@ -389,7 +407,9 @@ module yd_temporal_checker
         error("UNRECORDED", $sformatf("write of index %0d slot %0d holds successor %h, never trained",
                                       req.index, s, seen[49:0]));
       end
+      held[s*MdSlotW+:MdSlotW] = model.slot_word(fold);
     end
+    model.written_back(int'(req.index), held);
   endfunction
 
   function automatic void port_cycle();
@@ -456,6 +476,7 @@ module yd_temporal_checker
         written_since_reset[req.index] = 1'b1;
       end else begin
         md_reads++;
+        model.md_read(int'(req.index));
         if (check_port) begin
           count("READ");
           if (!written_since_reset[req.index]) begin

@@ -122,6 +122,21 @@
     longint walk_written[TpEntries];
     int unsigned par_misses;
 
+    // Metadata cache as far as the ports and the records show it: the index
+    // each cache line holds (-1 when not known), whether it is clean, and the
+    // words of every index as last written to the L2. Line states, pair
+    // words and map rows written with a flipped parity bit fail at their
+    // next read (see Register file parity, Written words and outcomes).
+    int line_index[TpEntries];
+    bit line_clean[TpEntries];
+    logic [MdSlotW-1:0] l2_word[yd_md_fold_t];
+    bit state_bad[TpEntries];
+    bit map_bad[TpEntries];
+    bit slot_bad[yd_md_fold_t];
+    int unsigned par_drops;
+    int unsigned par_empty_writes;
+    int unsigned par_rows_zeroed;
+
     function new();
       reset();
     endfunction
@@ -136,6 +151,17 @@
       triggers = 0;
       now = 0;
       par_misses = 0;
+      l2_word.delete();
+      slot_bad.delete();
+      par_drops = 0;
+      par_empty_writes = 0;
+      par_rows_zeroed = 0;
+      foreach (line_index[i]) begin
+        line_index[i] = -1;
+        line_clean[i] = 1'b0;
+        state_bad[i] = 1'b0;
+        map_bad[i] = 1'b0;
+      end
       foreach (prev_bad[i]) begin
         prev_bad[i] = 1'b0;
         prev_written[i] = -100;
@@ -182,15 +208,158 @@
       return word[63] && word[62:50] == key[27:15];
     endfunction
 
+    // ---------------------------------------------------------------------
+    // Metadata cache lines and their parity
+    // ---------------------------------------------------------------------
+
+    function bit cached(int unsigned index);
+      return line_index[index%TpEntries] == int'(index);
+    endfunction
+
+    // Set the words of an index, as the engine now holds them
+    function void set_index_words(int unsigned index, bit from_l2);
+      for (int s = 0; s < MdSlots; s++) begin
+        yd_md_fold_t fold;
+        logic [MdSlotW-1:0] word;
+        fold = {3'(s), 12'(index)};
+        word = from_l2 && l2_word.exists(fold) ? l2_word[fold] : '0;
+        if (slots.exists(fold) || word != '0) begin
+          slots[fold].word = word;
+          slots[fold].old = word;
+          slots[fold].uncertain = 1'b0;
+        end
+        if (slot_bad.exists(fold)) slot_bad.delete(fold);
+      end
+    endfunction
+
+    // Drop of a line without write-back: its index keeps only what the L2 holds
+    function void drop_line(int unsigned line);
+      if (line_index[line] >= 0) set_index_words(line_index[line], 1'b1);
+      line_index[line] = -1;
+      line_clean[line] = 1'b0;
+      state_bad[line] = 1'b0;
+      par_drops++;
+    endfunction
+
+    // A failing map row reads as zero and is rewritten as zeros. An index of
+    // the row that is not cached is now allocated without a read, so its
+    // pairs are gone. A cached one keeps its words until it leaves the cache.
+    function void zero_row(int unsigned row);
+      for (int k = 0; k < TpEntries; k++) begin
+        int unsigned index;
+        index = row * TpEntries + k;
+        mapped[index] = 1'b0;
+        if (!cached(index)) set_index_words(index, 1'b0);
+      end
+      map_bad[row] = 1'b0;
+      par_rows_zeroed++;
+    endfunction
+
+    // A map read of a row: a failing row is reported and zeroed
+    function void read_map_row(int unsigned index);
+      int unsigned row;
+      row = index / TpEntries;
+      if (!map_bad[row]) return;
+      parity.report(YD_PAR_MD_MAP, row);
+      zero_row(row);
+    endfunction
+
+    // A line-state read: a failing state drops the line
+    function void read_state(int unsigned index);
+      int unsigned line;
+      line = index % TpEntries;
+      if (!state_bad[line]) return;
+      parity.report(YD_PAR_MD_LINES, line);
+      drop_line(line);
+    endfunction
+
+    // A pair read of a cached line by a walk: a failing word drops the line and does not match
+    function bit read_pair_fails(yd_md_key_t key);
+      int unsigned line;
+      if (!cached(key_index(key)) || !slot_bad.exists(key[14:0])) return 1'b0;
+      line = key_index(key) % TpEntries;
+      parity.report(YD_PAR_MD_SLOTS, line);
+      drop_line(line);
+      return 1'b1;
+    endfunction
+
+    // Line allocated for an index, filled from the L2 (clean) or by the record stage (dirty)
+    function void allocate(int unsigned index, bit from_read);
+      int unsigned line;
+      line = index % TpEntries;
+      state_bad[line] = 1'b0;
+      for (int s = 0; s < MdSlots; s++) begin
+        if (slot_bad.exists({3'(s), 12'(index)})) slot_bad.delete({3'(s), 12'(index)});
+      end
+      line_index[line] = int'(index);
+      line_clean[line] = from_read;
+    endfunction
+
+    // A read request of an index at the port
+    function void md_read(int unsigned index);
+      if (!cached(index)) allocate(index, 1'b1);
+    endfunction
+
+    // A write-back at the port. A victim whose write-back read fails is sent
+    // as an empty line, so the L2 and the model hold no pair of it.
+    function void write_back(int unsigned index, output bit sent_empty);
+      sent_empty = 1'b0;
+      for (int s = 0; s < MdSlots; s++) begin
+        if (slot_bad.exists({3'(s), 12'(index)})) sent_empty = 1'b1;
+      end
+      if (sent_empty) begin
+        parity.report(YD_PAR_MD_SLOTS, index % TpEntries);
+        set_index_words(index, 1'b0);
+        par_empty_writes++;
+      end
+    endfunction
+
+    // The words a checked write carried are what the L2 now holds
+    function void written_back(int unsigned index, logic [YD_MD_DATA_W-1:0] data);
+      for (int s = 0; s < MdSlots; s++) l2_word[{3'(s), 12'(index)}] = data[s*MdSlotW+:MdSlotW];
+      if (cached(index)) begin
+        line_index[index%TpEntries] = -1;
+        line_clean[index%TpEntries] = 1'b0;
+      end
+
+      // An index whose map bit was lost is allocated without a read from now on
+      if (!mapped[index]) set_index_words(index, 1'b0);
+    endfunction
+
     function void record(yd_md_key_t trigger_key, yd_line_t next, longint cycle);
       yd_tp_slot_t slot;
+      int unsigned index;
+      int unsigned line;
+      index = key_index(trigger_key);
+      line = index % TpEntries;
+
+      // Line state and map reads and writes of the record
+      read_state(index);
+      if (cached(index)) begin
+        if (line_clean[line]) state_bad[line] = take_flip(YD_PAR_MD_LINES);
+      end else begin
+        read_map_row(index);
+        if (!mapped[index]) map_bad[index/TpEntries] = take_flip(YD_PAR_MD_MAP);
+        mapped[index] = 1'b1;
+        allocate(index, 1'b0);
+      end
+      line_clean[line] = 1'b0;
+
       slot.old = slot_word(trigger_key[14:0]);
       slot.word = md_slot_word(trigger_key[27:15], next);
       slot.uncertain = 1'b0;
       slot.recorded_at = cycle;
       slots[trigger_key[14:0]] = slot;
-      mapped[key_index(trigger_key)] = 1'b1;
+      if (take_flip(YD_PAR_MD_SLOTS)) slot_bad[trigger_key[14:0]] = 1'b1;
+      else if (slot_bad.exists(trigger_key[14:0])) slot_bad.delete(trigger_key[14:0]);
       pairs_recorded++;
+    endfunction
+
+    // A lookup can find the key's pair: its line is cached or mapped, and a
+    // failing word ends the walk
+    function bit findable(yd_md_key_t key);
+      if (slot_bad.exists(key[14:0]) && cached(key_index(key))) return 1'b0;
+      return mapped[key_index(key)] || cached(key_index(key));
     endfunction
 
     // Follow matching pairs from a key, pushing at most budget lines
@@ -204,14 +373,14 @@
         matched = 1'b1;
         next = first;
       end else begin
-        matched = mapped[key_index(from)] && lookup(from, next);
+        matched = findable(from) && lookup(from, next);
       end
       while (matched) begin
         if (excluded.exists(key_index(md_key(next)))) return;
         lines.push_back(next);
         excluded[key_index(md_key(next))] = 1'b1;
         if (lines.size() >= budget) return;
-        matched = mapped[key_index(md_key(next))] && lookup(md_key(next), next);
+        matched = findable(md_key(next)) && lookup(md_key(next), next);
       end
     endfunction
 
@@ -250,6 +419,7 @@
       yd_md_key_t key;
       yd_line_t first;
       bit first_hit;
+      bit pair_failed;
       triggers++;
       index = pc_hash[5:0];
       entry = entries[index];
@@ -284,8 +454,14 @@
       walk.pushed = 0;
       walk.open_tail = 1'b0;
       walk.alts.delete();
-      walk.first_known = mapped[key_index(key)];
-      first_hit = walk.first_known && lookup(key, first);
+
+      // The walk's probe reads the line state and the map row of the key,
+      // and a cached line's pair word
+      read_state(key_index(key));
+      read_map_row(key_index(key));
+      walk.first_known = mapped[key_index(key)] || cached(key_index(key));
+      pair_failed = read_pair_fails(key);
+      first_hit = walk.first_known && !pair_failed && lookup(key, first);
       walk.pred_valid = first_hit;
       walk.pred = first_hit ? md_key(first) : '0;
 
