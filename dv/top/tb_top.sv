@@ -878,6 +878,7 @@ module tb_top;
   `include "yd_tests_parity.sv"
   `include "yd_tests_parity_tables.sv"
   `include "yd_tests_parity_late.sv"
+  `include "yd_tests_parity_md.sv"
 
   // Read the plusargs, seed the generator and apply power-on reset; each test then runs in
   // its own process, which keeps the generated code of one test apart from the others
