@@ -210,8 +210,141 @@ task automatic test_par_md_map();
   tp_end();
 endtask
 
+// ---------------------------------------------------------------------------
+// Line states (13) and pairs (14)
+// ---------------------------------------------------------------------------
+
+// A is written back holding B and read back into a clean line. The
+// recorder's pair (A, C) then writes the line with the flip, in its state
+// (13) or in A's pair word (14). A reader's walk of A's key fails on the
+// line, which is dropped without write-back, so (A, C) never reaches the L2.
+// A failing state leaves the walk to read A from the L2, which gives B. A
+// failing pair does not match, so that walk pushes nothing, and the next
+// walk reads A from the L2.
+task automatic par_md_line_drop(yd_par_table_e table_id, string what);
+  yd_pc_t learner;
+  yd_pc_t evictor;
+  yd_pc_t recorder;
+  yd_pc_t reader;
+  yd_pc_t second_reader;
+  yd_pc_t relearner;
+  yd_pc_t checker_pc;
+  yd_pc_t second_evictor;
+  yd_line_t a;
+  yd_line_t b;
+  yd_line_t c;
+  yd_line_t d;
+  yd_line_t e;
+  yd_line_t f;
+  yd_line_t g;
+  yd_line_t expected[$];
+  longint armed;
+  longint taken;
+  longint mark;
+  par_event_t report;
+  int unsigned line;
+  par_md_begin(table_id);
+  learner = pc_for_hash(10'h2c1, 6);
+  evictor = pc_for_hash(10'h0c2, 6);
+  recorder = pc_for_hash(10'h1c3, 6);
+  reader = pc_for_hash(10'h3c4, 6);
+  second_reader = pc_for_hash(10'h2c5, 6);
+  relearner = pc_for_hash(10'h0c6, 6);
+  checker_pc = pc_for_hash(10'h1c7, 6);
+  second_evictor = pc_for_hash(10'h3c8, 6);
+  a = tp_new_line();
+  line = par_md_cache_line(a);
+  b = tp_new_line();
+  c = tp_new_line();
+  d = tp_new_line();
+  e = tp_new_line(line);
+  f = tp_new_line();
+  g = tp_new_line();
+  note($sformatf("%s: A %h index %0d on cache line %0d, evictor E index %0d", what, a,
+                 par_md_index(a), line, par_md_index(e)));
+
+  // A goes to the L2 with B and comes back clean
+  par_md_write_back(learner, evictor, a, b, e, f, what);
+  par_md_read_back(recorder, a, b, what);
+
+  // The pair (A, C) writes the clean line with the flip
+  par_arm(table_id, armed);
+  send(recorder, c, 15);
+  wait_sent(10);
+  par_tp_took(table_id, 1, $sformatf("%s: pair (A, C)", what));
+  par_wait_taken(table_id, armed, $sformatf("%s: pair (A, C)", what), taken);
+  tp_drain();
+  if (par_report_log.size() != 0) fail($sformatf("%s: reported before the line was read", what));
+
+  // A reader's walk of A's key fails on the line, which is dropped
+  mark = cycle;
+  send(reader, tp_key_twin(a, 1), 0);
+  wait_sent(100);
+  par_wait_report(table_id, mark, $sformatf("%s: walk of A's key", what), report);
+  par_expect_index(report, line, what);
+  tp_drain();
+  if (table_id == YD_PAR_MD_LINES) expected = '{b};
+  else expected.delete();
+  tp_expect_cands(mark, expected, $sformatf("%s: walk of A's key", what));
+  if (table_id == YD_PAR_MD_SLOTS) begin
+    mark = cycle;
+    send(second_reader, tp_key_twin(a, 2), 0);
+    wait_sent(100);
+    tp_drain();
+    expected = '{b};
+    tp_expect_cands(mark, expected, $sformatf("%s: next walk of A's key", what));
+  end
+  if (par_md_reads_of(par_md_index(a), taken) != 1) begin
+    fail($sformatf("%s: %0d reads of index %0d after the drop, expected 1", what,
+                   par_md_reads_of(par_md_index(a), taken), par_md_index(a)));
+  end
+  if (u_temporal_checker.model.par_drops != 1) begin
+    fail($sformatf("%s: the temporal model dropped %0d lines, expected 1", what,
+                   u_temporal_checker.model.par_drops));
+  end
+  par_match_tp(table_id, what);
+  wait_cycles(4);
+  par_expect(what, YD_PAR_TABLES'(1) << table_id, table_id, line, 1);
+  par_irq_and_clear(table_id, what);
+
+  // Recovery: a new pair of A is recorded into the line and walked
+  send(relearner, tp_key_twin(a, 3), 15);
+  send(relearner, d, 15);
+  tp_drain();
+  mark = cycle;
+  send(checker_pc, tp_key_twin(a, 4), 0);
+  wait_sent(100);
+  tp_drain();
+  expected = '{d};
+  tp_expect_cands(mark, expected, $sformatf("%s: walk of A's key after recovery", what));
+
+  // The dropped pair never reached the L2, and the line goes out with D
+  mark = cycle;
+  send(second_evictor, tp_key_twin(e, 1), 15);
+  send(second_evictor, g, 15);
+  tp_drain();
+  par_md_never_written(a, par_md_pair(a, c), 0, what);
+  begin
+    logic [63:0] word;
+    if (!par_md_written(a, mark, word)) begin
+      fail($sformatf("%s: index %0d not written back after recovery", what, par_md_index(a)));
+    end else if (word != par_md_pair(a, d)) begin
+      fail($sformatf("%s: index %0d written back with %h after recovery, expected %h", what,
+                     par_md_index(a), word, par_md_pair(a, d)));
+    end
+  end
+  par_match_tp(table_id, $sformatf("%s after recovery", what));
+  par_expect($sformatf("%s after recovery", what), '0, 0, 0, 0);
+  tp_end();
+endtask
+
+task automatic test_par_md_lines();
+  par_md_line_drop(YD_PAR_MD_LINES, "line state");
+endtask
+
 /* verilator lint_on WIDTHEXPAND */
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on UNUSEDSIGNAL */
 
 `YD_TOP_TEST("top_par_md_map", test_par_md_map)
+`YD_TOP_TEST("top_par_md_lines", test_par_md_lines)
