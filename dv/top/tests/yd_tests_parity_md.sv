@@ -342,9 +342,14 @@ task automatic test_par_md_lines();
   par_md_line_drop(YD_PAR_MD_LINES, "line state");
 endtask
 
+task automatic test_par_md_slots();
+  par_md_line_drop(YD_PAR_MD_SLOTS, "pair word");
+endtask
+
 /* verilator lint_on WIDTHEXPAND */
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on UNUSEDSIGNAL */
 
 `YD_TOP_TEST("top_par_md_map", test_par_md_map)
 `YD_TOP_TEST("top_par_md_lines", test_par_md_lines)
+`YD_TOP_TEST("top_par_md_slots", test_par_md_slots)
