@@ -4,8 +4,9 @@ Known issues
 This list holds every failing test, missed target, unbuilt feature and known
 weakness of the release candidate. Each line gives the reason. A failing test named here
 is also listed in ``dv/known_failures.txt``, so it is reported as ``KNOWN``
-and does not fail ``make test``. No entry is a data corruption, a candidate
-lost outside a counted drop, or a hang.
+and does not fail ``make test``. Apart from ``top_par_md_unwritten``, whose
+read can return data the engine never wrote, no entry is a data corruption,
+a candidate lost outside a counted drop, or a hang.
 
 Failing tests
 -------------
@@ -27,6 +28,15 @@ Failing tests
        count error.
        ``top_sample_lane_ahead`` reaches both reports in the same cycle with
        lines issued ahead, and passes.
+   * - ``top_par_md_unwritten``
+     - The pair (A, B) is recorded into a metadata line allocated without a
+       read, and its pair word takes a flip. A walk of A's key drops the
+       line with the expected report and no candidate. The next walk of
+       A's key should end without a read, because A was never written to
+       the L2, but it reads index A (seed 1, cycle 294), and the metadata
+       responder and the temporal checker both flag the read. The
+       specification keeps the map bit of a dropped line, so the read
+       follows it, and such a read returns whatever the L2 data array held.
 
 
 Missed targets
@@ -388,8 +398,9 @@ Verification
   connected design, and every one of them passes. The later tests of the
   release copy, the stream and spatial words, the pattern rows, the demand
   state and the sandbox and queue words under backpressure and drops, and
-  the tests of the sample counts, the queued counts and the temporal prev
-  and walk words, pass on seed 1 and run on that seed only. The model rules
+  the tests of the sample counts, the queued counts, the temporal prev
+  and walk words and the metadata map, line states and pair words, pass
+  on seed 1 and run on that seed only. The model rules
   behind them (Parity checks in the verification plan) rest on choices the
   specification leaves open: the cycle in which an outcome acts, the slot
   of a push that meets a load, that a demand in the cycle of a failing
@@ -400,9 +411,22 @@ Verification
   register, as the design specification gives (Stride engine, Stride
   parity). The take is the only trace of it. ``top_par_stride_wait`` runs
   this case once and checks that the job pushes its candidate unreported.
-- The reference model and the temporal checker have no parity rule for the
-  metadata line states, the metadata pairs and the written-line map, and no
-  top-level test injects into them. The queue release locations have no
+- The temporal checker's rules for the metadata line states, pairs and map
+  are untimed. It takes a failing line state or map row as read by the
+  next trigger whose walk or recorded pair names it, and a failing pair
+  word only as the first pair of a walk or in a write-back. It does not
+  follow a failing pending line, a failing word read later in a walk, a
+  lookup that allocates a line and then ends without a push, a clean line
+  that leaves the cache without a write-back while its index has lost its
+  map bit, or a read cancelled by a flush.
+- A line dropped for a failing state or pair word keeps its index's map
+  bit, as the temporal engine specification gives it. If that index was
+  allocated without a read and never written back, its next lookup reads
+  an index that has not been written since reset, which the metadata
+  format forbids. The specification handles this case only for a failing
+  write-back read (sent as an empty line). ``top_par_md_unwritten`` fails on
+  it (see Failing tests). A failing line state of such a line is not tested.
+- The queue release locations have no
   register file, and ``top_par_queue_release`` checks only that their flip
   is never taken and stays armed until it is cancelled.
 - The temporal checker writes the walk word of a walk that ends on its own
@@ -425,11 +449,14 @@ Verification
   word, a walk word, line state 1 and map row 1 as the sweep writes them,
   the pairs of a line filled by a read response and read by a walk, and a
   recorded pair found in a write-back read. At the top level only
-  ``top_par_tp_prev`` and ``top_par_tp_walk`` arm a temporal table through
-  ``PARITY_INJECT``. No top-level test arms the line states, the pairs or
-  the map, no run injects flips into random traffic or uses
-  ``+ram_upset_rate``, and no test reaches a failing pending line or a
-  failing map row with bits set.
+  ``top_par_tp_prev``, ``top_par_tp_walk``, ``top_par_md_map``,
+  ``top_par_md_lines`` and ``top_par_md_slots`` arm a temporal table through
+  ``PARITY_INJECT``, each with one directed flip on seed 1. No run injects
+  flips into random traffic or uses ``+ram_upset_rate``. No top-level test
+  reaches a failing pending line, a failing write-back read (the empty
+  line) or a failing pair word after the first pair of a walk. The failing
+  map row of ``top_par_md_map`` has one bit set, whose index is no longer
+  cached.
 - The parity outcomes of tables 0 to 3 are checked in the ``alloc_table``
   and ``sample_table`` unit tests, which arm flips through the units'
   ``par_inject_i``. At the top level ``top_par_alloc_state``,

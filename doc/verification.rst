@@ -746,6 +746,25 @@ is an error, and TRAIN_DROP1 counts both kinds of drop.
        miss. It records no pair, its walk starts fresh and both words are
        rewritten (entry). A word written in the trigger's own cycle is
        forwarded and not checked.
+   * - Metadata line states (temporal checker)
+     - A recorded pair into a cached clean line. An allocation is followed
+       by its fill, which rewrites the state, so its flip has no outcome.
+     - The next trigger whose walk or recorded pair reads the line drops
+       it. The line's index keeps only the words last written to the L2,
+       or none, and the line holds no index (line).
+   * - Metadata pairs (temporal checker)
+     - Every recorded pair, in its own slot
+     - A walk that reads the failing word of a cached line as its first
+       pair gets no match and no candidate, and the line is dropped as
+       above. A write-back of an index with a failing word must be an
+       empty line, and the index then holds no pair (line). A failing
+       word met later in a walk ends the walk's plan there.
+   * - Written-line map (temporal checker)
+     - The map set of a recorded pair whose index is not yet mapped
+     - The next trigger whose own key or recorded pair lies in the row
+       reads it as zero. Every index of the row loses its map bit, and one
+       that is not cached loses its pairs. A cached one keeps them until
+       it is written back (row).
 
 The model does not follow the RTL's write timing, so it cannot tell which of
 several writes close together carries the flip. Every parity test therefore
@@ -762,9 +781,12 @@ modelled, and no test reaches it. The temporal checker keeps its own flip
 and report model beside its pair model, armed by the same PARITY_INJECT
 writes. It writes the walk word of a walk that ends on its own when the next
 trigger comes, later than the design does, so a flip taken by such a write
-is not modelled, and no test arms one. The metadata line states, the
-metadata pairs and the written-line map have no rule in the checker yet,
-and no top-level test injects into them. The queue release locations have no
+is not modelled, and no test arms one. For the metadata cache the checker
+follows the index that each cache line holds, from the recorded pairs and
+the reads at the port, whether the line is clean, and the words of every
+index as last written to the L2. Its rules for the three metadata tables
+are in the table above, and the parts it does not follow are in the known
+issues. The queue release locations have no
 register file, so no write of the model takes their flip, which stays armed
 as the interface specification (Parity errors) gives it.
 
@@ -1548,6 +1570,28 @@ The tests that fail today are listed in the known issues.
        records no pair, and the next two triggers record theirs. A walk of
        the first line's key then pushes nothing, and a walk of the second
        line's key pushes the third and fourth lines.
+   * - ``top_par_md_map``
+     - Temporal engine alone. The pair (A, B) sets A's map bit with the
+       flip, and a second PC's pair on A's cache line writes A back to the
+       L2 holding B. A walk of A's key then reports A's map row, pushes
+       nothing and makes no read of A. A new pair (A, G) is allocated
+       without a read and walked to G.
+   * - ``top_par_md_lines``, ``top_par_md_slots``
+     - Temporal engine alone. A is written back holding B and read back
+       into a clean line by a walk that pushes B. The pair (A, C) then
+       writes the line state or A's pair word with the flip. A walk of A's
+       key reports the cache line. With a failing state it reads A again
+       from the L2 and pushes B, and with a failing pair word it pushes
+       nothing and the next walk reads A and pushes B. Exactly one read of
+       A follows the flip. A new pair (A, D) is walked to D, and when the
+       line is evicted A is written back with D. No write to the L2 ever
+       carries (A, C).
+   * - ``top_par_md_unwritten``
+     - Temporal engine alone. The pair (A, B) is recorded into a line
+       allocated without a read and takes the flip of its pair word, so A
+       is never written to the L2. A walk of A's key reports the cache line
+       and pushes nothing. The next walk of A's key must push nothing and
+       make no read of A. This test fails today (see the known issues).
 
 Every test that injects also checks ``err_irq_o`` with the table's enable
 on and off, and W1C of its status bit with and without its byte strobe.

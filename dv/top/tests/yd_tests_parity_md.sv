@@ -346,6 +346,68 @@ task automatic test_par_md_slots();
   par_md_line_drop(YD_PAR_MD_SLOTS, "pair word");
 endtask
 
+// The pair (A, B) allocates A's line without a read and takes the flip in
+// A's word, so A is mapped but never written to the L2. A walk of A's key
+// drops the line. The next walk of A's key must not read A, because the
+// engine never reads an index it has not written since reset.
+task automatic test_par_md_unwritten();
+  yd_pc_t learner;
+  yd_pc_t reader;
+  yd_pc_t second_reader;
+  yd_line_t a;
+  yd_line_t b;
+  yd_line_t expected[$];
+  longint armed;
+  longint taken;
+  longint mark;
+  par_event_t report;
+  string what;
+  what = "pair word of an unwritten index";
+  par_md_begin(YD_PAR_MD_SLOTS);
+  learner = pc_for_hash(10'h2c1, 6);
+  reader = pc_for_hash(10'h0c2, 6);
+  second_reader = pc_for_hash(10'h1c3, 6);
+  a = tp_new_line();
+  b = tp_new_line();
+
+  // The pair (A, B) takes the flip
+  send(learner, a, 15);
+  wait_sent(10);
+  par_arm(YD_PAR_MD_SLOTS, armed);
+  send(learner, b, 15);
+  wait_sent(10);
+  par_tp_took(YD_PAR_MD_SLOTS, 1, $sformatf("%s: pair (A, B)", what));
+  par_wait_taken(YD_PAR_MD_SLOTS, armed, $sformatf("%s: pair (A, B)", what), taken);
+  tp_drain();
+
+  // A walk of A's key drops the line
+  mark = cycle;
+  send(reader, tp_key_twin(a, 0), 0);
+  wait_sent(100);
+  par_wait_report(YD_PAR_MD_SLOTS, mark, $sformatf("%s: walk of A's key", what), report);
+  par_expect_index(report, par_md_cache_line(a), what);
+  tp_drain();
+  expected.delete();
+  tp_expect_cands(mark, expected, $sformatf("%s: walk of A's key", what));
+  par_match_tp(YD_PAR_MD_SLOTS, what);
+  wait_cycles(4);
+  par_expect(what, YD_PAR_TABLES'(1) << YD_PAR_MD_SLOTS, YD_PAR_MD_SLOTS, par_md_cache_line(a), 1);
+  par_irq_and_clear(YD_PAR_MD_SLOTS, what);
+
+  // The next walk of A's key finds A's pairs gone without reading A
+  mark = cycle;
+  send(second_reader, tp_key_twin(a, 1), 0);
+  wait_sent(100);
+  tp_drain();
+  tp_expect_cands(mark, expected, $sformatf("%s: next walk of A's key", what));
+  if (par_md_reads_of(par_md_index(a), 0) != 0) begin
+    fail($sformatf("%s: %0d reads of index %0d, which was never written to the L2", what,
+                   par_md_reads_of(par_md_index(a), 0), par_md_index(a)));
+  end
+  par_expect($sformatf("%s after the next walk", what), '0, 0, 0, 0);
+  tp_end();
+endtask
+
 /* verilator lint_on WIDTHEXPAND */
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on UNUSEDSIGNAL */
@@ -353,3 +415,4 @@ endtask
 `YD_TOP_TEST("top_par_md_map", test_par_md_map)
 `YD_TOP_TEST("top_par_md_lines", test_par_md_lines)
 `YD_TOP_TEST("top_par_md_slots", test_par_md_slots)
+`YD_TOP_TEST("top_par_md_unwritten", test_par_md_unwritten)
