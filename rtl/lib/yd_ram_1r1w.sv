@@ -162,43 +162,20 @@ module yd_ram_1r1w #(
 `ifdef VERILATOR
   // Report each collision when the plusarg ram_collisions is given. The formal
   // reader takes no plusargs, so only the simulator sees this block.
-  logic        report_collisions;
-  int unsigned upset_rate;
+  logic report_collisions;
 
-  initial begin
-    report_collisions = $test$plusargs("ram_collisions");
-    if (!PARITY || !$value$plusargs("ram_upset_rate=%d", upset_rate)) begin
-      upset_rate = 0;
-    end
-  end
+  initial report_collisions = $test$plusargs("ram_collisions");
 
   always_ff @(posedge clk_i) begin
     if (report_collisions && rd_en_i && wr_en_i && rd_addr_i == wr_addr_i) begin
       $display("%m: read of address %0d written in the same cycle at %0t", rd_addr_i, $time);
     end
   end
-
-  // Flip one random stored bit, data or parity, in about one write in
-  // upset_rate when the plusarg ram_upset_rate is given. No draw is made
-  // otherwise, so that the tests' random streams stay as they were.
-  function automatic logic [StoredW-1:0] upset();
-    logic [StoredW-1:0] flip;
-    flip = '0;
-    if (upset_rate != 0 && $urandom_range(upset_rate - 1) == 0) begin
-      flip[$urandom_range(StoredW-1)] = 1'b1;
-      $display("%m: word %0d stored with bit flip %h at %0t", wr_addr_i, flip, $time);
-    end
-    return flip;
-  endfunction
-`else
-  function automatic logic [StoredW-1:0] upset();
-    return '0;
-  endfunction
 `endif
 
   always_ff @(posedge clk_i) begin
     if (wr_en_i) begin
-      mem_q[wr_addr_i] <= wr_word ^ upset();
+      mem_q[wr_addr_i] <= wr_word;
     end
   end
 
