@@ -3,6 +3,8 @@ dv/formal/yd_pf_props.sv
 +incdir+dv/top/model
 dv/top/model/yd_model_pkg.sv
 dv/top/yd_alloc_state_monitor.sv
+dv/top/yd_upset_pkg.sv
+dv/top/yd_ram_upset.sv
 dv/top/yd_scoreboard.sv
 dv/top/yd_temporal_checker.sv
 +incdir+dv/top/tests

@@ -1312,6 +1312,12 @@ package yd_model_pkg;
     yd_parity_model parity;
     bit way_bad[YD_SB_BANKS][YD_SB_SETS][YD_SB_WAYS];
     bit tree_bad[YD_SB_BANKS][YD_SB_SETS];
+
+    // Ways whose filter or confirmation copy the testbench upset, and
+    // whether the filter of this cycle reported a way
+    bit filter_upset[YD_SB_BANKS][YD_SB_SETS][YD_SB_WAYS];
+    bit confirm_upset[YD_SB_BANKS][YD_SB_SETS][YD_SB_WAYS];
+    bit filter_reported;
     bit tree_rule;
     int tree_rule_way;
     int tree_choice_way;
@@ -1331,12 +1337,15 @@ package yd_model_pkg;
       tree_rule = 1'b0;
       tree_rule_way = -1;
       tree_choice_way = -1;
+      filter_reported = 1'b0;
       for (int b = 0; b < YD_SB_BANKS; b++) begin
         for (int s = 0; s < YD_SB_SETS; s++) begin
           plru[b][s] = '0;
           tree_bad[b][s] = 1'b0;
           for (int w = 0; w < YD_SB_WAYS; w++) begin
             way_bad[b][s][w] = 1'b0;
+            filter_upset[b][s][w] = 1'b0;
+            confirm_upset[b][s][w] = 1'b0;
             valid[b][s][w] = 1'b0;
             used[b][s][w] = 1'b0;
             pinned[b][s][w] = 1'b0;
@@ -1395,7 +1404,7 @@ package yd_model_pkg;
       tree_rule = 1'b0;
 
       // A failing valid way counts as a hit, and an unpinned one is invalidated
-      if (failing_ways(bank, set)) return FILTER_DUP;
+      if (failing_ways(bank, set, 1'b1)) return FILTER_DUP;
       for (int w = 0; w < YD_SB_WAYS; w++) begin
         if (valid[bank][set][w] && tag[bank][set][w] == line_tag) begin
           if (!(drop_armed && 32'(drop_loc.bank) == bank && 32'(drop_loc.set) == set &&
@@ -1439,6 +1448,8 @@ package yd_model_pkg;
       engine[bank][set][way] = req.engine;
       touch(bank, set, way);
       way_bad[bank][set][way] = take_flip(YD_PAR_SANDBOX_WAYS);
+      filter_upset[bank][set][way] = 1'b0;
+      confirm_upset[bank][set][way] = 1'b0;
       tree_bad[bank][set] = take_flip(YD_PAR_SANDBOX_PLRU);
       loc.bank = 1'(bank);
       loc.set  = 5'(set);
@@ -1460,9 +1471,19 @@ package yd_model_pkg;
       hit_engine = YD_ENG_STREAM;
 
       // A failing way is a miss here
-      void'(failing_ways(bank, set));
+      void'(failing_ways(bank, set, 1'b0));
+
+      // A fresh way whose confirmation copy was upset is a miss and is marked
+      // used, unless the filter reported a way in this cycle
       for (int w = 0; w < YD_SB_WAYS; w++) begin
-        if (way_bad[bank][set][w]) continue;
+        if (!confirm_upset[bank][set][w] || !valid[bank][set][w] || used[bank][set][w]) continue;
+        if (filter_reported) continue;
+        used[bank][set][w] = 1'b1;
+        confirm_upset[bank][set][w] = 1'b0;
+        parity.report(YD_PAR_SANDBOX_WAYS, bank * YD_SB_SETS + set);
+      end
+      for (int w = 0; w < YD_SB_WAYS; w++) begin
+        if (way_bad[bank][set][w] || confirm_upset[bank][set][w]) continue;
         if (valid[bank][set][w] && !used[bank][set][w] && tag[bank][set][w] == line_tag &&
             pc_hash[bank][set][w] == demand_hash) begin
           used[bank][set][w] = 1'b1;
@@ -1481,20 +1502,35 @@ package yd_model_pkg;
       valid[loc.bank][loc.set][loc.way]  = 1'b0;
       pinned[loc.bank][loc.set][loc.way] = 1'b0;
       way_bad[loc.bank][loc.set][loc.way] = 1'b0;
+      filter_upset[loc.bank][loc.set][loc.way] = 1'b0;
+      confirm_upset[loc.bank][loc.set][loc.way] = 1'b0;
+    endfunction
+
+    // A stored bit of one copy of a way flipped by the testbench. The filter
+    // copy is held while the way is valid, the confirmation copy while it is
+    // also unused.
+    function void upset_way(int unsigned bank, int unsigned set, int unsigned way, bit confirm_copy);
+      if (!valid[bank][set][way]) return;
+      if (!confirm_copy) filter_upset[bank][set][way] = 1'b1;
+      else if (!used[bank][set][way]) confirm_upset[bank][set][way] = 1'b1;
     endfunction
 
     // Read of a set: tells whether a valid way fails, and invalidates and
     // reports the unpinned ones. A pinned failing way stays valid until its
-    // queue entry leaves and is handled by the first read after that.
-    function bit failing_ways(int unsigned bank, int unsigned set);
+    // queue entry leaves and is handled by the first read after that. Upsets
+    // of the filter copy count only on the filter port.
+    function bit failing_ways(int unsigned bank, int unsigned set, bit filter_port);
       bit seen;
       seen = 1'b0;
       for (int w = 0; w < YD_SB_WAYS; w++) begin
-        if (!valid[bank][set][w] || !way_bad[bank][set][w]) continue;
+        if (!valid[bank][set][w]) continue;
+        if (!way_bad[bank][set][w] && !(filter_port && filter_upset[bank][set][w])) continue;
         seen = 1'b1;
         if (!pinned[bank][set][w]) begin
           valid[bank][set][w] = 1'b0;
           way_bad[bank][set][w] = 1'b0;
+          filter_upset[bank][set][w] = 1'b0;
+          if (filter_port) filter_reported = 1'b1;
           parity.report(YD_PAR_SANDBOX_WAYS, bank * YD_SB_SETS + set);
         end
       end
@@ -1530,6 +1566,7 @@ package yd_model_pkg;
     bit slot_used[YD_QUEUE_DEPTH];
     bit par_dropped_valid;
     yd_queue_entry_t par_dropped;
+    yd_line_t par_dropped_lines[$];
 
     // Take a flip only when a parity model is attached. The unit test of the
     // model builds this class alone, without one.
@@ -1543,6 +1580,7 @@ package yd_model_pkg;
     endfunction
 
     function void reset();
+      par_dropped_lines.delete();
       entries.delete();
       out_valid = 1'b0;
       out_entry = '0;
@@ -1559,6 +1597,15 @@ package yd_model_pkg;
       entries.delete(index);
       slot.delete(index);
       bad.delete(index);
+    endfunction
+
+    // A stored bit of a waiting entry's payload flipped by the testbench. The
+    // entry is found by its line and PC hash, because the slot of a push is
+    // the design's choice. A word of a slot with no entry is not held.
+    function void upset(yd_line_t line, yd_pc_hash_t pc_hash);
+      foreach (entries[i]) begin
+        if (entries[i].line == line && entries[i].pc_hash == pc_hash) bad[i] = 1'b1;
+      end
     endfunction
 
     // A push in this cycle would drop the oldest entry: the queue still
@@ -1593,6 +1640,7 @@ package yd_model_pkg;
         if (bad[best]) begin
           par_dropped_valid = 1'b1;
           par_dropped = entries[best];
+          par_dropped_lines.push_back(entries[best].line);
           parity.report(YD_PAR_QUEUE_PAYLOAD, slot[best]);
         end else begin
           out_entry = entries[best];
@@ -1858,6 +1906,7 @@ package yd_model_pkg;
     function void sandbox_compare(bit pf_valid, bit pf_ready);
       yd_engine_e engine;
       now = no_sandbox_step();
+      sandbox.filter_reported = 1'b0;
       now.accepted = pf_valid && pf_ready && queue.out_valid;
       if (now.accepted) begin
         now.issued = queue.out_entry;
@@ -2023,6 +2072,26 @@ package yd_model_pkg;
       alloc.flush();
       sample.flush();
       stride.flush();
+    endfunction
+
+    // A stored bit flipped by the testbench in word index of a table, in the
+    // given copy or way of the table. Returns 0 for a table whose outcome the
+    // model does not follow.
+    function bit upset(yd_par_table_e table_id, int unsigned index, int unsigned part);
+      case (table_id)
+        YD_PAR_STRIDE_TABLE: stride.bad[index] = 1'b1;
+        YD_PAR_SANDBOX_WAYS: begin
+          sandbox.upset_way(index / YD_SB_SETS, index % YD_SB_SETS, part / 2, part % 2 == 1);
+        end
+        YD_PAR_SANDBOX_PLRU: sandbox.tree_bad[index/YD_SB_SETS][index%YD_SB_SETS] = 1'b1;
+        default: return 1'b0;
+      endcase
+      return 1'b1;
+    endfunction
+
+    // A stored bit flipped by the testbench in the payload that holds this line and PC hash
+    function void upset_payload(logic [$bits(yd_line_t)+$bits(yd_pc_hash_t)-1:0] payload);
+      queue.upset(yd_line_t'(payload >> $bits(yd_pc_hash_t)), yd_pc_hash_t'(payload));
     endfunction
 
     // Registers at the clock edge
