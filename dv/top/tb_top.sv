@@ -876,6 +876,7 @@ module tb_top;
   `include "yd_tests_apb.sv"
   `include "yd_tests_release.sv"
   `include "yd_tests_parity.sv"
+  `include "yd_tests_upsets.sv"
 
   // Read the plusargs, seed the generator and apply power-on reset; each test then runs in
   // its own process, which keeps the generated code of one test apart from the others

@@ -571,6 +571,7 @@ task automatic test_par_clean();
   logic err;
   par_begin('0);
   begin_test(400_000);
+  note($sformatf("register-file power-on signature %h", ups_power_on));
   for (int pass = 0; pass < 3; pass++) begin
     par_expect($sformatf("pass %0d after reset", pass), '0, 0, 0, 0);
     gen = gen_cfg_default();
