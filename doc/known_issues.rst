@@ -28,6 +28,29 @@ Failing tests
        ``top_sample_lane_ahead`` reaches both reports in the same cycle with
        lines issued ahead, and passes.
 
+   * - ``top_par_upsets``
+     - Seeds 1 and 2 run to the end. Every parity report names a word that
+       the testbench flipped, and the stride entries, trees and queue
+       payload follow the model. The design's reports of the sandbox ways
+       come in another order than the model's (the first difference comes
+       after 69 of 830 reports in seed 1, and after 56 of 809 in seed 2,
+       where the model has 808). The scoreboard finds issue-stream errors
+       from cycle 9960 in seed 1, among them a DUP error (line
+       240c3be7099a5 issued again while its sandbox entry lives), and from
+       cycle 4969 in seed 2. The cause has not been traced. It may lie in
+       the model's rule for a flip of one copy of a sandbox way, or in the
+       design.
+
+   * - ``top_par_upsets_all``
+     - The traffic and every report check pass (3,245 of 3,580 flipped
+       words rewritten, every report matched). The metadata responder and
+       the temporal checker then see a read of index 1921, never written
+       since reset, in cycle 4466, and in cycle 4795 a write-back to index
+       1921 whose tags and successors belong to no observed line. Flips of
+       the metadata pairs and line states came shortly before. The cause
+       has not been traced. The rule says that a failing line is dropped
+       without write-back, so this may be a design error.
+
    * - ``top_par_sandbox_ways``
      - The design reports the flipped way while it is pinned (index 16, in
        cycle 119, eight cycles after the take), when the demand of the
@@ -435,6 +458,46 @@ Verification
   stream training words, the pattern history rows and the five temporal
   tables, and no top-level test injects into them. The specification gives
   no outcome for the queue release locations, which has no test either.
+- Random flips in the register-file models (``top_par_upsets``) are
+  followed by the reference model for the stride entries, both sandbox way
+  copies, the trees and the queue payload only. The sample counts, demand
+  and dead counters, counts waiting for evaluation, waiting stride jobs,
+  spatial, stream and temporal training words, pattern rows and metadata
+  tables have no rule in the model, so their flips run only in
+  ``top_par_upsets_all`` with the scoreboard and the temporal checker's
+  model checks off. There only the reports, the parity registers, the
+  interrupt and the recovery are checked, not the outcome of the rule.
+- The allocation states take no random flips. Every held way holds an IA
+  or IB state, and the system properties of ``yd_pf_props`` take the stored
+  states of the lookup copy as the PC's states. A parity-bit flip of a held
+  way in the lookup copy, which the design routes as all UI as the rule
+  asks, fired ``blocked_lookup_trains`` (``top_par_upsets`` seed 1, flip in
+  cycle 3790, failure in cycle 3844). A data-bit flip of either copy fires
+  the allocation table's ``state_copies_agree``. The properties have to
+  learn the parity rule before this table can take random flips.
+- Both upset tests run with every design assertion off (``$assertoff``),
+  because Verilator cannot switch off single assertions, and these fired on
+  flips that the design is expected to handle: ``state_copies_agree`` of
+  ``yd_alloc_table``, ``pick_payload_ready`` of ``yd_pf_queue`` (a payload
+  flip in cycle 1577 of seed 1), ``filter_word_forwarded`` of
+  ``yd_sandbox`` (a filter-copy flip in cycle 59 of seed 2) and
+  ``ahead_in_range`` of ``yd_stream_engine`` (a stream word flipped in
+  cycle 1456 of ``top_par_upsets_all``, failure in cycle 1466). The first
+  three compare a stored word with a registered copy of it. The last checks
+  a field of the read word on a hit, so it may show a failing word taken as
+  a hit, and it has not been traced.
+- A flip is made only where no file of its table touched the address in the
+  last eight cycles, and a queue payload or a waiting stride job only before
+  its first read, because the model follows the design's reads and writes
+  to within a few cycles but not exactly. Flips next to an access, and
+  flips of words read and held ahead of their use, are therefore not
+  tested.
+- The reference model gives a survivor push the lowest free queue slot, and
+  the design uses another slot in places (a payload flip in the design's
+  slot 1 held the entry that the model kept in slot 3). The model therefore
+  finds a flipped payload by its line and PC hash. ``top_par_queue_payload``
+  takes its expected report index from the model's slot and passes only
+  because the two agree in its scenario.
 - The model cannot tell which of several close writes of a table carries a
   flip, so every parity test causes exactly one write after arming. No test
   arms a flip under random traffic for a table other than the event
@@ -442,30 +505,33 @@ Verification
 - ``top_par_counters`` finds the failing counter word by reading ten
   counters after each take, so a round meets it only by chance. Seed 1
   needed 30 rounds for the four hits the test asks for.
-- ``top_par_clean`` starts from one set of random register-file contents,
-  because ``make test`` passes no ``+verilator+seed``, so the rule that a
-  word never written since reset never reports is met for that one set
-  only, now that every register-file table checks parity.
+- ``top_par_clean`` starts from three sets of random register-file
+  contents, one for each of its list lines (``+verilator+seed`` 1 to 3), so
+  the rule that a word never written since reset never reports is shown for
+  those three sets only.
 - The temporal parity outcomes are tested in the engine's unit testbench
   only, with one directed flip of each table through ``par_inject_i``: a
   prev word, a walk word, line state 1 and map row 1 as the sweep writes
   them, the pairs of a line filled by a read response and read by a walk,
   and a recorded pair found in a write-back read. No top-level test arms a
-  temporal table through ``PARITY_INJECT``, no run injects flips into
-  random traffic or uses ``+ram_upset_rate``, and no test reaches a failing
-  pending line or a failing map row with bits set.
+  temporal table through ``PARITY_INJECT``, and no test is known to reach a
+  failing pending line or a failing map row with bits set. The temporal
+  tables take random flips only in ``top_par_upsets_all``, where the
+  outcome is not checked (see below).
 - The parity outcomes of tables 0 to 3 are checked in the ``alloc_table``
   and ``sample_table`` unit tests, which arm flips through the units'
   ``par_inject_i``. Only ``top_par_alloc_state`` writes PARITY_INJECT for
   one of them (table 0, and it fails in its recovery step). For tables 1 to
   3 the path through ``yd_regs`` and ``yd_pf`` and the outcome at the ports
   are not simulated, and the top-level tests only check that no error is
-  reported without injection. No test flips a stored data bit of these
-  tables with ``+ram_upset_rate``.
+  reported without injection. Tables 1 to 3 take random flips only in
+  ``top_par_upsets_all``, where the outcome is not checked, and table 0
+  takes none (see below).
 - The counter parity tests reach a failing word only through the inject
   register. The flip of one counter word is observed at the register file's
-  write port by ``tb_regs``, whose model then follows the restart. No test
-  flips a stored bit with ``+ram_upset_rate``.
+  write port by ``tb_regs``, whose model then follows the restart. The
+  random flips of ``top_par_upsets`` reach the counters, but that test
+  checks only their reports, not the restarted counts or PSLVERR.
 - At power-on the testbench holds ``rst_ni`` low from 1 ns and gives the
   first clock edge at 5 ns. Verilator starts the reset synchronizer's flops
   at random values, so when they start low no falling edge reaches the

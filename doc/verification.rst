@@ -701,6 +701,98 @@ spatial and stream training words, the pattern history rows, the five
 temporal tables and the queue release locations, and no test injects into
 them. The specification gives no outcome for the queue release locations.
 
+Register-file upsets
+~~~~~~~~~~~~~~~~~~~~
+
+The register-file model holds no switch that corrupts a word. Upsets come
+from the top-level testbench instead. ``yd_ram_upset`` is bound into every
+``yd_ram_1r1w`` and records, for each word, whether it was written since
+reset, whether it was read since its last write, and the cycle of its last
+access. ``yd_upset_pkg`` holds these records and every flip made. The test
+file lists the 42 register files by instance path with their table of
+``yd_par_table_e`` and their copy, way, bank or slot number, and a run
+fails if a bound file is missing from the list or a listed path holds no
+file. A flip inverts one random stored bit, data or parity, of one word in
+``mem_q`` half a cycle before an edge. The testbench keeps the word as it
+left it, and the flip is closed when the stored word differs from that copy,
+which only a write can cause. The entry that a bit belongs to follows from
+``ENTRY_WIDTH`` and the parity group layout.
+
+A file chooses the word to flip at random among those that meet every rule
+below, and declines the request when none does.
+
+* The word was written since the last reset.
+* No other flip of the same table and address is open, so a table never
+  holds two failing words at one address and a single report names one
+  flip.
+* No file of the table read or wrote that address in the last eight cycles,
+  and the file does not access it in the current cycle. The model follows
+  the design's reads and writes to within a few cycles but not exactly, so
+  a flip next to an access could land on either side of it.
+* A queue payload or a waiting stride job was not read since its write,
+  because those words are read ahead of their use and the read word is held.
+
+After each flip the test tells the reference model which table and word it
+hit, and the model applies the outcome of Register file parity (Written
+words and outcomes) at its next use of that word. The model follows these
+tables under random flips:
+
+.. list-table:: Tables the model follows under random flips
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Table
+     - How the model takes the flip
+   * - Stride training entries
+     - The entry is marked failing. The next training of a valid entry takes
+       it as invalid, claims it, reports it and makes no candidate. A
+       training of an invalid entry claims it and rewrites it without a
+       report.
+   * - Sandbox ways, filter copy
+     - Marked failing while the way is valid. The filter rule of the table
+       above applies, and the next insert of the way clears it.
+   * - Sandbox ways, confirmation copy
+     - Marked failing while the way is valid and unused. The next
+       confirmation compare of the set takes the way as a miss, marks it
+       used and reports it, unless the filter reported a way in the same
+       cycle, in which case nothing changes and the next compare acts. This
+       follows the sandbox unit page (Sandbox, Parity).
+   * - Replacement trees
+     - The tree is marked failing, and the rule of the table above applies
+       at the next insert into the set.
+   * - Queue payload
+     - The waiting entry is found by the line and PC hash stored in the
+       slot, because the slot that a push takes is the design's own choice
+       and the model's slot numbers do not match it. The entry is dropped
+       at its load as in the table above. The lines that the model drops
+       must be the lines of the reported payload flips, in order.
+
+The event counters are outside the model and outside every scoreboard check,
+so their flips are checked through the reports only. A flip of any other
+table changes candidates, routing or counts in ways the model does not
+follow, so those tables are flipped only in ``top_par_upsets_all``, with the
+scoreboard and the temporal checker's model checks off (see the known
+issues). The allocation states are flipped in neither test. Every held way
+holds an IA or IB state, and the system properties of ``yd_pf_props`` take
+the stored states of the lookup copy as the PC's states, so a failing hit
+that the design rightly routes as all UI fires ``blocked_lookup_trains``.
+
+Both upset tests switch every design assertion off after their reset,
+because several assertions compare a stored word with a registered copy of
+it and fail on a flip that the design handles by its rule, and Verilator
+switches assertions off only all at once (see the known issues). They check
+the following while traffic runs:
+
+* Every parity report names a table and address with an open flip made
+  before the report's cycle, and no flip is reported twice.
+* PARITY_ERROR and PARITY_STATUS, read every few thousand cycles and at
+  the end, match the register model of Parity checks above, and
+  PARITY_ERROR.COUNT equals the number of reports since the status was
+  last cleared. Half of these reads are followed by a W1C of every bit.
+* ``err_irq_o`` follows the status and enables in every cycle.
+* After the traffic, a new stride PC must still give at least 16 prefetches
+  from 64 records, and PARITY_STATUS must clear with ``err_irq_o`` low.
+
 Top-level tests
 ---------------
 
@@ -1362,11 +1454,14 @@ first check, the take of the flip (see the known issues).
        meet a failing word. Then the interrupt enable and W1C with and
        without the byte strobe, a flip for table 25 that is never taken, and
        32 counter reads without PSLVERR.
-   * - ``top_par_clean``
+   * - ``top_par_clean`` (seeds 1 to 3, each with ``+verilator+seed`` of
+       the same value)
      - Three passes of random traffic with backpressure and counter reads,
        from the random register-file contents and then across two resets.
        No report, no PSLVERR, the parity registers at zero and ``err_irq_o``
-       low throughout.
+       low throughout. The three runs start from three different sets of
+       register-file contents, and each prints a signature of its power-on
+       contents so that you can see that they differ.
    * - ``top_par_sandbox_ways`` (``+ENGINES=2``)
      - Degree 1. Behind a closed port one insert takes the flip. A
        candidate of the same line and one of another line of its set are
@@ -1398,6 +1493,20 @@ first check, the take of the flip (see the known issues).
      - At degree 9, a job that waits behind a running one takes the flip and
        is dropped at the head, with its slot reported. Later jobs generate
        in full.
+   * - ``top_par_upsets`` (seeds 1 and 2)
+     - 60,000 random records with all engines under changing backpressure,
+       with a flip about every 40 cycles in the stride entries, both sandbox
+       way copies, the trees, the queue payload and the event counters (see
+       Register-file upsets). The scoreboard and the temporal checker keep
+       every check on, and the design's assertions are off. The design's reports of the stride entries, sandbox
+       ways and trees must match the model's in order and index, and the
+       lines of the dropped payloads the model's drops.
+   * - ``top_par_upsets_all``
+     - As ``top_par_upsets``, with a flip about every 25 cycles in every
+       table except the allocation states, and with the scoreboard off and
+       the temporal checker's candidate, drop, write and flush checks off.
+       Only the reports, the parity registers, the interrupt and the
+       recovery are checked.
 
 Every test that injects also checks ``err_irq_o`` with the table's enable
 on and off, and W1C of its status bit with and without its byte strobe.
@@ -1688,8 +1797,9 @@ Random state and reset
 Every flop that reset does not set starts from a random value, and every X
 assignment takes a random value, through ``--x-initial unique``,
 ``--x-assign unique`` and ``+verilator+rand+reset+2``. Because ``make test``
-passes no ``+verilator+seed``, the start values are the same in every run.
-Add ``+verilator+seed+<n>`` to a run to draw others. Each testbench with a
+passes no ``+verilator+seed``, the start values are the same in every run,
+except where a list line gives one, as the three lines of ``top_par_clean``
+do. Add ``+verilator+seed+<n>`` to a run to draw others. Each testbench with a
 design under test starts with reset asserted, so its result must not depend
 on these values.
 
@@ -1717,6 +1827,13 @@ where its function does not depend on it. Synthesis merges a mask such as an
 occupied bit into the logic behind it, so an X that the RTL masks can still
 reach the outputs of the netlist. A check of a value read from the netlist
 must therefore use ``!==``, because ``!=`` with an X operand is never true.
+
+From the second falling clock edge after reset is released to the end of the run,
+the test checks at every falling edge that ``err_irq_o`` is exactly 0 (with
+``!==``, so X and Z fail as well as 1). It does not look at ``err_irq_o``
+while reset is held, and its check of the outputs in reset covers
+``pf_valid_o``, ``md_req_valid_o``, ``md_rsp_ready_o``, ``pready_o`` and
+``pslverr_o`` only.
 
 .. list-table:: Findings of the gate-level test
    :header-rows: 1

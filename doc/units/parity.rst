@@ -138,10 +138,10 @@ then fails on every read until it is written again without injection. The
 unit's inject register decides which write carries the flip, so the wrapper
 has no state for it.
 
-In simulation the plusarg ``+ram_upset_rate=N`` flips one random stored bit,
-data or parity, in about one write in *N* of every instance with parity, and
-prints the instance, address and flipped bit. It is off by default, and
-without it the model makes no random draw.
+The register-file model has no switch that corrupts stored words. Random
+upsets come from the top-level testbench, which inverts stored bits in the
+model's array from outside (see Register-file upsets in the verification
+plan).
 
 Tables
 ~~~~~~
