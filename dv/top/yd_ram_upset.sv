@@ -81,7 +81,7 @@ module yd_ram_upset
     #1ns;
     if (PARITY && state == UPSET_ASKED && ask_file == file) begin
       yd_par_table_e table_id;
-      int unsigned choices[$];
+      int unsigned   choices  [$];
       table_id = files[file].table_id;
       choices.delete();
       for (int a = 0; a < DEPTH; a++) if (may_flip(table_id, a, tb_top.cycle)) choices.push_back(a);

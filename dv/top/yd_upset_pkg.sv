@@ -75,8 +75,8 @@ package yd_upset_pkg;
 
   // Called once by each bound module; returns its file number. The test
   // names the file's table and part from its own list of instances.
-  function automatic int unsigned register_file(string path, int unsigned depth,
-                                                int unsigned width, int unsigned entry_width,
+  function automatic int unsigned register_file(string path, int unsigned depth, int unsigned width,
+                                                int unsigned entry_width,
                                                 int unsigned stored_width);
     yd_upset_file_t file;
     if (stored_width > UpsetWordW) $fatal(1, "upset: %s stores %0d bits", path, stored_width);
