@@ -29,26 +29,29 @@ Failing tests
        lines issued ahead, and passes.
 
    * - ``top_par_upsets``
-     - Seeds 1 and 2 run to the end. Every parity report names a word that
-       the testbench flipped, and the stride entries, trees and queue
-       payload follow the model. The design's reports of the sandbox ways
-       come in another order than the model's (the first difference comes
-       after 69 of 830 reports in seed 1, and after 56 of 809 in seed 2,
-       where the model has 808). The scoreboard finds issue-stream errors
-       from cycle 9960 in seed 1, among them a DUP error (line
-       240c3be7099a5 issued again while its sandbox entry lives), and from
-       cycle 4969 in seed 2. The cause has not been traced. It may lie in
-       the model's rule for a flip of one copy of a sandbox way, or in the
-       design.
+     - Both seeds run to the end. Every parity report names a word that the
+       testbench flipped, and the stride reports match the model's (198 in
+       seed 1, 173 in seed 2). The sandbox way reports differ from the
+       model's (834 against 817 in seed 1, 827 against 814 in seed 2). In
+       seed 2 the first difference is a flip of the confirmation copy of
+       way 1 in set 56 (cycle 2592), which the design reports in cycle 2691
+       and the model never reports. In seed 1 the design reports sets 9 and
+       6 in the other order than the model, after flips of the confirmation
+       copy of way 3 in cycles 3090 and 3099. Seed 1 also shows a DUP error
+       of the scoreboard in cycle 22520 (line 01304e7c0775d issued again
+       while its sandbox entry lives) and issue-stream errors from cycle
+       34637. Seed 2 has no scoreboard error. The model keeps the entry of
+       151 (seed 1) and 96 (seed 2) flipped payload slots in another slot
+       than the design. The causes have not been traced. The confirmation
+       copy cases may lie in the model's rule that a used way's
+       confirmation copy is not held, or in the design.
 
    * - ``top_par_upsets_all``
-     - The traffic and every report check pass (3,245 of 3,580 flipped
-       words rewritten, every report matched). The metadata responder and
-       the temporal checker then see a read of index 1921, never written
-       since reset, in cycle 4466, and in cycle 4795 a write-back to index
-       1921 whose tags and successors belong to no observed line. Flips of
-       the metadata pairs and line states came shortly before. The cause
-       has not been traced. The rule says that a failing line is dropped
+     - The traffic and every report check pass. The metadata responder and
+       the temporal checker then see a read of index 347, never written
+       since reset, in cycle 4802. Flips of the metadata pairs and a report
+       of metadata line 27 (cycle 4760) came shortly before. The cause has
+       not been traced. The rule says that a failing line is dropped
        without write-back, so this may be a design error.
 
 
@@ -469,9 +472,18 @@ Verification
   to within a few cycles but not exactly. Flips next to an access, and
   flips of words read and held ahead of their use, are therefore not
   tested.
-- A payload flip is fed to the model by its slot. The testbench then
-  checks that the model's entry in that slot holds the line and PC hash of
-  the flipped word, and fails the run when it does not.
+- The reference model gives a survivor push the lowest slot free after
+  the load and drop, and the design uses another slot in places (151 of
+  240 payload flips in ``top_par_upsets`` seed 1). The model therefore
+  finds a flipped payload by its line and PC hash, and the test fails at
+  its end when any flip landed in a slot other than the model's.
+  ``top_par_queue_payload`` and ``top_par_queue_drops`` take their expected
+  report index from the model's slot and pass because the two agree in
+  their scenarios.
+- In ``top_par_upsets_all`` none of 67 flips of the waiting stride jobs
+  was reported, and 1 of 76 flips of the stream words. Whether these
+  words are rewritten before their next read or read unchecked has not
+  been traced.
 - The model cannot tell which of several close writes of a table carries a
   flip, so every parity test causes exactly one write after arming. No test
   arms a flip under random traffic for a table other than the event

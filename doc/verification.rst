@@ -1648,9 +1648,11 @@ The tests that fail today are listed in the known issues.
        with a flip about every 40 cycles in the stride entries, both sandbox
        way copies, the trees, the queue payload and the event counters (see
        Register-file upsets). The scoreboard and the temporal checker keep
-       every check on, and the design's assertions are off. The design's reports of the stride entries, sandbox
-       ways and trees must match the model's in order and index, and the
-       lines of the dropped payloads the model's drops.
+       every check on, and the design's assertions are off. The design's
+       reports of the stride entries, sandbox ways and trees must match the
+       model's in order and index, the lines of the dropped payloads must
+       be the model's drops, and every payload flip must land in the
+       model's slot of its entry.
    * - ``top_par_upsets_all``
      - As ``top_par_upsets``, with a flip about every 25 cycles in every
        table except the allocation states, and with the scoreboard off and
