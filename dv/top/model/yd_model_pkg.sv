@@ -1752,7 +1752,8 @@ package yd_model_pkg;
     // A stored bit of one copy of a way flipped by the testbench acts as a
     // flipped write of that copy. The filter copy is held while the way is
     // valid, the confirmation copy while it is also fresh.
-    function void upset_way(int unsigned bank, int unsigned set, int unsigned way, bit confirm_copy);
+    function void upset_way(int unsigned bank, int unsigned set, int unsigned way,
+                            bit confirm_copy);
       if (!valid[bank][set][way]) return;
       if (!confirm_copy) way_bad[bank][set][way] = 1'b1;
       else if (!used[bank][set][way]) confirm_bad[bank][set][way] = 1'b1;
