@@ -38,6 +38,32 @@ Failing tests
        specification keeps the map bit of a dropped line, so the read
        follows it, and such a read returns whatever the L2 data array held.
 
+   * - ``top_par_upsets``
+     - Both seeds run to the end. Every parity report names a word that the
+       testbench flipped, and the stride reports match the model's (198 in
+       seed 1, 173 in seed 2). The sandbox way reports differ from the
+       model's (834 against 817 in seed 1, 827 against 814 in seed 2). In
+       seed 2 the first difference is a flip of the confirmation copy of
+       way 1 in set 56 (cycle 2592), which the design reports in cycle 2691
+       and the model never reports. In seed 1 the design reports sets 9 and
+       6 in the other order than the model, after flips of the confirmation
+       copy of way 3 in cycles 3090 and 3099. Seed 1 also shows a DUP error
+       of the scoreboard in cycle 22520 (line 01304e7c0775d issued again
+       while its sandbox entry lives) and issue-stream errors from cycle
+       34637. Seed 2 has no scoreboard error. The model keeps the entry of
+       151 (seed 1) and 96 (seed 2) flipped payload slots in another slot
+       than the design. The causes have not been traced. The confirmation
+       copy cases may lie in the model's rule that a used way's
+       confirmation copy is not held, or in the design.
+
+   * - ``top_par_upsets_all``
+     - The traffic and every report check pass. The metadata responder and
+       the temporal checker then see a read of index 347, never written
+       since reset, in cycle 4802. Flips of the metadata pairs and a report
+       of metadata line 27 (cycle 4760) came shortly before. The cause has
+       not been traced. The rule says that a failing line is dropped
+       without write-back, so this may be a design error.
+
 
 Missed targets
 --------------
@@ -433,6 +459,55 @@ Verification
   when the next trigger comes, not in the cycle the walk ends, so it cannot
   follow a flip taken by such a write. ``top_par_tp_walk`` arms the flip for
   the zero word of a missing entry instead.
+- Random flips in the register-file models (``top_par_upsets``) are
+  fed to the reference model for the stride entries, both sandbox way
+  copies, the trees and the queue payload only. The model's rules for the
+  sample counts, the demand and dead counters, the counts waiting for
+  evaluation, the waiting stride jobs, the stream and spatial words, the
+  pattern rows and the temporal prev and walk words act only on the write
+  that takes an armed flip, and the testbench does not feed its flips of
+  those tables to them. These tables and the metadata tables are therefore
+  flipped only in ``top_par_upsets_all``, with the scoreboard and the
+  temporal checker's model checks off. There only the reports, the parity
+  registers, the interrupt and the recovery are checked, not the outcome
+  of the rule.
+- The allocation states take no random flips. Every held way holds an IA
+  or IB state, and the system properties of ``yd_pf_props`` take the stored
+  states of the lookup copy as the PC's states. A parity-bit flip of a held
+  way in the lookup copy, which the design routes as all UI as the rule
+  asks, fired ``blocked_lookup_trains`` (``top_par_upsets`` seed 1, flip in
+  cycle 3790, failure in cycle 3844). A data-bit flip of either copy fires
+  the allocation table's ``state_copies_agree``. The properties have to
+  learn the parity rule before this table can take random flips.
+- Both upset tests run with every design assertion off (``$assertoff``),
+  because Verilator cannot switch off single assertions, and these fired on
+  flips that the design is expected to handle: ``state_copies_agree`` of
+  ``yd_alloc_table``, ``pick_payload_ready`` of ``yd_pf_queue`` (a payload
+  flip in cycle 1577 of seed 1), ``filter_word_forwarded`` of
+  ``yd_sandbox`` (a filter-copy flip in cycle 59 of seed 2) and
+  ``ahead_in_range`` of ``yd_stream_engine`` (a stream word flipped in
+  cycle 1456 of ``top_par_upsets_all``, failure in cycle 1466). The first
+  three compare a stored word with a registered copy of it. The last checks
+  a field of the read word on a hit, so it may show a failing word taken as
+  a hit, and it has not been traced.
+- A flip is made only where no file of its table touched the address in the
+  last eight cycles, and a queue payload or a waiting stride job only before
+  its first read, because the model follows the design's reads and writes
+  to within a few cycles but not exactly. Flips next to an access, and
+  flips of words read and held ahead of their use, are therefore not
+  tested.
+- The reference model gives a survivor push the lowest slot free after
+  the load and drop, and the design uses another slot in places (151 of
+  240 payload flips in ``top_par_upsets`` seed 1). The model therefore
+  finds a flipped payload by its line and PC hash, and the test fails at
+  its end when any flip landed in a slot other than the model's.
+  ``top_par_queue_payload`` and ``top_par_queue_drops`` take their expected
+  report index from the model's slot and pass because the two agree in
+  their scenarios.
+- In ``top_par_upsets_all`` none of 67 flips of the waiting stride jobs
+  was reported, and 1 of 76 flips of the stream words. Whether these
+  words are rewritten before their next read or read unchecked has not
+  been traced.
 - The model cannot tell which of several close writes of a table carries a
   flip, so every parity test causes exactly one write after arming. No test
   arms a flip under random traffic for a table other than the event
@@ -440,10 +515,10 @@ Verification
 - ``top_par_counters`` finds the failing counter word by reading ten
   counters after each take, so a round meets it only by chance. Seed 1
   needed 30 rounds for the four hits the test asks for.
-- ``top_par_clean`` starts from one set of random register-file contents,
-  because ``make test`` passes no ``+verilator+seed``, so the rule that a
-  word never written since reset never reports is met for that one set
-  only, now that every register-file table checks parity.
+- ``top_par_clean`` starts from three sets of random register-file
+  contents, one for each of its list lines (``+verilator+seed`` 1 to 3), so
+  the rule that a word never written since reset never reports is shown for
+  those three sets only.
 - The temporal parity outcomes are tested in the engine's unit testbench
   with one directed flip of each table through ``par_inject_i``: a prev
   word, a walk word, line state 1 and map row 1 as the sweep writes them,
@@ -451,8 +526,8 @@ Verification
   recorded pair found in a write-back read. At the top level only
   ``top_par_tp_prev``, ``top_par_tp_walk``, ``top_par_md_map``,
   ``top_par_md_lines`` and ``top_par_md_slots`` arm a temporal table through
-  ``PARITY_INJECT``, each with one directed flip on seed 1. No run injects
-  flips into random traffic or uses ``+ram_upset_rate``. No top-level test
+  ``PARITY_INJECT``, each with one directed flip on seed 1. The temporal tables take random flips only in
+  ``top_par_upsets_all``, where the outcome is not checked. No top-level test
   reaches a failing pending line, a failing write-back read (the empty
   line) or a failing pair word after the first pair of a walk. The failing
   map row of ``top_par_md_map`` has one bit set, whose index is no longer
@@ -461,12 +536,14 @@ Verification
   and ``sample_table`` unit tests, which arm flips through the units'
   ``par_inject_i``. At the top level ``top_par_alloc_state``,
   ``top_par_sample_counts``, ``top_par_demand_state`` and
-  ``top_par_sample_queue`` write PARITY_INJECT for tables 0 to 3. No test
-  flips a stored data bit of these tables with ``+ram_upset_rate``.
+  ``top_par_sample_queue`` write PARITY_INJECT for tables 0 to 3. Tables
+  1 to 3 take random flips only in ``top_par_upsets_all``, where the
+  outcome is not checked, and table 0 takes none.
 - The counter parity tests reach a failing word only through the inject
   register. The flip of one counter word is observed at the register file's
-  write port by ``tb_regs``, whose model then follows the restart. No test
-  flips a stored bit with ``+ram_upset_rate``.
+  write port by ``tb_regs``, whose model then follows the restart. The
+  random flips of ``top_par_upsets`` reach the counters, but that test
+  checks only their reports, not the restarted counts or PSLVERR.
 - At power-on the testbench holds ``rst_ni`` low from 1 ns and gives the
   first clock edge at 5 ns. Verilator starts the reset synchronizer's flops
   at random values, so when they start low no falling edge reaches the

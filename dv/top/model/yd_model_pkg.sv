@@ -1749,6 +1749,16 @@ package yd_model_pkg;
       confirm_bad[loc.bank][loc.set][loc.way] = 1'b0;
     endfunction
 
+    // A stored bit of one copy of a way flipped by the testbench acts as a
+    // flipped write of that copy. The filter copy is held while the way is
+    // valid, the confirmation copy while it is also fresh.
+    function void upset_way(int unsigned bank, int unsigned set, int unsigned way,
+                            bit confirm_copy);
+      if (!valid[bank][set][way]) return;
+      if (!confirm_copy) way_bad[bank][set][way] = 1'b1;
+      else if (!used[bank][set][way]) confirm_bad[bank][set][way] = 1'b1;
+    endfunction
+
     // The confirmation copy acts while the way is fresh, and an insert of
     // this cycle or the last one comes from the insert register
     function bit confirm_failing(int unsigned bank, int unsigned set, int unsigned way);
@@ -1820,6 +1830,7 @@ package yd_model_pkg;
     bit slot_used[YD_QUEUE_DEPTH];
     bit par_dropped_valid;
     yd_queue_entry_t par_dropped;
+    yd_line_t par_dropped_lines[$];
 
     // Take a flip only when a parity model is attached. The unit test of the
     // model builds this class alone, without one.
@@ -1833,6 +1844,7 @@ package yd_model_pkg;
     endfunction
 
     function void reset();
+      par_dropped_lines.delete();
       entries.delete();
       out_valid = 1'b0;
       out_entry = '0;
@@ -1849,6 +1861,27 @@ package yd_model_pkg;
       entries.delete(index);
       slot.delete(index);
       bad.delete(index);
+    endfunction
+
+    // A stored bit of a payload slot flipped by the testbench acts as a
+    // flipped write of the waiting entry that the slot holds. The entry is
+    // taken by the slot when its line and PC hash match the flipped word,
+    // else by that line and PC hash alone. Returns the model's slot of the
+    // entry, or -1 when no waiting entry holds the word.
+    function int upset(int unsigned index, yd_line_t line, yd_pc_hash_t pc_hash);
+      foreach (entries[i]) begin
+        if (slot[i] == index && entries[i].line == line && entries[i].pc_hash == pc_hash) begin
+          bad[i] = 1'b1;
+          return int'(index);
+        end
+      end
+      foreach (entries[i]) begin
+        if (entries[i].line == line && entries[i].pc_hash == pc_hash) begin
+          bad[i] = 1'b1;
+          return int'(slot[i]);
+        end
+      end
+      return -1;
     endfunction
 
     // A push in this cycle would drop the oldest entry: the queue still
@@ -1883,6 +1916,7 @@ package yd_model_pkg;
         if (bad[best]) begin
           par_dropped_valid = 1'b1;
           par_dropped = entries[best];
+          par_dropped_lines.push_back(entries[best].line);
           parity.report(YD_PAR_QUEUE_PAYLOAD, slot[best]);
         end else begin
           out_entry = entries[best];
@@ -2324,6 +2358,28 @@ package yd_model_pkg;
       alloc.flush();
       sample.flush();
       stride.flush();
+    endfunction
+
+    // A stored bit flipped by the testbench in word index of a table, in the
+    // given copy or way of the table. Returns 0 for a table whose outcome the
+    // model does not follow.
+    function bit upset(yd_par_table_e table_id, int unsigned index, int unsigned part);
+      case (table_id)
+        YD_PAR_STRIDE_TABLE: stride.bad[index] = 1'b1;
+        YD_PAR_SANDBOX_WAYS: begin
+          sandbox.upset_way(index / YD_SB_SETS, index % YD_SB_SETS, part / 2, part % 2 == 1);
+        end
+        YD_PAR_SANDBOX_PLRU: sandbox.tree_bad[index/YD_SB_SETS][index%YD_SB_SETS] = 1'b1;
+        default: return 1'b0;
+      endcase
+      return 1'b1;
+    endfunction
+
+    // A stored bit flipped by the testbench in a payload slot that held this
+    // line and PC hash. Returns the model's slot of the entry, or -1.
+    function int upset_payload(int unsigned index,
+                               logic [$bits(yd_line_t)+$bits(yd_pc_hash_t)-1:0] payload);
+      return queue.upset(index, yd_line_t'(payload >> $bits(yd_pc_hash_t)), yd_pc_hash_t'(payload));
     endfunction
 
     // Registers at the clock edge
