@@ -4,7 +4,8 @@
 Lines are drawn per unit with shuf on a fixed seed. Each drawn line gets the
 first operator of the fixed list that applies to it. Half of every unit's
 share comes from control lines and half from data lines. Rows already in the
-table are kept, so a later draw only adds rows.
+table are kept, so a later draw only adds rows. With --since, only the lines
+that were added or changed after the given commit can be drawn.
 """
 
 import argparse
@@ -58,7 +59,21 @@ def mutate(text):
     return None
 
 
-def lines_of(path, wanted):
+def changed_lines(name, commit):
+    """List the new-side line numbers of the hunks of git diff -U0 against a commit."""
+    proc = subprocess.run(["git", "diff", "-U0", commit, "--", name], cwd=ROOT,
+                          capture_output=True, text=True, check=True)
+    numbers = set()
+    for line in proc.stdout.splitlines():
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk:
+            first = int(hunk.group(1))
+            length = int(hunk.group(2)) if hunk.group(2) is not None else 1
+            numbers.update(range(first, first + length))
+    return numbers
+
+
+def lines_of(path, wanted, allowed=None):
     rows = []
     in_assert = False
     in_checker = False
@@ -75,6 +90,8 @@ def lines_of(path, wanted):
             continue
         if in_assert:
             in_assert = not text.rstrip().endswith(")")
+            continue
+        if allowed is not None and number not in allowed:
             continue
         if SKIP.search(text) or mutate(text) is None:
             continue
@@ -102,6 +119,7 @@ def main():
     parser.add_argument("--control", type=int, help="rows from control lines, half by default")
     parser.add_argument("--test", required=True, help="test that is expected to catch them")
     parser.add_argument("--seed", default="yardarm")
+    parser.add_argument("--since", help="draw only lines added or changed after this commit")
     args = parser.parse_args()
 
     rows = []
@@ -115,11 +133,12 @@ def main():
     next_id = max((int(r["id"][1:]) for r in rows), default=0)
     path = ROOT / args.file
     source = path.read_text().splitlines()
+    allowed = changed_lines(args.file, args.since) if args.since else None
     added = 0
     control = args.control if args.control is not None else (args.count + 1) // 2
     for kind, share in (("control", control), ("data", args.count - control)):
         picked = 0
-        for number in shuffle(lines_of(path, kind), f"{args.seed}-{args.file}-{kind}"):
+        for number in shuffle(lines_of(path, kind, allowed), f"{args.seed}-{args.file}-{kind}"):
             if picked == share:
                 break
             if (args.file, number) in taken:
@@ -132,6 +151,8 @@ def main():
             taken.add((args.file, number))
             picked += 1
             added += 1
+        if picked < share:
+            print(f"draw: only {picked} of {share} {kind} rows left to draw in {args.file}")
     with TABLE.open("w", newline="") as handle:
         handle.write(NOTE)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
