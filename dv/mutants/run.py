@@ -12,6 +12,7 @@ import os
 import pathlib
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -43,7 +44,7 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row["id"], "line gone"
+        return row["id"], "line gone", 0.0
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
@@ -53,10 +54,10 @@ def run_one(row):
 
     # Build the mutant exactly as make test builds its unit test, so that the
     # object cache serves every class but those the mutation changes
-    code, _, _ = run_tests.build_model("unit", pathlib.Path(filelist), f"tb_{unit}",
-                                       pathlib.Path("obj"), copy / "build.log", cwd=copy)
+    code, _, build_cpu = run_tests.build_model("unit", pathlib.Path(filelist), f"tb_{unit}",
+                                               pathlib.Path("obj"), copy / "build.log", cwd=copy)
     if code != 0:
-        return row["id"], "does not build"
+        return row["id"], "does not build", build_cpu
 
     # Stop the simulation at its first FAIL line, which already kills the
     # mutant, and after 600 s, which does not. The simulation's output is line
@@ -68,9 +69,17 @@ def run_one(row):
                            errors="replace")
     expired = threading.Event()
 
+    # Signal the simulation by its id, because Popen.kill() may reap it and
+    # the reaping below must read its processor time
+    def halt():
+        try:
+            os.kill(sim.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
     def stop():
         expired.set()
-        sim.kill()
+        halt()
 
     timer = threading.Timer(600, stop)
     timer.start()
@@ -80,17 +89,20 @@ def run_one(row):
         lines.append(line)
         if line.startswith("FAIL "):
             failed = True
-            sim.kill()
+            halt()
             break
     sim.stdout.close()
-    sim.wait()
     timer.cancel()
+    # Reap the simulation here to read its own processor time
+    _, status, usage = os.wait4(sim.pid, 0)
+    sim.returncode = os.waitstatus_to_exitcode(status)
+    cpu = build_cpu + usage.ru_utime + usage.ru_stime
     out = "".join(lines)
     (copy / "sim.log").write_text(out)
     if expired.is_set() and not failed:
-        return row["id"], "wall-clock time-out (not a kill)"
+        return row["id"], "wall-clock time-out (not a kill)", cpu
     asserted = sim.returncode != 0 and "%Error" in out
-    return row["id"], "killed" if failed or asserted else "survived"
+    return row["id"], "killed" if failed or asserted else "survived", cpu
 
 
 def main():
@@ -134,9 +146,10 @@ def main():
                                                   return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
                 test = running.pop(future)
-                key, outcome = future.result()
+                key, outcome, cpu = future.result()
                 outcomes[key] = outcome
-                log(f"mutants: {key} {outcome} ({len(outcomes)} of {len(rows)})")
+                log(f"mutants: {key} {outcome} ({len(outcomes)} of {len(rows)}, "
+                    f"{cpu:.0f} s of processor time)")
                 if test is not None:
                     for row in by_test[test][1:]:
                         running[pool.submit(run_one, row)] = None
