@@ -1630,7 +1630,25 @@ metadata response and feedback, the register-file collision fixes and the
 full-rate stride training removed the lines of m36, m51 and m65, which left
 the table. Every other row kept its text at a new line number and was
 pointed there. A fourth draw added m67 to m84, at least one row for each
-changed unit. The table holds 71 rows, 41 of them in control lines.
+changed unit.
+
+Parity added or changed lines in 18 RTL files and the three packages. A
+fifth draw, m85 to m104, took its rows from those lines alone. The
+``--since`` option of ``draw.py`` limits a draw to the lines that ``git diff
+-U0`` against the given commit shows as added or changed, and keeps the
+seed, shuffle and operator list. The fifth draw named ``6a7202a``, the tree
+before parity::
+
+   python3 dv/mutants/draw.py --since 6a7202a --file <file> --count <rows> \
+       --control <control rows> --test <unit test>
+
+Every file with a changed line that an operator fits got one row. The
+allocation table, the queue, the sandbox and the temporal engine, which
+changed most, got one control and one data row each. Of the 20 rows, 11
+are in control lines. ``yd_pf.sv``, ``yd_sample_table.sv`` and the packages
+changed only in ports, connections, declarations, constants and an
+assertion, which the draw leaves out or no operator fits, so they have no
+row. The table holds 91 rows, 52 of them in control lines.
 
 .. list-table:: Mutant table
    :header-rows: 1
@@ -1645,39 +1663,39 @@ changed unit. The table holds 71 rows, 41 of them in control lines.
      - 1
      - ``intake``
    * - ``yd_alloc_table.sv``
+     - 5
      - 4
-     - 3
      - ``alloc_table``
    * - ``yd_sample_lookup.sv``
      - 1
      - 0
      - ``sample_table``
    * - ``yd_sample_counts.sv``
-     - 2
+     - 3
      - 1
      - ``sample_table``
    * - ``yd_sample_epoch.sv``
-     - 1
+     - 2
      - 0
      - ``sample_table``
    * - ``yd_sample_queue.sv``
      - 1
-     - 2
+     - 3
      - ``sample_table``
    * - ``yd_epoch_eval.sv``
      - 2
      - 2
      - ``epoch_eval``
    * - ``yd_sandbox.sv``
-     - 3
      - 4
+     - 5
      - ``sandbox_queue``
    * - ``yd_pf_queue.sv``
-     - 4
-     - 2
+     - 5
+     - 3
      - ``sandbox_queue``
    * - ``yd_stride_engine.sv``
-     - 3
+     - 4
      - 4
      - ``stride_engine``
    * - ``yd_cand_merge.sv``
@@ -1685,40 +1703,40 @@ changed unit. The table holds 71 rows, 41 of them in control lines.
      - 2
      - ``cand_merge``
    * - ``yd_stream_engine.sv``
-     - 3
+     - 4
      - 1
      - ``stream_engine``
    * - ``yd_spatial_engine.sv``
      - 1
-     - 2
+     - 3
      - ``spatial_engine``
    * - ``yd_spatial_pattern.sv``
-     - 2
+     - 3
      - 1
      - ``spatial_engine``
    * - ``yd_temporal_engine.sv``
+     - 3
      - 2
-     - 1
      - ``temporal_engine``
    * - ``yd_temporal_walk.sv``
-     - 0
+     - 1
      - 1
      - ``temporal_engine``
    * - ``yd_temporal_cache.sv``
      - 1
-     - 0
+     - 1
      - ``temporal_engine``
    * - ``yd_temporal_tracker.sv``
      - 1
      - 1
      - ``temporal_engine``
    * - ``yd_regs.sv``
-     - 1
+     - 2
      - 1
      - ``regs``
    * - ``yd_event_counters.sv``
      - 3
-     - 0
+     - 1
      - ``regs``
    * - ``yd_throttle.sv``
      - 0
@@ -1728,6 +1746,10 @@ changed unit. The table holds 71 rows, 41 of them in control lines.
      - 1
      - 0
      - ``flush_ctrl``
+   * - ``yd_ram_1r1w.sv``
+     - 0
+     - 1
+     - ``wrappers``
 
 ``dv/mutants/run.py`` copies ``rtl/`` into ``build/mutants/<id>/``, changes
 the one line there, builds the unit test named in the table with the build
@@ -1743,7 +1765,9 @@ kills. Every mutant that is not killed fails the run, except a survivor that
 ``dv/mutants/prove_equiv.sh`` proves equivalent. The faults are deliberate
 test bugs. They exist only in these copies and never behind a switch in the
 product. To run a subset, you give ``run.py`` row ids or test names as
-arguments (``python3 dv/mutants/run.py m12 sandbox_queue``).
+arguments (``python3 dv/mutants/run.py m12 sandbox_queue``). The line that
+reports a row's outcome also gives its processor time, build and simulation
+together, so that you can see what each row adds to ``make mutants``.
 
 The last ``make mutants`` of all 71 rows ran in ``.ci/run`` on two cores
 (``JOBS=2``, run 3 in ``doc/implementation.rst``) and killed 67. No row
@@ -1751,6 +1775,20 @@ failed to build and no line was gone. It took 1,385 s of wall time and
 2,566 s of processor time, the two eqy proofs included. m70 and m74
 survived and were proved equivalent with eqy, and m50 and m58 survived and
 are waived.
+
+The fifth draw was first run alone with ``python3 dv/mutants/run.py m85
+... m104`` at ``JOBS=2``, from an empty object cache, on a machine shared
+with other jobs. It killed all 20 rows in 457 s of wall time and 816 s of
+processor time. ``JOBS=2 make mutants`` of all 91 rows then ran on the same
+machine, again from an empty object cache and with no ``make test`` before
+it, so the first row of each test compiled the whole model. It killed 87
+rows, proved m70 and m74 equivalent with eqy and left m50 and m58 to their
+waivers, in 1,315 s of wall time and 2,325 s of processor time, the two
+proofs included. No row failed to build and no line was gone. The 20 new
+rows took 426 s of that processor time, from 4 to 71 s a row, with m86,
+m89 and m94 the longest at 57 to 71 s. That is what the fifth draw adds to
+``make mutants``, about 3.5 minutes of wall time on two busy cores.
+``.ci/run`` has not been run again with the new rows.
 
 The testbench of ``alloc_table`` calls the unit's ``next_states`` function,
 so a mutant of that function changes one file of the testbench class too. In

@@ -176,7 +176,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | first stride prefetch of an aggressive PC | by cycle n+6 | n+6 for isolated, steady-state and back-to-back triggers, with lower-level entries waiting in the queue, and after the stride engine idled for 200 to 2,000 cycles | `make test` (`top_latency`, `top_queue_latency_waiting`, `top_latency_idle`) |
 | line and branch coverage of the shipped RTL | at least 90% | lines 99.1% (2,672 of 2,697), branches 95.9% (779 of 812) without exclusions; 99.8% and 98.0% with the 20 lines and 17 arms of `dv/coverage/exclusions.txt`; 216 of 216 cover points hit | `make coverage` |
 | formal properties | proved at small sizes | all seven proved and all six covers reached on this tree, the queue at 8 entries; with its memories as flops, `ib_release:cover` reached step 28 of its 30 in 508 s beside `make test` on two cores (see `doc/formal.rst`) | `make formal` |
-| mutants | 30 drawn, at most two waived | 71 rows: in the last full run 67 killed, m70 and m74 proved equivalent (now with eqy, `run.py m70 m74`), m50 and m58 waived (reset values that no logic reads) | `make mutants` |
+| mutants | 30 drawn, at most two waived | 91 rows, m85 to m104 drawn from the lines that parity changed: in the last full run 87 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived (reset values that no logic reads); 1,315 s of wall time and 2,325 s of processor time at `JOBS=2` | `make mutants` |
 | `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | eight cores: 1,196 s (19.9 min), passed; two cores (`taskset -c 0,1`, `JOBS=2`): 3,115 s (51.9 min), passed, with a layout on the other six cores | `.ci/run` |
 
 Cells per unit build from the hierarchical run of `make synth`, which keeps
