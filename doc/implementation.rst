@@ -547,63 +547,62 @@ line of the netlist that it does not parse. ``make synth`` runs it last, and
      - Standard cells
      - Macros
    * - ``yd_temporal_engine``
-     - 8,953
+     - 9,087
      - 12
-   * - ``yd_spatial_engine``
-     - 7,597
-     - 5
    * - ``yd_sample_table``
-     - 7,280
+     - 7,442
      - 8
+   * - ``yd_spatial_engine``
+     - 7,414
+     - 5
    * - ``yd_alloc_table``
-     - 6,705
+     - 6,741
      - 4
    * - ``yd_sandbox``
-     - 6,174
+     - 6,349
      - 9
    * - ``yd_pf_queue``
-     - 4,719
+     - 4,674
      - 3
    * - ``yd_stream_engine``
-     - 4,537
+     - 4,527
      - 1
    * - ``yd_cand_merge``
-     - 3,480
+     - 3,603
      - 0
    * - ``yd_stride_engine``
-     - 3,381
+     - 3,512
      - 3
    * - ``yd_regs``
-     - 3,303
+     - 3,333
      - 1
    * - ``yd_intake``
-     - 2,380
+     - 2,329
      - 0
    * - ``yd_throttle``
-     - 1,449
+     - 1,460
      - 0
    * - ``yd_epoch_eval``
-     - 1,293
+     - 1,252
      - 0
    * - ``yd_flush_ctrl``
-     - 28
+     - 37
      - 0
    * - ``yd_reset_sync``
      - 7
      - 0
    * - In the builds
-     - 61,286
+     - 61,767
      - 46
    * - Directly in ``yd_pf``, in no build
-     - 197
+     - 0
      - 0
 
 Each figure equals the module's count in the flow's ``synth_stat.txt`` of
-the same run, less its macros. The check fails on this tree, as it must,
-because 197 cells of glue logic (the feedback and congestion registers and
-their decode, among others) still sit in ``yd_pf``. Each build is optimized
-alone, so the 61,483 cells of the hierarchical run are 3,737 more than the
-flat netlist, whose count binds.
+the same run, less its macros. Every cell is in exactly one build, so the
+check passes. Each build is optimized alone, so the 61,767 cells of the
+hierarchical run are 3,741 more than the flat netlist of 58,026, whose count
+binds.
 
 The ``BUFx2`` cells are the fanout trees that ABC builds in the ``buffer``
 steps of the flow's mapping script (``abc_speed.script``). In the 85,052-cell
@@ -643,6 +642,153 @@ Detailed routing with six threads grew to 22.9 GB in its first iteration,
 which is about the whole memory of a 24 GB machine, so a whole-block run
 needs a swap area or a larger machine, and nothing else large beside it.
 The block has not yet been laid out to the end with the constraints above.
+
+Unit-by-unit sign-off
+~~~~~~~~~~~~~~~~~~~~~
+
+The release is to be signed off unit by unit, because a whole-block layout needs
+more than a working session and the machine's whole memory in detailed
+routing (see the whole-block runs below). Every leaf cell of the
+hierarchical ``make synth`` netlist sits in exactly one of the 15 builds of
+``syn/unit_builds.txt``, and each build is laid out alone from the one
+``syn/config.mk`` and ``syn/constraint.sdc`` with its port budget. The only
+setting that differs between builds is the fixed die of ``yd_flush_ctrl``
+and ``yd_reset_sync`` (Flow configuration). ``make assemble`` then times
+every path between the routed builds.
+
+The first attempt ran on the RTL of commit ``4fc6a5f``, with the
+``make synth`` netlist of that RTL (58,026 standard cells flat) and its
+budgets from one ``make budget`` (RHO of 40 ps, 822 input bits that need
+hold delay in their unit). ``YD_PNR_PARALLEL=8 make pnr-units`` started the
+eight largest builds. The other seven were started by hand with
+``YD_TOP=<unit> NUM_CORES=2 make pnr`` while those ran, and the two smallest
+again after their die was fixed, on commit ``4000550``, which changes
+nothing but that die. The sample table's detailed routing was
+killed once when the machine ran out of memory and was resumed from its
+global routing. Builds that had not finished when the working time ran out
+were stopped.
+
+.. list-table:: First attempt of the unit builds (``make pnr`` report of each)
+   :header-rows: 1
+   :widths: 22 22 16 16 14 10
+
+   * - Build
+     - Standard cells after routing, unrouted nets, router DRC violations
+     - Worst setup slack, WC and BC
+     - Worst hold slack, WC and BC
+     - Reference flop insertion, late, WC and BC
+     - Result
+   * - ``yd_temporal_engine``
+     - killed by the machine running out of memory in detailed routing
+     - no report
+     - no report
+     - no report
+     - none
+   * - ``yd_sample_table``
+     - killed by the machine running out of memory in detailed routing, resumed, then stopped to free the machine
+     - no report
+     - no report
+     - no report
+     - none
+   * - ``yd_spatial_engine``
+     - stopped in detailed routing to free the machine
+     - no report
+     - no report
+     - no report
+     - none
+   * - ``yd_alloc_table``
+     - stopped in detailed routing to free the machine
+     - no report
+     - no report
+     - no report
+     - none
+   * - ``yd_sandbox``
+     - killed by the machine running out of memory in detailed routing
+     - no report
+     - no report
+     - no report
+     - none
+   * - ``yd_pf_queue``
+     - routed; the final report step stopped at PSM-0069 (VSS connectivity of the power grid check), so no sign-off report
+     - no report
+     - no report
+     - no report
+     - none
+   * - ``yd_stream_engine``
+     - 5,688, 0, 0
+     - 3.34, 91.97 ps
+     - 36.63, -14.91 ps
+     - 207.48, 110.58 ps
+     - FAIL
+   * - ``yd_cand_merge``
+     - stopped in detailed routing to free the machine
+     - no report
+     - no report
+     - no report
+     - none
+   * - ``yd_stride_engine``
+     - 5,070, 0, 0
+     - -12.65, 58.50 ps
+     - 22.51, -8.52 ps
+     - 217.30, 112.64 ps
+     - FAIL
+   * - ``yd_regs``
+     - 4,491, 0, 0
+     - 230.77, 330.92 ps
+     - 25.49, 14.51 ps
+     - 190.34, 96.99 ps
+     - PASS
+   * - ``yd_intake``
+     - 3,288, 0, 0
+     - 29.66, 253.28 ps
+     - 21.87, -7.35 ps
+     - 185.67, 94.89 ps
+     - FAIL
+   * - ``yd_throttle``
+     - 1,821, 0, 0
+     - -12.31, 71.10 ps
+     - 9.06, -36.22 ps
+     - 126.12, 60.02 ps
+     - FAIL
+   * - ``yd_epoch_eval``
+     - 1,788, 0, 0
+     - 7.86, 108.75 ps
+     - 44.04, 15.73 ps
+     - 175.85, 92.13 ps
+     - PASS
+   * - ``yd_flush_ctrl``
+     - 85, 0, 0
+     - -5.26, 41.73 ps
+     - -8.10, -36.01 ps
+     - 59.48, 32.26 ps
+     - FAIL
+   * - ``yd_reset_sync``
+     - 17, 0, 0
+     - 1891.51, 1989.17 ps
+     - 57.26, 20.86 ps
+     - 57.08, 30.56 ps
+     - PASS
+
+In ``yd_throttle`` and ``yd_flush_ctrl`` the worst failing setup and hold
+paths run from an input port to an output port through the unit without a
+flop: the report gives the same worst figure for the input ports and for
+the output ports, which only such a path can. The hold budget charges S on both sides of such a path, so the unit must
+make it S slower than in the block, and the reserve of 40 ps does not cover
+the wires and buffers that a small die adds between two edges. Both causes
+are listed in ``doc/known_issues.rst``, with the change to the budget that
+they need. ``yd_stream_engine``, ``yd_stride_engine`` and ``yd_intake``
+failed the same way, by 14.91, 8.52 and 7.35 ps of hold at BC with the same
+worst figure at an input and an output port, ``yd_stride_engine`` also by
+12.65 ps of setup at WC, and four output bits of ``yd_stream_engine`` were
+not timed, which the report counts as a failure. ``yd_pf_queue`` routed, but the flow's final report step
+stopped at PSM-0069, the connectivity check of VSS in the power grid
+analysis, so it has no sign-off report, and its run counts as its first
+attempt. The builds that were killed or stopped had not failed a check of
+their own, so their runs are not counted as attempts.
+
+The reference flops and their insertion delays are given in the
+table, but no clock-input latency has been set from them, because
+``make assemble`` needs every build routed and passing.
 
 First whole-block run with the reference-pin port model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1424,11 +1570,11 @@ marked as not a sign-off. The release run sets no ``YD_ASSEMBLE_UNITS``.
 ``YD_SYN_WORK``, ``YD_PNR_ROOT`` and ``YD_ASSEMBLE_WORK`` move the synthesis,
 layout and output folders.
 
-Runs on this tree
-~~~~~~~~~~~~~~~~~
+Development runs on an earlier tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two unit builds were laid out with the current constraints and no port
-budget, ``YD_TOP=yd_throttle NUM_CORES=2 make pnr`` and
+Before the logic of ``yd_pf`` moved into the units and before the current
+budget, two unit builds were laid out with no port budget, ``YD_TOP=yd_throttle NUM_CORES=2 make pnr`` and
 ``YD_TOP=yd_flush_ctrl NUM_CORES=2 make pnr``, side by side on a shared
 machine. Both passed the sign-off report and wrote their reference figures.
 

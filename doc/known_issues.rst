@@ -94,6 +94,13 @@ Missed targets
        ungated tree as well (592 to 744 ps at WC across the 3,010 sinks
        outside any gate), so it is not only the gated branches. No gate was
        resized or split, and the flow's default options are kept.
+   * - Unit-by-unit sign-off: every unit build with its port budget passes
+       its ``make pnr`` report, and ``make assemble`` passes
+     - First attempt: 3 of 15 builds pass (``yd_regs``, ``yd_epoch_eval``, ``yd_reset_sync``), 5 fail their report (``yd_stream_engine``, ``yd_stride_engine``, ``yd_intake``, ``yd_throttle``, ``yd_flush_ctrl``), and 7 have no sign-off report (``yd_temporal_engine``, ``yd_sample_table``, ``yd_spatial_engine``, ``yd_alloc_table``, ``yd_sandbox``, ``yd_pf_queue``, ``yd_cand_merge``)
+     - One attempt so far. Paths that pass through a unit from port to port
+       miss their budgets (see Implementation under Known weaknesses).
+       ``make assemble`` needs every build routed and passing, so it has not
+       been run on this tree.
 
 Whole-block layout
 ~~~~~~~~~~~~~~~~~~
@@ -114,10 +121,9 @@ threads, so the run needs a swap area on a 24 GB machine.
 A whole run takes about 27 minutes to placement, 8 for clock tree
 synthesis, 37 for global routing and more than two hours for detailed
 routing, so it does not fit one working session beside the other checks
-on this machine. The unit-by-unit sign-off that the requirements allow
-past 40,000 cells was not run with the port budgets either (see
-Implementation under Known weaknesses), so the block has no layout
-sign-off.
+on this machine. The whole-block layout is therefore not repeated, and the
+block is to be signed off unit by unit, as the requirements allow past
+40,000 cells.
 
 The two earlier attempts timed every port against a virtual clock whose
 early and late latencies bracketed the tree at both corners. That asked
@@ -200,7 +206,7 @@ Design
   triggers shared a cache line with the last trigger of the round before.
 - The temporal engine's training is port-limited by design. In
   ``top_throughput`` (one record a cycle, every engine training) it drops
-  about 50,700 of 93,500 demands, which the event counters report as its
+  about 45,600 of 93,400 demands, which the event counters report as its
   training drops.
 - In the trace set the list kernel, an index-chasing loop over pages that no
   engine but the temporal one serves, makes about 1% fewer table accesses
@@ -326,40 +332,43 @@ Implementation
   net is in force only where ``syn/constraint.sdc`` is read itself (the
   flow's first step and ``make synth``). Every clock gate of the design is an
   ``ICGx1`` cell, whose own arcs time its enable in every step.
-- The port budgets are written by ``make budget`` and taken by every
-  ``make pnr`` of a unit, but the unit-by-unit sign-off has not been run
-  with them. Only ``yd_epoch_eval`` was laid out with the current rule, to
-  clock tree synthesis, where it met setup by 8.50 ps and hold.
-- The reserve of 40 ps per crossing can be too small for a unit built
-  alone. In ``yd_epoch_eval`` the path from ``kill_i[16]`` to
-  ``result_next_valid_o`` took about 50 ps more after clock tree synthesis
-  than in the block (an input and an output buffer, and a hold buffer that
-  keeps the output from arriving before its promised BC earliest arrival),
-  and only 8.5 ps of its room was left before routing. The block would
-  take a reserve of up to 80 ps on every crossing, which a WC run of the
-  budget's timing step started at 120 ps found, as the tightest path (the
-  loop between the queue and the sandbox) makes three crossings. The reserve
-  has not been raised, and no unit was laid out with a larger one.
-- 819 input bits have a BC hold slack in the block below S, and their units
-  must add delay in their own builds. Hold repair at the flow's buffer limit
-  has stopped unit builds before.
-- The sign-off report now lets ``yd_reset_sync`` built alone leave its
-  false-pathed ``rst_ni`` untimed. That change was checked on constructed
-  report figures only, because the unit has not been laid out alone.
-- 197 cells of glue logic (the feedback and congestion input registers
-  among them) still sit directly in ``yd_pf`` and belong to no unit build,
-  so the coverage check of ``make synth`` and ``make assemble`` fails on
-  this tree.
-- ``make assemble`` has been run only on ``yd_throttle`` and
-  ``yd_flush_ctrl``, the two unit builds laid out on this tree, in its
-  development mode. In that run the glue flops of ``yd_pf``, which have no
-  clock tree, failed hold at BC by up to 21.19 ps into ``yd_throttle``.
+- The unit-by-unit sign-off has had one attempt on this tree (Unit-by-unit
+  sign-off in ``doc/implementation.rst``). Every unit that finished routed
+  with no unrouted net and no router DRC violation, but not every one met
+  its budget, ``yd_pf_queue`` stopped in the flow's final report at
+  PSM-0069 (VSS connectivity of the power grid check), and seven builds
+  were killed by the machine running out of memory or stopped to free it.
+  It is not counted as two attempts.
+- The hold budget charges S at every crossing, also on a path that passes
+  through a unit without a flop. The unit then takes its input as early as
+  the block's BC arrival less S, while its output must not arrive before the
+  block's own BC arrival, so its through path must be S slower than in the
+  block. ``yd_throttle`` and ``yd_flush_ctrl`` missed hold at BC by 36.22
+  and 36.01 ps on such paths (their reports give the same worst figure at
+  an input and an output port), and ``yd_stream_engine``,
+  ``yd_stride_engine`` and ``yd_intake`` by 14.91, 8.52 and 7.35 ps. The fix is for an output whose earliest path enters the unit
+  through a port to promise its block arrival less S, so that S is counted
+  once at each crossing. It has not been made.
+- The reserve RHO of 40 ps per crossing is too small for some through
+  segments after layout. ``yd_stride_engine`` missed setup at WC by
+  12.65 ps, ``yd_throttle`` by 12.31 ps and ``yd_flush_ctrl`` by 5.26 ps on
+  port-to-port paths, and ``yd_epoch_eval`` met it by 7.86 ps. The block would take a reserve of up to 80 ps on every
+  crossing (the loop between the queue and the sandbox makes three). The
+  reserve has not been raised, because that changes every budget and needs
+  every unit laid out again.
+- ``make assemble`` has not been run on a complete set of routed unit
+  builds, because not every unit passed. Its development run on two units
+  of an earlier tree is described in ``doc/implementation.rst``.
 - No SPEF covers the top level, so OpenSTA annotates a net between units,
   ``clk_i`` included, only partly, and in the development run it gave the
   wire arcs of such nets no delay. The wire inside each unit from its pin
   to the first cell is lost with the top-level route, and the reference
   pins arrived up to 1.06 ps earlier than in the unit reports. W stands in
   for the lost delay on setup. On hold nothing does.
+- A unit layout needs up to about 3.8 GB. Fifteen unit layouts side by side
+  with two threads each, beside simulations, ran the 24 GB machine out of
+  memory once (the sample table's detailed routing was killed and
+  restarted) and then needed a swap area.
 
 Verification
 ~~~~~~~~~~~~

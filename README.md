@@ -30,21 +30,25 @@ Dynamic Request Allocation Improves Prefetching Efficiency" (sections 3.1 to
 
 This tree is a release candidate for 1.0, and its layout sign-off is open.
 Every unit of the design specification is built and runs inside `yd_pf`,
-and no port or unit is tied off. The clock tree has one gate level, every
-output of `yd_pf` comes from a flop, and no combinational path joins an
-input port to an output port (`make elab` checks both). With parity on
-every register-file table the block is 66,828 standard cells after
-synthesis, over its budget of 60,000 (57,746 without parity). The ports are
-timed from one sink of the block's own clock tree. With that model two
-whole-block runs passed clock tree synthesis and global routing with no
-setup violation and hold repaired, but neither finished detailed routing,
-and the unit-by-unit layout that the requirements allow past 40,000 cells
-has not been run with the port budgets, so the block is not released. The
-release is signed off unit by unit: each of the 15 unit builds of
-`syn/unit_builds.txt` must pass `YD_TOP=<unit> make pnr`, and `make assemble`
-then times every path between them. That check models the top-level route
-and clock tree only by a clock uncertainty of 50 ps and 100 ps of setup on
-each net between units. The misses are listed under Known issues below and
+which holds only the unit instances, and no port or unit is tied off. The
+clock tree has one gate level, every output of `yd_pf` comes from a flop,
+and no combinational path joins an input port to an output port (`make elab`
+checks both). The block is 58,026 standard cells after synthesis, within its
+budget of 60,000.
+
+Two whole-block layouts passed clock tree synthesis and global routing but
+need more than a working session and the machine's whole memory in detailed
+routing, so the release is to be signed off unit by unit, as the
+requirements allow past 40,000 cells. Each of the 15 unit builds of
+`syn/unit_builds.txt` is laid out alone from one `syn/config.mk` and
+`syn/constraint.sdc` with its port budget (`make pnr-units`), and
+`make assemble` then times every path between them. That check models the
+top-level route and clock tree only by S and W (a clock uncertainty and a
+setup allowance on each net between units, `doc/implementation.rst`), and
+leaves out the route and tree above the units beyond them. The first
+attempt of the unit-by-unit sign-off did not pass every unit (see Measured
+results), so `make assemble` has not been run on a complete set, and the
+block is not released. The misses are listed under Known issues below and
 in full in `doc/known_issues.rst`.
 
 ## Features
@@ -161,23 +165,23 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| standard cells after synthesis | at most 60,000 | missed: 66,828 flat with parity, with 67 register file macros, 11,224 flops, 306 clock gates and 5,534 buffers (5,496 BUFx2); 57,746 without parity | `make synth` |
-| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | +489.0 ps (an input to register path from `md_req_ready_i`), +938.2 ps register to register, before placement; no path from an input port to an output port | `make synth`, `make elab` |
+| standard cells after synthesis | at most 60,000 | 58,026 flat, with 46 register file macros, 10,731 flops, 306 clock gates and 4,528 buffers | `make synth` |
+| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | +668.2 ps, +1,240.3 ps register to register, before placement; no path from an input port to an output port | `make synth`, `make elab` |
 | place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | open: with the reference-pin port model two runs passed clock tree synthesis and global routing with no setup violation and hold repaired (second run: 1,853 and 1,502 hold buffers, worst hold +17.0 ps and worst setup +304.8 ps at WC after global routing, no overflow); the second run left 23,769 violations after its first detailed routing iteration and was stopped before it finished, so the sign-off report was not run | `make pnr` |
 | clock tree skew of the whole block | about 100 ps at WC | 207.07 ps at WC (158.00 ps at BC), best of eleven clock tree passes | `YD_PNR_TARGET=cts make pnr` with timing repair skipped |
-| place and route of single units | as above, every unit | 3 of 14 units pass (`yd_flush_ctrl`, `yd_throttle`, `yd_epoch_eval`); `yd_regs` and `yd_intake` route cleanly but miss hold at BC by 1.03 and 5.06 ps on outputs; `yd_cand_merge` stopped in clock tree synthesis at the hold buffer limit; `yd_stride_engine` was stopped in detailed routing; seven units were not run; none of these runs had a port budget; with the current budget `yd_epoch_eval` was run to clock tree synthesis only, where it met setup (+8.50 ps at WC) and hold (see the implementation guide) | `YD_TOP=<unit> make pnr` |
+| place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | first attempt: 3 of 15 builds pass (`yd_regs`, `yd_epoch_eval`, `yd_reset_sync`), 5 fail their report (`yd_stream_engine`, `yd_stride_engine`, `yd_intake`, `yd_throttle`, `yd_flush_ctrl`), and 7 have no sign-off report (`yd_temporal_engine`, `yd_sample_table`, `yd_spatial_engine`, `yd_alloc_table`, `yd_sandbox`, `yd_pf_queue`, `yd_cand_merge`); every build that finished routed with no unrouted net and no router DRC violation; `make assemble` not run, because not every build passes | `make pnr-units` |
 | layout memory of the whole block | within the machine's 24 GB | 2.4 GB through global routing; 22.9 GB in detailed routing with six threads, run with a swap area | `make pnr` |
-| gate-level simulation | control outputs known after reset, one top-level test passes | control outputs X before reset and known from the first cycle after it, `gls_stride_aggressive` passes on the netlist of `make synth` (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked) | `make gls` |
+| gate-level simulation | control outputs known after reset, one top-level test passes | control outputs X before reset and known from the first cycle after it, `gls_stride_aggressive` passes on the netlist of `make synth` of this tree (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked); the register file test models hold random data where the design has not written | `make gls` |
 | table activity, allocated against bypass, mixed trace set | at least 35% lower | 55.2% lower (5,575.4 against 12,438.2 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
 | table activity per kernel | reported | copy 85.2%, column 82.3%, gather 21.1%, list 1.1%, mixed 55.4% lower | `make test` (`top_trace_activity`) |
-| confirmed over issued, mixed trace set | at least 0.55 | 0.916 allocated (0.480 in bypass) | `make test` (`top_trace_quality`) |
+| confirmed over issued, mixed trace set | at least 0.55 | 0.917 allocated (0.481 in bypass) | `make test` (`top_trace_quality`) |
 | bypass-covered L2 demand misses also covered with allocation | at least 90% | 93.3% (12,554 of the 13,462 misses that bypass covers) | `make test` (`top_trace_quality`) |
-| records accepted, one a cycle for 100,000 cycles, every engine present | none dropped by intake | 100,000 records in 100,000 cycles, none dropped by intake (6,448 repeats suppressed; training drops: stream 490, stride 51 generation jobs, spatial 10, temporal 50,697) | `make test` (`top_throughput`) |
+| records accepted, one a cycle for 100,000 cycles, every engine present | none dropped by intake | 100,000 records in 100,000 cycles, none dropped by intake (6,619 repeats suppressed; training drops: stream 473, stride 72 generation jobs, spatial 3, temporal 45,609) | `make test` (`top_throughput`) |
 | first stride prefetch of an aggressive PC | by cycle n+6 | n+6 for isolated, steady-state and back-to-back triggers, with lower-level entries waiting in the queue, and after the stride engine idled for 200 to 2,000 cycles | `make test` (`top_latency`, `top_queue_latency_waiting`, `top_latency_idle`) |
-| line and branch coverage of the shipped RTL | at least 90% | lines 99.1% (2,672 of 2,697), branches 95.9% (779 of 812) without exclusions; 99.8% and 98.0% with the 20 lines and 17 arms of `dv/coverage/exclusions.txt`; 216 of 216 cover points hit | `make coverage` |
-| formal properties | proved at small sizes | all seven proved and all six covers reached on this tree, the queue at 8 entries; with its memories as flops, `ib_release:cover` reached step 28 of its 30 in 508 s beside `make test` on two cores (see `doc/formal.rst`) | `make formal` |
+| line and branch coverage of the shipped RTL | at least 90% | lines 99.1% (2,677 of 2,702), branches 96.0% (783 of 816) without exclusions; 99.8% and 98.0% with `dv/coverage/exclusions.txt`; 218 of 218 cover points hit | `make coverage` |
+| formal properties | proved at small sizes | on this tree all seven proofs passed and five of the six covers were reached, the queue at 8 entries; `queue_token:prove` ran into its 600 s limit once on a machine loaded with fifteen layouts and passed alone in 372 s (195 s of processor time); `ib_release:cover`, which `.ci/run` starts first, was not run on this tree outside `.ci/run` (see `doc/formal.rst`) | `make formal` |
 | mutants | 30 drawn, at most two waived | 91 rows, m85 to m104 drawn from the lines that parity changed: in the last full run 87 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived (reset values that no logic reads); 1,315 s of wall time and 2,325 s of processor time at `JOBS=2` | `make mutants` |
-| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | eight cores: 1,196 s (19.9 min), passed; two cores (`taskset -c 0,1`, `JOBS=2`): 3,115 s (51.9 min), passed, with a layout on the other six cores | `.ci/run` |
+| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | this tree, eight cores on an idle machine: 811 s (13.5 min), passed; two cores was measured on the previous tree only (`taskset -c 0,1`, `JOBS=2`, 3,115 s, passed) | `.ci/run` |
 
 Cells per unit build from the hierarchical run of `make synth`, which keeps
 exactly the unit builds (the shares are a guide; the flat total binds):
@@ -207,27 +211,33 @@ The figures of `make test` come from seed 1 of each test.
 
 ## Known issues
 
-- The layout sign-off is open. Two whole-block runs with the reference-pin
-  port model passed clock tree synthesis and global routing with no setup
-  violation and hold repaired to its margin. The second left 23,769
-  violations after the first iteration of detailed routing (91 minutes,
-  22.9 GB) and was stopped in the next one. The unit-by-unit sign-off has
-  not been run with the port budgets.
+- The whole-block layout is missed. Two runs with the reference-pin port
+  model passed clock tree synthesis and global routing with no setup
+  violation and hold repaired to its margin (second run: worst hold
+  +17.0 ps and worst setup +304.8 ps at WC after global routing). The second
+  left 23,769 violations after the first iteration of detailed routing
+  (91 minutes, 22.9 GB) and was stopped in the next one.
 - The clock tree's skew is 207 ps at WC in its best pass, against a target
   of about 100 ps.
+- The unit-by-unit sign-off is open after its first attempt. Units with a
+  path that passes through them from port to port missed their budgets
+  (`yd_stride_engine`, `yd_throttle`, `yd_flush_ctrl`, `yd_stream_engine`
+  and `yd_intake`, by up to 12.65 ps of setup at WC and 36.22 ps of hold at
+  BC), because the hold budget charges S at each
+  crossing of such a path and the reserve of 40 ps per crossing is short
+  for it. Not every unit finished within the working time, and `make
+  assemble` has not been run on a complete set.
 - `top_sample_lane_stress` fails its own traffic threshold, because two
   stride PCs at one demand a cycle fill the candidate path. The scoreboard
   finds no count error.
 - Six units are over their guide shares while the block is within its
   budget.
-- 197 cells remain directly in `yd_pf`, outside every unit build, so
-  `make synth` and `make assemble` fail their coverage check. `make
-  assemble` has run only on the two unit builds laid out on this tree, in
-  its development mode.
+- Parity on the register-file tables, the first feature after 1.0, is not
+  in this tree.
 - Further weaknesses of the design and of the tests (two stride PCs at full
   rate leave IA through their verdicts, sandbox tag aliasing above line
-  bit 39, engine gates that open on every record while the engine is
-  disabled, and the limits of the proofs and of the gate-level test).
+  bit 39, an enabled engine's gate that opens on every record while every
+  PC blocks it, and the limits of the proofs and of the gate-level test).
 
 Every failing test, missed target and known weakness is listed with its
 reason in `doc/known_issues.rst`.
