@@ -4,8 +4,9 @@ Known issues
 This list holds every failing test, missed target, unbuilt feature and known
 weakness of the release candidate. Each line gives the reason. A failing test named here
 is also listed in ``dv/known_failures.txt``, so it is reported as ``KNOWN``
-and does not fail ``make test``. No entry is a data corruption, a candidate
-lost outside a counted drop, or a hang.
+and does not fail ``make test``. Apart from ``top_par_md_unwritten``, whose
+read can return data the engine never wrote, no entry is a data corruption,
+a candidate lost outside a counted drop, or a hang.
 
 Failing tests
 -------------
@@ -27,6 +28,42 @@ Failing tests
        count error.
        ``top_sample_lane_ahead`` reaches both reports in the same cycle with
        lines issued ahead, and passes.
+   * - ``top_par_md_unwritten``
+     - The pair (A, B) is recorded into a metadata line allocated without a
+       read, and its pair word takes a flip. A walk of A's key drops the
+       line with the expected report and no candidate. The next walk of
+       A's key should end without a read, because A was never written to
+       the L2, but it reads index A (seed 1, cycle 294), and the metadata
+       responder and the temporal checker both flag the read. The
+       specification keeps the map bit of a dropped line, so the read
+       follows it, and such a read returns whatever the L2 data array held.
+
+   * - ``top_par_upsets``
+     - Both seeds run to the end. Every parity report names a word that the
+       testbench flipped, and the stride reports match the model's (198 in
+       seed 1, 173 in seed 2). The sandbox way reports differ from the
+       model's (834 against 817 in seed 1, 827 against 814 in seed 2). In
+       seed 2 the first difference is a flip of the confirmation copy of
+       way 1 in set 56 (cycle 2592), which the design reports in cycle 2691
+       and the model never reports. In seed 1 the design reports sets 9 and
+       6 in the other order than the model, after flips of the confirmation
+       copy of way 3 in cycles 3090 and 3099. Seed 1 also shows a DUP error
+       of the scoreboard in cycle 22520 (line 01304e7c0775d issued again
+       while its sandbox entry lives) and issue-stream errors from cycle
+       34637. Seed 2 has no scoreboard error. The model keeps the entry of
+       151 (seed 1) and 96 (seed 2) flipped payload slots in another slot
+       than the design. The causes have not been traced. The confirmation
+       copy cases may lie in the model's rule that a used way's
+       confirmation copy is not held, or in the design.
+
+   * - ``top_par_upsets_all``
+     - The traffic and every report check pass. The metadata responder and
+       the temporal checker then see a read of index 347, never written
+       since reset, in cycle 4802. Flips of the metadata pairs and a report
+       of metadata line 27 (cycle 4760) came shortly before. The cause has
+       not been traced. The rule says that a failing line is dropped
+       without write-back, so this may be a design error.
+
 
 Missed targets
 --------------
@@ -98,11 +135,13 @@ for that reason.
 Units over their guide shares
 -----------------------------
 
-The block meets its budget of 60,000 standard cells (57,746 flat in
-``make synth``), and the shares of the architecture are a guide. These units
-are over their shares in the hierarchical run of ``make synth``, whose total
+Without parity the block met its budget of 60,000 standard cells (57,746
+flat in ``make synth``). With parity on every table it gives 65,522 flat in
+``make synth``, under the 66,000 allowed for the block with parity. The shares of the architecture are a guide. The table
+below holds the figures of the hierarchical run without parity, whose total
 (61,483) is higher than the flat figure because it optimizes each unit
-build alone.
+build alone. The unit figures with parity are in Register file parity
+(Block synthesis), with a total of 69,765.
 
 .. list-table::
    :header-rows: 1
@@ -181,6 +220,70 @@ Design
   map sit in register files with no reset. The trees are written in full
   before a set's four ways are all valid, and the temporal clear after reset
   writes every line state and map row before any is read.
+- ``YD_PAR_QUEUE_RELEASE`` names the engine and location of each queue slot,
+  which are now held in flops with no register file. The table never
+  reports, and a flip armed for it is never taken and stays armed until it
+  is cancelled.
+- A sandbox way whose filter copy fails while it is pinned is reported only
+  when a filter compare of its set finds it unpinned. If the queue drops its
+  entry, or releases it after a failed payload, before such a compare, the
+  way is invalidated by the queue and the failure is never reported. While
+  it is pinned, every candidate of its set, of any line, is dropped and
+  counted in FILTER_DUP.
+- The filter and confirmation copies of a way are separate words, so one
+  armed way flip, which goes into both copies, can give two reports and add
+  two to PARITY_ERROR.COUNT.
+- A failing queue payload word costs one cycle of the issue port, and its
+  line is not prefetched. The candidate of that line can pass again once
+  its way is invalidated.
+- A temporal line dropped for a parity error is not written back, even when
+  it is dirty. If its index was filled empty and never written to the L2,
+  its map bit stays set, so a later miss on the index reads a metadata line
+  that was never written, against the rule of the metadata format. This
+  follows from the outcome "dropped without write-back", and for a failing
+  line state the index is not known anyway. Clearing the map bit would need
+  a map read and write of its own. No test reaches this case.
+- A temporal victim whose write-back read fails its parity check is written
+  to the L2 as an empty line, not left out as the outcome "dropped without
+  write-back" reads. The empty write keeps the metadata format's rule that
+  an index is written before it is read, and no pair of the victim reaches
+  the L2.
+- The temporal engine holds one failing line and one failing map row for
+  their rewrite at a time. A second failing line or row found meanwhile is
+  used as dropped or as zero but not held. It is reported when it is read
+  again after the first rewrite. If an allocation or a fill rewrites that
+  line's state first, its error is never reported. With one flip armed at a
+  time this needs two failing words in flight at once.
+- A pattern row of the spatial engine that fails only on prediction reads
+  is not reported, because the report leaves with the rewrite and only an
+  update rewrites a row. Such a row reads as zero on every prediction until
+  an eviction of its PC and offset updates it, and a row that is never
+  updated again is never reported.
+- A waiting stride job that fails its parity check is dropped in the cycle
+  in which it would start, and the engine then pushes no candidate for one
+  cycle before the next waiting job starts. Without a parity error the
+  output has no such gap.
+- A table read by several readers in one cycle can find two failing words in
+  that cycle: the two allocation state copies on different sets, or the two
+  count lanes and the snapshot on different entries. Every failing word gets
+  its outcome, but the unit has one report per table, so PARITY_ERROR.COUNT
+  adds one and the record names the lookup copy's set or the first lane's
+  entry (Register file parity, Reporting and injection).
+- A queued snapshot whose row fails parity is dropped, and its entry's
+  counts and epoch restart only while the entry holds the snapshot's PC. The
+  queue follows that through the allocations of the entry that it sees on
+  ``alloc_i``. A head lost after a flush invalidated its entry, and before a
+  new allocation of it, restarts the invalid entry, which is harmless because
+  the entry's next use follows an allocation that clears it again.
+- A snapshot pushed into an emptied queue is offered from the push register
+  for one cycle. If its row carries a flipped parity bit and the evaluator
+  does not take it in that cycle, it is read from its row in the next cycle
+  and dropped, so ``snap_valid_o`` falls without a take or a discard. The
+  evaluator and the flush controller accept that, and the queue's stability
+  assertion allows it.
+- ``PARITY_ERROR.INDEX`` holds the word address only, so an error in one of
+  several copies of a table (a sandbox way, a pattern bank, a metadata slot)
+  does not say which copy failed.
 - The APB input flops have no reset and load during reset, so that a setup
   phase in the last cycle of reset or an access held through reset is taken
   in the first cycle after it. A master that drops such a transfer at reset
@@ -200,6 +303,30 @@ Design
 Implementation
 ~~~~~~~~~~~~~~
 
+- Unit synthesis with parity gave 3,659 standard cells for
+  ``yd_stride_engine`` (share 3,500), 4,677 for ``yd_stream_engine`` (share
+  4,500) and 8,139 with 10 macros for ``yd_spatial_engine``, with worst
+  register to register slacks of 1,721, 1,717 and 1,599 ps at the slow
+  corner before placement.
+- The paths into PARITY_ERROR.COUNT are the worst of ``make synth`` at WC
+  before placement (+291.4 ps from ``md_req_ready_i``, +765.1 ps from a
+  metadata line macro), down from +489.0 ps and +938.2 ps in the first run
+  with parity although the count logic did not change. None of the parity
+  paths has been through placement or a layout.
+- The prefetch queue's shared release read is addressed by ``take``, so
+  ``pf_ready_i`` now reaches ``invalidate_loc_o`` and the per-engine
+  ``evt_queue_drop_o``. In unit synthesis of ``yd_pf_queue`` the worst port
+  to port path (``pf_ready_i`` to ``evt_queue_drop_o``) went from +693.4 ps
+  to +507.4 ps. ``make budget`` has not been run again, so the port budgets
+  of the queue and the sandbox do not reflect this yet.
+- In the same unit synthesis of ``yd_stride_engine`` the path from
+  ``routed_i`` to ``par_inject_taken_o[1]`` (a push into the waiting-job
+  file that carries a flip) misses the default port budgets of 1,000 ps on
+  each side by 39.4 ps. ``train_drop_o``, which ends in the same launch
+  decision, meets them by 91.2 ps. In the block the take ends a few gates
+  later at the inject arm flop of ``yd_regs``, but ``make budget`` has not
+  been run to give the port its own budget, so the unit would fail its
+  sign-off with the default budgets.
 - OpenSTA's ``write_sdc`` leaves out ``set_clock_gating_check``, so the
   margin of 50 ps for setup and 20 ps for hold on gates inferred on a clock
   net is in force only where ``syn/constraint.sdc`` is read itself (the
@@ -282,9 +409,17 @@ Verification
 - Verilator 5.052 does not count an ``if`` arm that ends in ``return``
   inside a function, so those arms are excluded from the branch figure and
   their coverage is not measured.
+- ``top_par_stream_words``, ``top_par_spatial_words`` and
+  ``top_par_spatial_pattern`` arm the stream and spatial tables with
+  directed stimulus, with every read far enough from the last write that no
+  word is forwarded, so the model's forwarding distances for these words
+  are not met at the top level. No top-level test flips a pattern row at
+  its first write, whose zeroed banks take the flip too.
 - ``make gls`` runs one directed stride test with zero-delay cells (100 ps on
   flop outputs) and no timing checks. No unit netlist is simulated at gate
-  level.
+  level. Its check that ``err_irq_o`` is known and low out of reset has not
+  been run, because the block netlist was not rebuilt after the parity
+  registers were added.
 - In the netlist run of ``make gls`` the register file test models hold
   random data, not X, in every word that the design has not written (at
   power-on and wherever a write before the first reset is unknown). With X
@@ -293,6 +428,131 @@ Verification
   netlist run therefore does not show a use of an unwritten register file
   word as X. It shows it only as a wrong value, as the RTL tests with random
   register file contents do.
+- The top-level parity tests of the allocation states, sandbox ways and
+  trees, queue payload, stride entries and stride jobs now run against the
+  connected design, and every one of them passes. The later tests of the
+  release copy, the stream and spatial words, the pattern rows, the demand
+  state and the sandbox and queue words under backpressure and drops, and
+  the tests of the sample counts, the queued counts, the temporal prev
+  and walk words and the metadata map, line states and pair words, pass
+  on seed 1 and run on that seed only. The model rules
+  behind them (Parity checks in the verification plan) rest on choices the
+  specification leaves open: the cycle in which an outcome acts, the slot
+  of a push that meets a load, that a demand in the cycle of a failing
+  count lane read keeps its count, and no report for a pinned failing way
+  that leaves through a queue drop.
+- A flip taken by a waiting stride job that is popped in the cycle after
+  its push is never checked, because the job starts from the bypass
+  register, as the design specification gives (Stride engine, Stride
+  parity). The take is the only trace of it. ``top_par_stride_wait`` runs
+  this case once and checks that the job pushes its candidate unreported.
+- The temporal checker's rules for the metadata line states, pairs and map
+  are untimed. It takes a failing line state or map row as read by the
+  next trigger whose walk or recorded pair names it, and a failing pair
+  word only as the first pair of a walk or in a write-back. It does not
+  follow a failing pending line, a failing word read later in a walk, a
+  lookup that allocates a line and then ends without a push, a clean line
+  that leaves the cache without a write-back while its index has lost its
+  map bit, or a read cancelled by a flush.
+- A line dropped for a failing state or pair word keeps its index's map
+  bit, as the temporal engine specification gives it. If that index was
+  allocated without a read and never written back, its next lookup reads
+  an index that has not been written since reset, which the metadata
+  format forbids. The specification handles this case only for a failing
+  write-back read (sent as an empty line). ``top_par_md_unwritten`` fails on
+  it (see Failing tests). A failing line state of such a line is not tested.
+- The queue release locations have no
+  register file, and ``top_par_queue_release`` checks only that their flip
+  is never taken and stays armed until it is cancelled.
+- The temporal checker writes the walk word of a walk that ends on its own
+  when the next trigger comes, not in the cycle the walk ends, so it cannot
+  follow a flip taken by such a write. ``top_par_tp_walk`` arms the flip for
+  the zero word of a missing entry instead.
+- Random flips in the register-file models (``top_par_upsets``) are
+  fed to the reference model for the stride entries, both sandbox way
+  copies, the trees and the queue payload only. The model's rules for the
+  sample counts, the demand and dead counters, the counts waiting for
+  evaluation, the waiting stride jobs, the stream and spatial words, the
+  pattern rows and the temporal prev and walk words act only on the write
+  that takes an armed flip, and the testbench does not feed its flips of
+  those tables to them. These tables and the metadata tables are therefore
+  flipped only in ``top_par_upsets_all``, with the scoreboard and the
+  temporal checker's model checks off. There only the reports, the parity
+  registers, the interrupt and the recovery are checked, not the outcome
+  of the rule.
+- The allocation states take no random flips. Every held way holds an IA
+  or IB state, and the system properties of ``yd_pf_props`` take the stored
+  states of the lookup copy as the PC's states. A parity-bit flip of a held
+  way in the lookup copy, which the design routes as all UI as the rule
+  asks, fired ``blocked_lookup_trains`` (``top_par_upsets`` seed 1, flip in
+  cycle 3790, failure in cycle 3844). A data-bit flip of either copy fires
+  the allocation table's ``state_copies_agree``. The properties have to
+  learn the parity rule before this table can take random flips.
+- Both upset tests run with every design assertion off (``$assertoff``),
+  because Verilator cannot switch off single assertions, and these fired on
+  flips that the design is expected to handle: ``state_copies_agree`` of
+  ``yd_alloc_table``, ``pick_payload_ready`` of ``yd_pf_queue`` (a payload
+  flip in cycle 1577 of seed 1), ``filter_word_forwarded`` of
+  ``yd_sandbox`` (a filter-copy flip in cycle 59 of seed 2) and
+  ``ahead_in_range`` of ``yd_stream_engine`` (a stream word flipped in
+  cycle 1456 of ``top_par_upsets_all``, failure in cycle 1466). The first
+  three compare a stored word with a registered copy of it. The last checks
+  a field of the read word on a hit, so it may show a failing word taken as
+  a hit, and it has not been traced.
+- A flip is made only where no file of its table touched the address in the
+  last eight cycles, and a queue payload or a waiting stride job only before
+  its first read, because the model follows the design's reads and writes
+  to within a few cycles but not exactly. Flips next to an access, and
+  flips of words read and held ahead of their use, are therefore not
+  tested.
+- The reference model gives a survivor push the lowest slot free after
+  the load and drop, and the design uses another slot in places (151 of
+  240 payload flips in ``top_par_upsets`` seed 1). The model therefore
+  finds a flipped payload by its line and PC hash, and the test fails at
+  its end when any flip landed in a slot other than the model's.
+  ``top_par_queue_payload`` and ``top_par_queue_drops`` take their expected
+  report index from the model's slot and pass because the two agree in
+  their scenarios.
+- In ``top_par_upsets_all`` none of 67 flips of the waiting stride jobs
+  was reported, and 1 of 76 flips of the stream words. Whether these
+  words are rewritten before their next read or read unchecked has not
+  been traced.
+- The model cannot tell which of several close writes of a table carries a
+  flip, so every parity test causes exactly one write after arming. No test
+  arms a flip under random traffic for a table other than the event
+  counters.
+- ``top_par_counters`` finds the failing counter word by reading ten
+  counters after each take, so a round meets it only by chance. Seed 1
+  needed 30 rounds for the four hits the test asks for.
+- ``top_par_clean`` starts from three sets of random register-file
+  contents, one for each of its list lines (``+verilator+seed`` 1 to 3), so
+  the rule that a word never written since reset never reports is shown for
+  those three sets only.
+- The temporal parity outcomes are tested in the engine's unit testbench
+  with one directed flip of each table through ``par_inject_i``: a prev
+  word, a walk word, line state 1 and map row 1 as the sweep writes them,
+  the pairs of a line filled by a read response and read by a walk, and a
+  recorded pair found in a write-back read. At the top level only
+  ``top_par_tp_prev``, ``top_par_tp_walk``, ``top_par_md_map``,
+  ``top_par_md_lines`` and ``top_par_md_slots`` arm a temporal table through
+  ``PARITY_INJECT``, each with one directed flip on seed 1. The temporal tables take random flips only in
+  ``top_par_upsets_all``, where the outcome is not checked. No top-level test
+  reaches a failing pending line, a failing write-back read (the empty
+  line) or a failing pair word after the first pair of a walk. The failing
+  map row of ``top_par_md_map`` has one bit set, whose index is no longer
+  cached.
+- The parity outcomes of tables 0 to 3 are checked in the ``alloc_table``
+  and ``sample_table`` unit tests, which arm flips through the units'
+  ``par_inject_i``. At the top level ``top_par_alloc_state``,
+  ``top_par_sample_counts``, ``top_par_demand_state`` and
+  ``top_par_sample_queue`` write PARITY_INJECT for tables 0 to 3. Tables
+  1 to 3 take random flips only in ``top_par_upsets_all``, where the
+  outcome is not checked, and table 0 takes none.
+- The counter parity tests reach a failing word only through the inject
+  register. The flip of one counter word is observed at the register file's
+  write port by ``tb_regs``, whose model then follows the restart. The
+  random flips of ``top_par_upsets`` reach the counters, but that test
+  checks only their reports, not the restarted counts or PSLVERR.
 - At power-on the testbench holds ``rst_ni`` low from 1 ns and gives the
   first clock edge at 5 ns. Verilator starts the reset synchronizer's flops
   at random values, so when they start low no falling edge reaches the

@@ -168,7 +168,12 @@ cases, and then random traffic.
        flushed way starts with every state UI.
        Four random phases, and a sweep of the unit's transition function over
        every legal state of the four engines with every combination of
-       verdicts.
+       verdicts. Parity flips are armed through ``par_inject_i`` in a
+       directed phase (a failing hit, a result for a failing way, a failing
+       way beside the result, a flipped word forwarded) and now and then in
+       the random phases. The model marks the flipped way in both copies and
+       checks the outcome, ``state_lost_o``, the report and the take every
+       cycle.
    * - ``sample_table``
      - ``yd_sample_table``, with a stand-in for the allocation tags
      - Model of the counts, halving, epochs, the evaluation queue, the dead
@@ -181,7 +186,13 @@ cases, and then random traffic.
        sends issue and confirmation reports every cycle on a few entries
        while allocations, dead resets and epoch closes land on them. Random
        traffic over PCs that share sets, with flushes, resets and a
-       heavy-report profile.
+       heavy-report profile. Parity flips of the three tables are armed
+       through ``par_inject_i`` in a directed case and now and then in the
+       stress and random phases, and ``state_lost_i`` is raised rarely. The
+       model follows each flipped word from the write that takes the flip to
+       the read that finds it, by the forwarding rules of the unit's Parity
+       section, and checks the outcome, the reports and the takes every
+       cycle.
    * - ``epoch_eval``
      - ``yd_epoch_eval``
      - Verdicts from an exact rational comparison. Every issued and confirmed
@@ -212,8 +223,14 @@ cases, and then random traffic.
        resets, with the engine enable forced and gated in turn. In the gated
        phases a record without a lookup train bit opens the enable in one
        3,000-cycle stretch and leaves it closed in the next, as for a
-       disabled engine. The run fails if no demand was dropped, the enable
-       never went low or no record met a closed enable.
+       disabled engine. Parity flips through ``par_inject_i`` are checked
+       against the model's own record of flipped entries and waiting jobs,
+       which takes the forwarding registers and the bypass register into
+       account: every take, report, drop and candidate, in directed cases
+       (a trained entry, a forwarded entry, a flush, a waiting job in a full
+       buffer, a bypassed job) and in a stress phase with random flips. The
+       run fails if no demand was dropped, the enable never went low, no
+       record met a closed enable or either parity table never failed.
    * - ``stream_engine``
      - ``yd_stream_engine``, ``yd_ram_1r1w``, ``yd_clock_gate``
      - Model of the 32 trackers (region tag, LRU victim, run, direction and
@@ -228,8 +245,11 @@ cases, and then random traffic.
        thrashing the 32 trackers, the LRU victim, back-to-back demands of one
        tracker and of two, a full generation buffer, and flushes in the
        lookup and training cycles. Four random phases over 8, 33, 40 and 64
-       streams, two of them with resets. The run fails if no training was
-       dropped or the gate never closed.
+       streams, two of them with resets. Parity flips of the tracker words
+       are checked against the model's own record of flipped trackers, in a
+       directed case (a trained tracker, a forwarded one, a flush) and in a
+       random phase over 8 streams with random flips. The run fails if no
+       training was dropped, the gate never closed or no word failed.
    * - ``spatial_engine``
      - ``yd_spatial_engine``, ``yd_ram_1r1w``, ``yd_clock_gate``
      - Model of the accumulation table, the 512 pattern rows and their valid
@@ -248,7 +268,13 @@ cases, and then random traffic.
        cycle, the engine enable closed while idle and opened by records of
        any engine, and reset in mid-traffic with a demand in the first cycle
        after it. Two random phases, one with resets, and a phase of
-       patterned traffic that must produce candidates.
+       patterned traffic that must produce candidates. Parity flips of the
+       region words and the pattern rows are checked against the model's
+       own record of flipped words and rows (a filling write flips all four
+       rows of its index), in directed cases (a hit on a flipped word, a
+       flipped victim, a flipped row that is predicted and then updated)
+       and in a patterned phase with random flips. The run fails if either
+       parity table never failed.
    * - ``temporal_engine``
      - ``yd_temporal_engine`` with its walk, cache and tracker,
        ``yd_ram_1r1w``, ``yd_clock_gate``
@@ -319,8 +345,14 @@ cases, and then random traffic.
        then filtered by the new copy), candidates of other lines beside an
        armed drop, one of them taking the lowest invalid way, and a demand in
        the cycle that a drop invalidates its line (nothing is confirmed, and
-       the line then passes as new). Random traffic with resets (``+CYCLES``
-       sets its length).
+       the line then passes as new). Parity flips are armed on
+       ``par_inject_i`` as the register block arms them, and the model
+       follows each flipped way copy and tree, so the outcomes, reports and
+       taken flips are checked in every cycle. Directed cases for a failing
+       way while pinned and after its unpin, a failing confirmation copy,
+       and a failing tree of a set with two pinned ways. Random traffic with
+       resets and a flip armed in about one cycle in 200 (``+CYCLES`` sets
+       its length).
    * - ``pf_queue``
      - ``yd_pf_queue``, ``yd_ram_1r1w``
      - Queue model of ``yd_sbq_model_pkg``. Every pushed entry carries a
@@ -330,15 +362,22 @@ cases, and then random traffic.
        push), an equal level that does not overtake, a push staged behind a
        waiting output register, one issue per ready cycle with a backlog, and
        the drop of an entry that is also the next pick. The armed drop and
-       the oldest location are checked in every cycle. Random traffic with
-       resets (``+CYCLES`` sets its length).
+       the oldest location are checked in every cycle. The model follows the
+       payload flip of each push and the slot rule, so a failing pick, its
+       report with the slot, its release in the next cycle and its drop
+       count are checked against the model. A directed case shows a flipped
+       push that is forwarded and issues, and one read back behind a stalled
+       port that fails. Random traffic with resets and a flip armed in
+       about one cycle in 100 (``+CYCLES`` sets its length).
    * - ``sandbox_queue``
      - ``yd_sandbox``, ``yd_pf_queue``, ``yd_ram_1r1w``
      - The two units connected as in the top, against both models and the
        invariant that every pinned entry belongs to exactly one queued or
        issuing line. Directed cases for the corner cases of both units, the
        same-cycle orders of the issue handshake and the queue drop, long
-       backpressure, reset, and random phases.
+       backpressure, reset, and random phases. The random phases arm way,
+       tree and payload flips, and the run fails unless each outcome was
+       reached.
    * - ``throttle``
      - ``yd_throttle``
      - Model of the per-engine window, with the unused share compared as a
@@ -384,7 +423,15 @@ cases, and then random traffic.
        functional and scan mode, and the clock gate's enable timing. A read
        that meets a write of its word has no defined result, so the test
        checks only that it never returns the old word as a defined value and
-       that the write lands.
+       that the write lands. Two parity instances (32 x 46 with two 23-bit
+       entries, 8 x 130 with three groups) are checked against the test's
+       own parity of every stored word: clean words read without a flag, the
+       flag follows and holds with the read data, an injected write flags
+       exactly its own entry once in a sweep of all words until a clean
+       rewrite, every single stored bit flip is seen, and two flips are seen
+       exactly when they fall in different groups, at every entry and group
+       edge and at random. Random traffic with injection is compared with
+       the reference.
    * - ``ref_model``
      - ``yd_model_pkg`` (no RTL)
      - The top-level reference model against values worked out by hand from
@@ -571,6 +618,269 @@ The scoreboard and the counter models take a feedback event on
 ``fb_unused_i`` or ``fb_late_i`` in cycle *t* as an event of cycle *t*\+1,
 because the block registers both ports on entry. The temporal checker
 expects the tag error of a response taken in cycle *t* in cycle *t*\+1.
+
+Parity checks
+~~~~~~~~~~~~~
+
+Outside the parity tests, a run fails if ``err_irq_o`` or any bit of
+PARITY_STATUS is ever set. The parity tests instead step a model of the
+parity registers once a cycle, following Parity errors in the interface
+specification. The model takes the reports and takes at the parity ports
+(``par_error_i`` and ``par_inject_taken_i`` of ``yd_regs``, and
+``par_error_o`` and ``par_inject_taken_o`` of ``yd_event_counters`` for the
+counters) and every APB write in its first access cycle. In every cycle it
+checks ``err_irq_o`` against the status and enables it holds, and
+``par_inject_o`` of ``yd_regs`` against the armed flip. A read of
+PARITY_STATUS, PARITY_ERROR, PARITY_IRQ_EN or PARITY_INJECT must return the
+state the model held in the read's first access cycle. A report of a table
+that the test does not expect, a take without a request, and an unknown
+report or take are port-rule violations. The expected status, first error
+and count come from each test's own count of the errors it caused.
+
+The reference model applies the outcome of each table as Register file
+parity (Written words and outcomes) gives it, so the scoreboard keeps all its
+checks on in the parity tests. A PARITY_INJECT write with PSTRB[3] arms the
+model in its first access cycle, and the model's next write of the table
+carries the flip. Each outcome adds one report of its table and word
+address, and the tests compare these in order with the design's reports.
+In the cycle in which a failing waiting stride job leaves the buffer, the
+scoreboard expects one ``train_drop_o`` pulse for it and drops no training
+of that cycle. A pulse in any other cycle without a routed stride training
+is an error, and TRAIN_DROP1 counts both kinds of drop.
+
+.. list-table:: Parity rules of the reference model
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Table
+     - Write that carries the flip
+     - Read and outcome (report index)
+   * - Allocation states
+     - An epoch result or dead reset that the state monitor reports. A word
+       written all UI sets the UI bit, so its flip never acts.
+     - The next lookup that hits the entry allocates it again in place,
+       with UI states, and its sample entry is cleared (set).
+   * - Sandbox ways
+     - An insert, in both port copies
+     - A filter compare of the set with a failing valid way drops the
+       candidate as a duplicate. An unpinned failing way is invalidated and
+       reported. A pinned one stays valid and unreported on this port, and a
+       queue drop of its line invalidates it without a report. On the
+       confirmation compare a failing fresh way is a miss, pinned or not. It
+       is marked used and reported in that compare, and it stays valid and
+       pinned, unless the filter reported in the same cycle, which leaves it
+       for a later compare. A compare that takes the way from the insert
+       register sees no error (bank x 32 + set).
+   * - Replacement trees
+     - Every insert
+     - A victim choice in a set with four valid ways reads the failing tree
+       as zero and takes the first unpinned way, and the insert rewrites the
+       tree from zero with the normal update. A set with every way pinned
+       drops the candidate and leaves the tree to act again (bank x 32 +
+       set).
+   * - Queue payload
+     - A survivor push, into the lowest slot free after the load and drop
+       of its cycle
+     - The load into the output register. The failing entry is dropped and
+       counted, its way is invalidated, and the output register stays empty
+       in that cycle. An entry dropped by overflow is never read (slot).
+   * - Stride training entries
+     - A training that writes the entry
+     - The next training of the entry takes it as invalid and claims it,
+       with no candidate (entry).
+   * - Waiting stride jobs
+     - The push of a job that waits behind another, into a ring of eight
+       slots that starts at 0 after reset and moves only on these writes. A
+       job that finds no job waiting and the output empty or on its last
+       candidate goes straight to the output and takes no flip.
+     - A failing job read from the file is dropped with all its candidates
+       when it comes to the head, the output stays empty for one cycle, and
+       the drop pulses ``train_drop_o`` (slot). A job popped in the cycle
+       after its push comes from the bypass register and is not checked.
+   * - Stream tracker words
+     - A taken allocation, or a taken hit that moves
+     - A hit more than two cycles after the latest write of its tracker
+       allocates the same tracker again, with no candidate and no page cut,
+       and writes it (tracker). A hit within two cycles takes the word from
+       the forward registers and ignores the flip.
+   * - Spatial training words
+     - An allocation, and a hit that adds a line to the footprint
+     - A hit more than one cycle after the latest write of its entry
+       allocates the entry again in place with a fresh word. A valid victim
+       whose word fails sends no pattern update (entry).
+   * - Pattern history rows
+     - An update write. The first write of a row address also zeroes the
+       three other banks at that address, and they take the flip with it.
+     - A prediction read of a failing row at a written address reads zero
+       and makes no job, with no report. A failing update read is taken as
+       zero, and its write reports the row (*P*\[8:2]).
+   * - Demand and dead counters
+     - Every demand, at the end of its sample table step
+     - A demand of the entry two or more cycles after that write, other
+       than an allocation, reads both counters as zero, counts as the first
+       demand of a new epoch, takes no close and restarts the counts as a
+       close does (entry).
+   * - Sample counts
+     - A lane write, that is the first count of an entry in a cycle, in the
+       order issue lane then confirmation lane
+     - A report of the entry two or more cycles after that write fails on
+       its lane. The counts restart from the increments of that cycle, and
+       the next demand from the following cycle on counts from zero (entry).
+       A demand three or more cycles after the write, other than an
+       allocation, fails on its snapshot. It counts as the first demand of a
+       new epoch, takes no close, and the counts restart as at a close
+       (entry). An allocation, a close or a dead reset hides the word,
+       unless the write is in the same cycle.
+   * - Counts waiting for evaluation
+     - An epoch close, into the lowest slot free at the start of its cycle
+     - A failing snapshot at the head leaves the queue unoffered, unless it
+       was pushed into an emptied queue in the cycle before and comes from
+       the push register. Unless its entry was allocated since the push,
+       the entry's counts and epoch restart after the demand of that cycle
+       (slot).
+   * - Temporal prev words and walk words (temporal checker)
+     - The prev word of every taken trigger, one cycle after it. The walk
+       word of a trigger that misses, one cycle after it, and the walk word
+       of a walk that the next trigger ends, in that trigger's cycle.
+     - A trigger that finds its entry valid with a failing word counts as a
+       miss. It records no pair, its walk starts fresh and both words are
+       rewritten (entry). A word written in the trigger's own cycle is
+       forwarded and not checked.
+   * - Metadata line states (temporal checker)
+     - A recorded pair into a cached clean line. An allocation is followed
+       by its fill, which rewrites the state, so its flip has no outcome.
+     - The next trigger whose walk or recorded pair reads the line drops
+       it. The line's index keeps only the words last written to the L2,
+       or none, and the line holds no index (line).
+   * - Metadata pairs (temporal checker)
+     - Every recorded pair, in its own slot
+     - A walk that reads the failing word of a cached line as its first
+       pair gets no match and no candidate, and the line is dropped as
+       above. A write-back of an index with a failing word must be an
+       empty line, and the index then holds no pair (line). A failing
+       word met later in a walk ends the walk's plan there.
+   * - Written-line map (temporal checker)
+     - The map set of a recorded pair whose index is not yet mapped
+     - The next trigger whose own key or recorded pair lies in the row
+       reads it as zero. Every index of the row loses its map bit, and one
+       that is not cached loses its pairs. A cached one keeps them until
+       it is written back (row).
+
+The model does not follow the RTL's write timing, so it cannot tell which of
+several writes close together carries the flip. Every parity test therefore
+arms the flip while its table is idle and then causes exactly one write of
+it, for example one insert, one push or one training, and checks that the
+design and the model both took the flip. Where the specification leaves a
+detail open, the model takes the choice named in the table above: the cycle
+in which an outcome acts, the slot of a push that meets a load, that a
+pinned failing way that leaves through a queue drop reports nothing, that
+a demand in the cycle of a failing count lane read keeps its count, and
+the forwarding distances of the stream, spatial, demand state and count
+words given above. A failing tree met by a candidate that is a duplicate is not
+modelled, and no test reaches it. The temporal checker keeps its own flip
+and report model beside its pair model, armed by the same PARITY_INJECT
+writes. It writes the walk word of a walk that ends on its own when the next
+trigger comes, later than the design does, so a flip taken by such a write
+is not modelled, and no test arms one. For the metadata cache the checker
+follows the index that each cache line holds, from the recorded pairs and
+the reads at the port, whether the line is clean, and the words of every
+index as last written to the L2. Its rules for the three metadata tables
+are in the table above, and the parts it does not follow are in the known
+issues. The queue release locations have no
+register file, so no write of the model takes their flip, which stays armed
+as the interface specification (Parity errors) gives it.
+
+Register-file upsets
+~~~~~~~~~~~~~~~~~~~~
+
+The register-file model holds no switch that corrupts a word. Upsets come
+from the top-level testbench instead. ``yd_ram_upset`` is bound into every
+``yd_ram_1r1w`` and records, for each word, whether it was written since
+reset, whether it was read since its last write, and the cycle of its last
+access. ``yd_upset_pkg`` holds these records and every flip made. The test
+file lists the 42 register files by instance path with their table of
+``yd_par_table_e`` and their copy, way, bank or slot number, and a run
+fails if a bound file is missing from the list or a listed path holds no
+file. A flip inverts one random stored bit, data or parity, of one word in
+``mem_q`` half a cycle before an edge. The testbench keeps the word as it
+left it, and the flip is closed when the stored word differs from that copy,
+which only a write can cause. The entry that a bit belongs to follows from
+``ENTRY_WIDTH`` and the parity group layout.
+
+A file chooses the word to flip at random among those that meet every rule
+below, and declines the request when none does.
+
+* The word was written since the last reset.
+* No other flip of the same table and address is open, so a table never
+  holds two failing words at one address and a single report names one
+  flip.
+* No file of the table read or wrote that address in the last eight cycles,
+  and the file does not access it in the current cycle. The model follows
+  the design's reads and writes to within a few cycles but not exactly, so
+  a flip next to an access could land on either side of it.
+* A queue payload or a waiting stride job was not read since its write,
+  because those words are read ahead of their use and the read word is held.
+
+After each flip the test tells the reference model which table and word it
+hit. The model marks the word as failing with the same flag that a flipped
+write of that word sets, so the rules of the table above apply at its next
+use. The model follows these tables under random flips:
+
+.. list-table:: Tables the model follows under random flips
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Table
+     - How the model takes the flip
+   * - Stride training entries
+     - The entry is marked failing. The next training of a valid entry takes
+       it as invalid, claims it, reports it and makes no candidate. A
+       training of an invalid entry claims it and rewrites it without a
+       report.
+   * - Sandbox ways, filter copy
+     - Marked failing while the way is valid, as a flipped insert of the
+       filter copy. The filter rule of the table above applies, and the next
+       insert of the way clears it.
+   * - Sandbox ways, confirmation copy
+     - Marked failing while the way is valid and fresh, as a flipped insert
+       of the confirmation copy. The confirmation rule of the table above
+       applies.
+   * - Replacement trees
+     - The tree is marked failing, and the rule of the table above applies
+       at the next insert into the set.
+   * - Queue payload
+     - The waiting entry that holds the line and PC hash of the flipped word
+       is marked failing and is dropped at its load as in the table above.
+       The test counts a flip whose entry the model keeps in another slot
+       than the flipped one, and fails at its end when any was counted. The
+       lines that the model drops must be the lines of the reported payload
+       flips, in order.
+
+The event counters are outside the model and outside every scoreboard check,
+so their flips are checked through the reports only. The rules of the other
+tables in the model act only on the write that takes an armed flip, and the
+test does not feed its flips of them to the model, so those tables are
+flipped only in ``top_par_upsets_all``, with the scoreboard and the
+temporal checker's model checks off (see the known issues). The allocation states are flipped in neither test. Every held way
+holds an IA or IB state, and the system properties of ``yd_pf_props`` take
+the stored states of the lookup copy as the PC's states, so a failing hit
+that the design rightly routes as all UI fires ``blocked_lookup_trains``.
+
+Both upset tests switch every design assertion off after their reset,
+because several assertions compare a stored word with a registered copy of
+it and fail on a flip that the design handles by its rule, and Verilator
+switches assertions off only all at once (see the known issues). They check
+the following while traffic runs:
+
+* Every parity report names a table and address with an open flip made
+  before the report's cycle, and no flip is reported twice.
+* PARITY_ERROR and PARITY_STATUS, read every few thousand cycles and at
+  the end, match the register model of Parity checks above, and
+  PARITY_ERROR.COUNT equals the number of reports since the status was
+  last cleared. Half of these reads are followed by a W1C of every bit.
+* ``err_irq_o`` follows the status and enables in every cycle.
+* After the traffic, a new stride PC must still give at least 16 prefetches
+  from 64 records, and PARITY_STATUS must clear with ``err_irq_o`` low.
 
 Top-level tests
 ---------------
@@ -1210,6 +1520,193 @@ follows the ports cycle by cycle (``RECORD``, ``DEMAND``, ``SUPPRESSED``,
      - The mixed trace set, prefetch accuracy and coverage. See the
        measurements below.
 
+The parity tests run with the parity checks above and the scoreboard's
+candidate, issue and duplicate checks. Each injecting test arms one flip at a
+time through PARITY_INJECT, causes exactly one write of its table and expects the
+report index that it works out from the stimulus, as well as the model's.
+The tests that fail today are listed in the known issues.
+
+.. list-table:: Parity tests (``dv/top/tests_parity.txt``)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it drives and checks
+   * - ``top_par_counters``
+     - A record in most cycles under the scoreboard. Up to 40 rounds each
+       arm the counter flip, wait for its take and read ten counters from a
+       rotating start. A read of the reported word between the take and the
+       restart must answer PSLVERR with zero data, and every other read its
+       count. A restarted counter must hold the events from within four
+       cycles of the take. The restart comes at most 65 cycles after the
+       take. Rounds clear the status or not, with the interrupt enabled or
+       not, and one round clears the counters between the take and the
+       restart, which must report nothing. The test needs four reads that
+       meet a failing word. Then the interrupt enable and W1C with and
+       without the byte strobe, a flip for table 25 that is never taken, and
+       32 counter reads without PSLVERR.
+   * - ``top_par_clean`` (seeds 1 to 3, each with ``+verilator+seed`` of
+       the same value)
+     - Three passes of random traffic with backpressure and counter reads,
+       from the random register-file contents and then across two resets.
+       No report, no PSLVERR, the parity registers at zero and ``err_irq_o``
+       low throughout. The three runs start from three different sets of
+       register-file contents, and each prints a signature of its power-on
+       contents so that you can see that they differ.
+   * - ``top_par_sandbox_ways`` (``+ENGINES=2``)
+     - Degree 1. Behind a closed port one insert takes the flip. The demand
+       of the line meets the failing confirmation copy while the way is
+       pinned, and must report the set in its compare (*n*\+2), with
+       PARITY_STATUS, PARITY_ERROR (bank and set, count 1) and
+       ``err_irq_o`` set. A candidate of the same line and one of another
+       line of its set are then dropped as hits, with no further report.
+       The line issues once. The next candidate of the set after the issue
+       reports the filter copy and is dropped, which makes the count 2, and
+       two later lines of the set are taken and issued.
+   * - ``top_par_sandbox_tree`` (``+ENGINES=2``)
+     - Four lines of one set are issued, and with the port closed a fifth
+       line takes the tree's victim and writes the flipped tree. The sixth
+       line reads it, reports the set and takes the first unpinned way
+       (the model's tree choice differs). Candidates of lines 2 and 3,
+       which are still resident, must then be dropped, and lines 1 and 0,
+       which were replaced, must issue once each.
+   * - ``top_par_queue_payload`` (``+ENGINES=2``)
+     - A full queue behind a closed port. A push takes the flip and ages out
+       through 34 overflow drops unread and unreported, and its line is
+       taken and issued again. A second flipped push is read for issue: it
+       is dropped, counted and reported with its slot, and its line is taken
+       again.
+   * - ``top_par_alloc_state`` (``+ENGINES=2``)
+     - The epoch result that makes a PC IA takes the flip. The next demand
+       is routed as a miss allocation with UI states, the set is reported,
+       and the PC qualifies again to IA0, in the state the model holds.
+   * - ``top_par_stride_table`` (``+ENGINES=2``)
+     - A training write of a confident entry takes the flip. The next
+       demand gives no candidate and reports the entry, and candidates come
+       back as confidence builds. The candidates match the training replay.
+   * - ``top_par_stride_wait`` (``+ENGINES=2``)
+     - At degree 9, a job sent to the idle engine goes straight to the
+       output, pushes its candidate and leaves the flip armed. A job pushed
+       while the running job's eighth candidate is on the output takes the
+       flip, starts from the bypass register and pushes its candidate
+       unreported. After a new arm, a job that waits behind a running one
+       takes the flip and is dropped at the head with slot 1 reported, one
+       ``train_drop_o`` pulse in the cycle of the report and one count in
+       TRAIN_DROP1. The next jobs push their candidates.
+   * - ``top_par_queue_release`` (``+ENGINES=2``)
+     - A flip of the release copy is armed through three rounds of pushes,
+       issues under backpressure and overflow drops behind a closed port. It
+       is never taken, PARITY_INJECT reads 0x8000_0011 after every round,
+       nothing is reported and ``err_irq_o`` stays low. A write without
+       ARMED cancels it and leaves TABLE. A counter flip armed next is
+       taken and reported.
+   * - ``top_par_stream_words``
+     - Stream engine alone. Tracker 0 trains on lines 10 to 13 of a page,
+       and the move to line 14 takes the flip. Line 15 reports tracker 0
+       and gives no candidate. Line 16 gives none and line 17 pushes three
+       lines.
+   * - ``top_par_sandbox_backpressure`` (``+ENGINES=2``)
+     - Behind a closed port, the fourth queued line of one set takes a tree
+       flip, and a fifth line of the set is dropped as pinned with no
+       report. A queued line of a second set takes a way flip, and a line of
+       that set made by a demand outside it is dropped as a hit. No demand
+       reads the second set. The port then drains at 30% ready. Every queued
+       line issues once and the dropped ones never. The next line of the
+       first set reports its tree and takes way 0, and the next line of the
+       second set reports the way and is dropped. FILTER_DUP and
+       FILTER_PINNED follow the model, the first error is the tree with a
+       count of 2, and the interrupt follows both enables. Both sets then
+       take and issue new lines.
+   * - ``top_par_queue_drops`` (``+ENGINES=2``)
+     - A full queue behind a closed port. A push takes the payload flip and
+       ages to the head through overflow drops. One take then loads it while
+       pushes go on dropping the oldest entries. It is reported with its
+       slot, dropped and never issued, at least four overflow drops follow,
+       and QUEUE_DROP counts the overflow drops and the failing payload. Its
+       line is taken and issued again.
+   * - ``top_par_demand_state`` (``+ENGINES=2``)
+     - Epoch of 16. The sixth demand of a PC takes the flip and the seventh
+       reports its entry (set x 4, way 0). The PC closes no epoch up to its
+       21st demand, closes at the 22nd, and closes again 16 demands later.
+   * - ``top_par_spatial_words``
+     - Spatial engine alone. The allocation of a region takes the flip, and
+       its next hit reports entry 0. A second flip is taken by the
+       allocation of entry 1, and its eviction by 32 new regions reports
+       entry 1 and sends no pattern update in the model. Eight more regions
+       report nothing.
+   * - ``top_par_spatial_pattern``
+     - Spatial engine alone. 34 regions of one PC at trigger offset 4 train
+       one row over two evictions, and the third eviction's update takes
+       the flip. The next region gives no candidate from its prediction, and
+       the eviction behind it reports the row address. After one more
+       update the row predicts again, with as many lines as the degree
+       allows of the four it holds.
+   * - ``top_par_sample_counts`` (``+ENGINES=2``)
+     - Epoch of 16, degree 1. Behind a closed port the confirmation of the
+       seventh demand takes the flip. The issue of the queued candidate
+       reads the word on its lane and reports the entry (set x 4, way 0),
+       and the PC closes no epoch up to 15 demands later and closes at the
+       16th. A second flip is taken the same way by the first demand of the
+       next epoch, and the demand after it reads the word for its snapshot.
+       It counts as the first demand of a new epoch, so the next close comes
+       15 demands later, and the epoch after it is 16 demands long.
+   * - ``top_par_sample_queue`` (``+ENGINES=2``)
+     - Epoch of 16. Eight PCs close their epochs in eight cycles in a row,
+       and the flip is armed while their snapshots wait for the evaluator.
+       The close of a ninth PC takes it, two more demands of that PC follow,
+       and its snapshot reaches the head, reports its slot and leaves
+       without a handover. The slot depends on the evaluator's takes, so
+       the test compares it with the model's. The restart undoes the two
+       demands, so the PC closes next at its 34th demand, and that snapshot
+       is handed over.
+   * - ``top_par_tp_prev``, ``top_par_tp_walk``
+     - Temporal engine alone. The first trigger of a PC writes the flipped
+       prev word or walk word. The second trigger reports the entry and
+       records no pair, and the next two triggers record theirs. A walk of
+       the first line's key then pushes nothing, and a walk of the second
+       line's key pushes the third and fourth lines.
+   * - ``top_par_md_map``
+     - Temporal engine alone. The pair (A, B) sets A's map bit with the
+       flip, and a second PC's pair on A's cache line writes A back to the
+       L2 holding B. A walk of A's key then reports A's map row, pushes
+       nothing and makes no read of A. A new pair (A, G) is allocated
+       without a read and walked to G.
+   * - ``top_par_md_lines``, ``top_par_md_slots``
+     - Temporal engine alone. A is written back holding B and read back
+       into a clean line by a walk that pushes B. The pair (A, C) then
+       writes the line state or A's pair word with the flip. A walk of A's
+       key reports the cache line. With a failing state it reads A again
+       from the L2 and pushes B, and with a failing pair word it pushes
+       nothing and the next walk reads A and pushes B. Exactly one read of
+       A follows the flip. A new pair (A, D) is walked to D, and when the
+       line is evicted A is written back with D. No write to the L2 ever
+       carries (A, C).
+   * - ``top_par_md_unwritten``
+     - Temporal engine alone. The pair (A, B) is recorded into a line
+       allocated without a read and takes the flip of its pair word, so A
+       is never written to the L2. A walk of A's key reports the cache line
+       and pushes nothing. The next walk of A's key must push nothing and
+       make no read of A. This test fails today (see the known issues).
+   * - ``top_par_upsets`` (seeds 1 and 2)
+     - 60,000 random records with all engines under changing backpressure,
+       with a flip about every 40 cycles in the stride entries, both sandbox
+       way copies, the trees, the queue payload and the event counters (see
+       Register-file upsets). The scoreboard and the temporal checker keep
+       every check on, and the design's assertions are off. The design's
+       reports of the stride entries, sandbox ways and trees must match the
+       model's in order and index, the lines of the dropped payloads must
+       be the model's drops, and every payload flip must land in the
+       model's slot of its entry.
+   * - ``top_par_upsets_all``
+     - As ``top_par_upsets``, with a flip about every 25 cycles in every
+       table except the allocation states, and with the scoreboard off and
+       the temporal checker's candidate, drop, write and flush checks off.
+       Only the reports, the parity registers, the interrupt and the
+       recovery are checked.
+
+Every test that injects also checks ``err_irq_o`` with the table's enable
+on and off, and W1C of its status bit with and without its byte strobe.
+
 Trace set and target measurements
 ---------------------------------
 
@@ -1343,7 +1840,25 @@ metadata response and feedback, the register-file collision fixes and the
 full-rate stride training removed the lines of m36, m51 and m65, which left
 the table. Every other row kept its text at a new line number and was
 pointed there. A fourth draw added m67 to m84, at least one row for each
-changed unit. The table holds 71 rows, 41 of them in control lines.
+changed unit.
+
+Parity added or changed lines in 18 RTL files and the three packages. A
+fifth draw, m85 to m104, took its rows from those lines alone. The
+``--since`` option of ``draw.py`` limits a draw to the lines that ``git diff
+-U0`` against the given commit shows as added or changed, and keeps the
+seed, shuffle and operator list. The fifth draw named ``6a7202a``, the tree
+before parity::
+
+   python3 dv/mutants/draw.py --since 6a7202a --file <file> --count <rows> \
+       --control <control rows> --test <unit test>
+
+Every file with a changed line that an operator fits got one row. The
+allocation table, the queue, the sandbox and the temporal engine, which
+changed most, got one control and one data row each. Of the 20 rows, 11
+are in control lines. ``yd_pf.sv``, ``yd_sample_table.sv`` and the packages
+changed only in ports, connections, declarations, constants and an
+assertion, which the draw leaves out or no operator fits, so they have no
+row. The table holds 91 rows, 52 of them in control lines.
 
 .. list-table:: Mutant table
    :header-rows: 1
@@ -1358,39 +1873,39 @@ changed unit. The table holds 71 rows, 41 of them in control lines.
      - 1
      - ``intake``
    * - ``yd_alloc_table.sv``
+     - 5
      - 4
-     - 3
      - ``alloc_table``
    * - ``yd_sample_lookup.sv``
      - 1
      - 0
      - ``sample_table``
    * - ``yd_sample_counts.sv``
-     - 2
+     - 3
      - 1
      - ``sample_table``
    * - ``yd_sample_epoch.sv``
-     - 1
+     - 2
      - 0
      - ``sample_table``
    * - ``yd_sample_queue.sv``
      - 1
-     - 2
+     - 3
      - ``sample_table``
    * - ``yd_epoch_eval.sv``
      - 2
      - 2
      - ``epoch_eval``
    * - ``yd_sandbox.sv``
-     - 3
      - 4
+     - 5
      - ``sandbox_queue``
    * - ``yd_pf_queue.sv``
-     - 4
-     - 2
+     - 5
+     - 3
      - ``sandbox_queue``
    * - ``yd_stride_engine.sv``
-     - 3
+     - 4
      - 4
      - ``stride_engine``
    * - ``yd_cand_merge.sv``
@@ -1398,40 +1913,40 @@ changed unit. The table holds 71 rows, 41 of them in control lines.
      - 2
      - ``cand_merge``
    * - ``yd_stream_engine.sv``
-     - 3
+     - 4
      - 1
      - ``stream_engine``
    * - ``yd_spatial_engine.sv``
      - 1
-     - 2
+     - 3
      - ``spatial_engine``
    * - ``yd_spatial_pattern.sv``
-     - 2
+     - 3
      - 1
      - ``spatial_engine``
    * - ``yd_temporal_engine.sv``
+     - 3
      - 2
-     - 1
      - ``temporal_engine``
    * - ``yd_temporal_walk.sv``
-     - 0
+     - 1
      - 1
      - ``temporal_engine``
    * - ``yd_temporal_cache.sv``
      - 1
-     - 0
+     - 1
      - ``temporal_engine``
    * - ``yd_temporal_tracker.sv``
      - 1
      - 1
      - ``temporal_engine``
    * - ``yd_regs.sv``
-     - 1
+     - 2
      - 1
      - ``regs``
    * - ``yd_event_counters.sv``
      - 3
-     - 0
+     - 1
      - ``regs``
    * - ``yd_throttle.sv``
      - 0
@@ -1441,6 +1956,10 @@ changed unit. The table holds 71 rows, 41 of them in control lines.
      - 1
      - 0
      - ``flush_ctrl``
+   * - ``yd_ram_1r1w.sv``
+     - 0
+     - 1
+     - ``wrappers``
 
 ``dv/mutants/run.py`` copies ``rtl/`` into ``build/mutants/<id>/``, changes
 the one line there, builds the unit test named in the table with the build
@@ -1456,7 +1975,9 @@ kills. Every mutant that is not killed fails the run, except a survivor that
 ``dv/mutants/prove_equiv.sh`` proves equivalent. The faults are deliberate
 test bugs. They exist only in these copies and never behind a switch in the
 product. To run a subset, you give ``run.py`` row ids or test names as
-arguments (``python3 dv/mutants/run.py m12 sandbox_queue``).
+arguments (``python3 dv/mutants/run.py m12 sandbox_queue``). The line that
+reports a row's outcome also gives its processor time, build and simulation
+together, so that you can see what each row adds to ``make mutants``.
 
 The last ``make mutants`` of all 71 rows ran in ``.ci/run`` on two cores
 (``JOBS=2``, run 3 in ``doc/implementation.rst``) and killed 67. No row
@@ -1464,6 +1985,20 @@ failed to build and no line was gone. It took 1,385 s of wall time and
 2,566 s of processor time, the two eqy proofs included. m70 and m74
 survived and were proved equivalent with eqy, and m50 and m58 survived and
 are waived.
+
+The fifth draw was first run alone with ``python3 dv/mutants/run.py m85
+... m104`` at ``JOBS=2``, from an empty object cache, on a machine shared
+with other jobs. It killed all 20 rows in 457 s of wall time and 816 s of
+processor time. ``JOBS=2 make mutants`` of all 91 rows then ran on the same
+machine, again from an empty object cache and with no ``make test`` before
+it, so the first row of each test compiled the whole model. It killed 87
+rows, proved m70 and m74 equivalent with eqy and left m50 and m58 to their
+waivers, in 1,315 s of wall time and 2,325 s of processor time, the two
+proofs included. No row failed to build and no line was gone. The 20 new
+rows took 426 s of that processor time, from 4 to 71 s a row, with m86,
+m89 and m94 the longest at 57 to 71 s. That is what the fifth draw adds to
+``make mutants``, about 3.5 minutes of wall time on two busy cores.
+``.ci/run`` has not been run again with the new rows.
 
 The testbench of ``alloc_table`` calls the unit's ``next_states`` function,
 so a mutant of that function changes one file of the testbench class too. In
@@ -1496,8 +2031,9 @@ Random state and reset
 Every flop that reset does not set starts from a random value, and every X
 assignment takes a random value, through ``--x-initial unique``,
 ``--x-assign unique`` and ``+verilator+rand+reset+2``. Because ``make test``
-passes no ``+verilator+seed``, the start values are the same in every run.
-Add ``+verilator+seed+<n>`` to a run to draw others. Each testbench with a
+passes no ``+verilator+seed``, the start values are the same in every run,
+except where a list line gives one, as the three lines of ``top_par_clean``
+do. Add ``+verilator+seed+<n>`` to a run to draw others. Each testbench with a
 design under test starts with reset asserted, so its result must not depend
 on these values.
 
@@ -1525,6 +2061,13 @@ where its function does not depend on it. Synthesis merges a mask such as an
 occupied bit into the logic behind it, so an X that the RTL masks can still
 reach the outputs of the netlist. A check of a value read from the netlist
 must therefore use ``!==``, because ``!=`` with an X operand is never true.
+
+From the second falling clock edge after reset is released to the end of the run,
+the test checks at every falling edge that ``err_irq_o`` is exactly 0 (with
+``!==``, so X and Z fail as well as 1). It does not look at ``err_irq_o``
+while reset is held, and its check of the outputs in reset covers
+``pf_valid_o``, ``md_req_valid_o``, ``md_rsp_ready_o``, ``pready_o`` and
+``pslverr_o`` only.
 
 .. list-table:: Findings of the gate-level test
    :header-rows: 1
@@ -1752,6 +2295,16 @@ expected from random traffic and nothing counts it.
      - Flush while candidates are being generated.
      - ``stride_engine``
      - random
+   * - Stride engine
+     - A failing entry trained as a miss, and a failing waiting job dropped.
+     - ``stride_engine``
+     - counted
+   * - Stride engine
+     - A failing waiting job dropped in the cycle of a launch, and flipped
+       words read back through the write registers and the bypass register
+       without a check.
+     - ``stride_engine``
+     - directed
    * - Stream engine
      - Training on the third access of a region, with its first candidate
        in *n*\+3.
@@ -1778,6 +2331,15 @@ expected from random traffic and nothing counts it.
      - Engine clock stopped while the engine is idle.
      - ``stream_engine``
      - counted
+   * - Stream engine
+     - A failing tracker word allocated again in place.
+     - ``stream_engine``
+     - counted
+   * - Stream engine
+     - A flipped word read back through the write registers without a
+       check.
+     - ``stream_engine``
+     - directed
    * - Spatial engine
      - Pattern rows read right after reset, before any update, over random
        RAM contents.
@@ -1801,6 +2363,11 @@ expected from random traffic and nothing counts it.
        training cycles.
      - ``spatial_engine``
      - directed
+   * - Spatial engine
+     - A failing word on a hit and on a victim, a failing prediction read
+       and a failing update read of a pattern row.
+     - ``spatial_engine``
+     - counted
    * - Temporal engine
      - Training dropped, and a dirty metadata line written back.
      - ``temporal_engine``, ``top_tp_full``, ``top_tp_writeback``
@@ -2013,6 +2580,28 @@ expected from random traffic and nothing counts it.
    * - Top
      - Work on every port in the first cycle after reset.
      - ``top_first_cycle``
+     - directed
+   * - Event counters
+     - A counter read that meets its failing word between the flip and the
+       restart, four times.
+     - ``top_par_counters``
+     - counted
+   * - Event counters
+     - A counter clear between a flip and the restart of its word.
+     - ``top_par_counters``
+     - directed
+   * - Sandbox
+     - A failing pinned way under backpressure meets a demand of its line,
+       then a candidate of its line and one of another line of its set.
+     - ``top_par_sandbox_ways``
+     - directed
+   * - Sandbox
+     - A failing tree in a full set with some ways pinned.
+     - ``top_par_sandbox_tree``
+     - directed
+   * - Prefetch queue
+     - A failing payload dropped by overflow, and one read for issue.
+     - ``top_par_queue_payload``
      - directed
    * - Top
      - Two engines qualifying in one epoch: temporal with stride, and stride

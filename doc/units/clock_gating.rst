@@ -101,8 +101,9 @@ current job fields of the spatial engine, listed below.
        demand's
      - Read only by a training in *n*\+2, so reloaded in its *n*\+1
    * - ``alloc_index_q``, ``write_index_q``, ``write_word_q``,
-       ``retire_index_q``, ``retire_word_q``
-     - The selected tracker and the trained word in *n*\+2
+       ``write_error_q``, ``retire_index_q``, ``retire_word_q``
+     - The selected tracker, the trained word and its parity check in
+       *n*\+2
      - Read only behind ``alloc_valid_q``, ``write_valid_q`` or
        ``retire_valid_q``
    * - ``next_q``
@@ -123,8 +124,8 @@ current job fields of the spatial engine, listed below.
      - The PC hash of the record
      - Read only by the assertion ``train_after_read`` for a training in
        *n*\+2, so reloaded in its *n*\+1
-   * - ``write_index_q``, ``write_entry_q``
-     - The routed demand and the table entry in *n*\+2
+   * - ``write_index_q``, ``write_entry_q``, ``write_error_q``
+     - The routed demand, the table entry and its parity check in *n*\+2
      - Read only behind ``write_valid_q``
    * - ``retire_valid_q``, ``retire_index_q``, ``retire_entry_q``
      - The write register
@@ -165,6 +166,13 @@ current job fields of the spatial engine, listed below.
      - The update at the head of the conflict buffer, or the arrival
      - Read only behind ``write_pending_q``
 
+The parity ports of the stride, stream and spatial engines add no term. A
+flip is taken only by a register file write, and a report comes only with a
+rewrite or with a waiting stride job that is dropped, all of which need the
+engine's gate open. A flip armed for a closed engine stays armed, and the
+new flops (``write_error_q`` of the stride and stream engines) are read only
+behind ``write_valid_q``.
+
 The temporal engine has no record term, so a record never opens its gate.
 The stream engine's unit testbench enables the engine only for a lookup train
 bit, a routed training, ``busy_o``, a flush, a forced enable and reset, so a
@@ -191,7 +199,9 @@ group's only possible enable comes from a port or from a deep compare of the
 same cycle, the group opens its gate on a registered condition that covers
 every write and loads a value that leaves it unchanged otherwise (the
 allocation table's tags and ages), loads a slot that is not yet read (the
-sample queue), or loads in every cycle without a gate (the sample lanes, the
+sample queue), registers the write and makes it in the next cycle, with the
+register forwarded to the readers in between (the release rows of the
+prefetch queue), or loads in every cycle without a gate (the sample lanes, the
 intake's record register, the temporal engine's response register and the
 entry registers of ``yd_throttle``). These flops keep their hold multiplexers
 instead:
@@ -302,7 +312,7 @@ its flops hold in a cycle that follows one with the gate enable low.
    * -
      - Progress of the job on the output
      - 1
-     - A candidate is on the output or a training arrives
+     - A candidate is on the output, a job waits, or a training arrives
    * -
      - Bypass register of the waiting jobs
      - 1
@@ -370,6 +380,10 @@ its flops hold in a cycle that follows one with the gate enable low.
      - Output register payload and fill level
      - 1
      - The queue holds an entry (``occupied_q[0]``)
+   * -
+     - Release row of slot *s*
+     - 32
+     - The registered push of the last cycle names slot *s*
    * - ``yd_regs``
      - Each configuration word
      - 7
@@ -379,7 +393,7 @@ its flops hold in a cycle that follows one with the gate enable low.
      - 1
      - The sum cycle of a low counter read, or reset
 
-The gates in the table come to 306, which is the number of ``ICGx1`` cells
+The gates in the table come to 338, which is the number of ``ICGx1`` cells
 in the netlist of ``make synth``. ``make elab`` checks that every gate is
 clocked by ``clk_i``.
 

@@ -26,6 +26,7 @@
 module yd_scoreboard
   import yd_pkg::*;
   import yd_model_pkg::*;
+  import yd_reg_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni
@@ -548,6 +549,11 @@ module yd_scoreboard
       issued_alive.delete(sandbox_key(model.now.dropped.line));
       events["queue drop"]++;
     end
+    if (model.now.par_dropped_valid) begin
+      trace(model.now.par_dropped.pc_hash, $sformatf(
+            "queue parity drop line %h", model.now.par_dropped.line));
+      events["queue drop for a failing payload"]++;
+    end
     if (model.now.accepted) events["prefetch issued"]++;
   endfunction
 
@@ -558,6 +564,9 @@ module yd_scoreboard
     bit expected_ready;
     bit pop;
     bit injected;
+
+    // A failing queued row leaves the head before the offer
+    model.sample_head();
 
     // Evaluator handshake pattern
     injected = take_injection("SNAP_READY");
@@ -797,10 +806,10 @@ module yd_scoreboard
 
     // Apply the design's dead reset and epoch result after the lookup
     if (updates[2].valid && model.alloc.holds(32'(updates[2].entry), updates[2].pc_hash)) begin
-      model.alloc.set_states(32'(updates[2].entry), all_ui());
+      model.alloc.write_states(32'(updates[2].entry), all_ui());
     end
     if (updates[1].valid && model.alloc.holds(32'(updates[1].entry), updates[1].pc_hash)) begin
-      model.alloc.set_states(32'(updates[1].entry), update_states(updates[1].new_state));
+      model.alloc.write_states(32'(updates[1].entry), update_states(updates[1].new_state));
     end
   endfunction
 
@@ -938,6 +947,7 @@ module yd_scoreboard
   function automatic void routed_cycle(yd_routed_t routed, bit train_drop);
     bit injected;
     bit training;
+    bit job_failing;
     yd_route_t expected;
     yd_cand_t cands[$];
     longint unsigned stride_writes;
@@ -997,8 +1007,12 @@ module yd_scoreboard
       ));
     end
 
-    // Training drop predicted from the generation buffer
+    // Training drop predicted from the generation buffer. A failing waiting
+    // job that leaves the buffer in this cycle also pulses train_drop_o, and
+    // no training is dropped with it.
     if (!engine_on[YD_ENG_STRIDE]) return;
+    job_failing = model.stride.head_fails();
+    if (job_failing) events["stride job dropped for its parity"]++;
     training = routed.demand.valid && routed.route.eng[YD_ENG_STRIDE].train;
     if (training) begin
       bit predicted;
@@ -1014,26 +1028,31 @@ module yd_scoreboard
       injected = take_injection("TRAIN_DROP");
       void'(check(
           "TRAIN_DROP",
-          train_drop == (predicted ^ injected),
+          train_drop == ((predicted || job_failing) ^ injected),
           injected,
           $sformatf(
-              "%s: drop expected %0d seen %0d (%0d candidates, %0d jobs, %0d left in the first)",
+              {"%s: drop expected %0d seen %0d (%0d candidates, %0d jobs, %0d left in the first, ",
+               "failing waiting job %0d)"},
               demand_text(
                   routed.demand
               ),
-              predicted ^ injected,
+              (predicted || job_failing) ^ injected,
               train_drop,
               pushes,
               model.stride.jobs.size(),
-              model.stride.jobs.size() != 0 ? model.stride.jobs[0] : 0)
+              model.stride.jobs.size() != 0 ? model.stride.jobs[0] : 0,
+              job_failing)
       ));
-    end else if (train_drop) begin
-      void'(check("TRAIN_DROP", 1'b0, 1'b0, "train_drop_o high without a routed training demand"));
+    end else if (train_drop || job_failing) begin
+      void'(check("TRAIN_DROP", train_drop == job_failing, 1'b0, job_failing ?
+                  $sformatf("train_drop_o low while the waiting job of slot %0d fails",
+                            model.stride.job_slot[0]) :
+                  "train_drop_o high without a routed training or a failing waiting job"));
     end
 
     // Train the model on what the engine was given
     stride_writes = model.stride.writes;
-    model.stride_train(routed, train_drop, cands);
+    model.stride_train(routed, train_drop && !job_failing, cands);
     if (model.stride.writes != stride_writes) events["stride table write"]++;
     foreach (cands[i]) trace(cands[i].pc_hash, {"expect candidate ", cand_text(cands[i])});
   endfunction
@@ -1301,6 +1320,7 @@ module yd_scoreboard
         caps_cycle(tb_top.u_dut.u_alloc_table.degree_cap_i);
         model.flush_active = tb_top.u_dut.u_intake.flush_active_i === 1'b1;
         lookup = model.lookup();
+        if (lookup.valid && model.alloc.par_miss) events["allocation entry failing its parity"]++;
         update_cycle(lookup, sample_out, updates);
         routed_cycle(tb_top.u_dut.u_alloc_table.routed_o,
                      tb_top.u_dut.u_stride_engine.train_drop_o);
@@ -1345,6 +1365,11 @@ module yd_scoreboard
         if (tb_top.u_apb.first_access() && tb_top.u_dut.pwrite_i) begin
           model.cfg = cfg_write(model.cfg, tb_top.u_dut.paddr_i, tb_top.u_dut.pwdata_i,
                                 tb_top.u_dut.pstrb_i);
+
+          // PARITY_INJECT arms or cancels a flip for the model's next write of the table
+          if ({tb_top.u_dut.paddr_i[11:2], 2'b00} == YD_REG_PARITY_INJECT && tb_top.u_dut.pstrb_i[3]) begin
+            model.parity.arm(32'(tb_top.u_dut.pwdata_i[4:0]), tb_top.u_dut.pwdata_i[31]);
+          end
         end
       end
     end

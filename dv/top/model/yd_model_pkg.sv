@@ -26,6 +26,11 @@ package yd_model_pkg;
     int unsigned issued[NumEng];
     int unsigned confirmed[NumEng];
     bit exact;
+    int unsigned slot;
+    bit bad;
+    bit from_push;
+    bit owner_kept;
+    longint pushed;
   } yd_model_snap_t;
 
   // Outcome of an intake record
@@ -371,6 +376,64 @@ package yd_model_pkg;
   endfunction
 
   // ---------------------------------------------------------------------
+  // Parity flips and reports
+  // ---------------------------------------------------------------------
+
+  // A flip armed through PARITY_INJECT is taken by the model's next write of
+  // its table. Each outcome that rewrites a failing word adds one report.
+  class yd_parity_model;
+    bit armed[YD_PAR_TABLES];
+    int unsigned taken[YD_PAR_TABLES];
+    yd_par_error_t reports[$];
+    longint report_cycles[$];
+    longint cycle;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (armed[t]) begin
+        armed[t] = 1'b0;
+        taken[t] = 0;
+      end
+      reports.delete();
+      report_cycles.delete();
+      cycle = 0;
+    endfunction
+
+    // Mirror of a PARITY_INJECT write with PSTRB[3]
+    function void arm(int unsigned table_id, bit on);
+      foreach (armed[t]) armed[t] = 1'b0;
+      if (on && table_id < YD_PAR_TABLES) armed[table_id] = 1'b1;
+    endfunction
+
+    // Called at each write of a table; returns 1 when this write carries the flip
+    function bit take(yd_par_table_e table_id);
+      if (!armed[table_id]) return 1'b0;
+      armed[table_id] = 1'b0;
+      taken[table_id]++;
+      return 1'b1;
+    endfunction
+
+    function void report(yd_par_table_e table_id, int unsigned index);
+      yd_par_error_t entry;
+      entry.valid = 1'b1;
+      entry.table_id = table_id;
+      entry.index = YD_PAR_INDEX_W'(index);
+      reports.push_back(entry);
+      report_cycles.push_back(cycle);
+    endfunction
+
+    function int unsigned reports_of(yd_par_table_e table_id);
+      int unsigned count;
+      count = 0;
+      foreach (reports[i]) if (reports[i].table_id == table_id) count++;
+      return count;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------
 
@@ -455,14 +518,28 @@ package yd_model_pkg;
     // recency rank per way, 0 = most recent
     int unsigned rank[YD_ALLOC_SETS][YD_ALLOC_WAYS];
 
+    // Entries whose state write took a flip, and whether the latest lookup hit one
+    yd_parity_model parity;
+    bit bad[NumEntries];
+    bit par_miss;
+
+    // Take a flip only when a parity model is attached. The unit test of the
+    // model builds this class alone, without one.
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
+    endfunction
+
     function new();
       reset();
     endfunction
 
     function void reset();
+      par_miss = 1'b0;
       for (int i = 0; i < NumEntries; i++) begin
         valid[i] = 1'b0;
         tag[i]   = '0;
+        bad[i]   = 1'b0;
         for (int e = 0; e < NumEng; e++) state[i][e] = YD_ST_UI;
       end
       for (int s = 0; s < YD_ALLOC_SETS; s++) begin
@@ -510,6 +587,21 @@ package yd_model_pkg;
       int unsigned way;
       set = 32'(pc_hash[YD_ALLOC_SET_W-1:0]);
       hit = find(pc_hash);
+      par_miss = 1'b0;
+
+      // A failing entry is routed and rewritten as a miss allocation in place
+      if (hit >= 0 && bad[hit]) begin
+        entry = hit;
+        allocated = 1'b1;
+        victim_states = states(entry);
+        for (int e = 0; e < NumEng; e++) state[entry][e] = YD_ST_UI;
+        route_states = states(entry);
+        bad[entry] = 1'b0;
+        par_miss = 1'b1;
+        parity.report(YD_PAR_ALLOC_STATE, set);
+        touch(set, entry % 4);
+        return;
+      end
       if (hit >= 0) begin
         entry = hit;
         allocated = 1'b0;
@@ -533,6 +625,7 @@ package yd_model_pkg;
       allocated = 1'b1;
       victim_states = states(entry);
       valid[entry] = 1'b1;
+      bad[entry] = 1'b0;
       tag[entry] = pc_hash[YD_PC_HASH_W-1:YD_ALLOC_SET_W];
       for (int e = 0; e < NumEng; e++) state[entry][e] = YD_ST_UI;
       route_states = states(entry);
@@ -543,12 +636,22 @@ package yd_model_pkg;
     function void flush();
       for (int i = 0; i < NumEntries; i++) begin
         valid[i] = 1'b0;
+        bad[i] = 1'b0;
         for (int e = 0; e < NumEng; e++) state[i][e] = YD_ST_UI;
       end
     endfunction
 
     function void set_states(int unsigned entry, yd_states_t new_states);
       for (int e = 0; e < NumEng; e++) state[entry][e] = new_states[e];
+    endfunction
+
+    // An epoch result or dead reset written to the state copies. A word
+    // written all UI sets the UI bit, so its flag never acts.
+    function void write_states(int unsigned entry, yd_states_t new_states);
+      bit flipped;
+      set_states(entry, new_states);
+      flipped = take_flip(YD_PAR_ALLOC_STATE);
+      bad[entry] = flipped && !same_states(new_states, all_ui());
     endfunction
 
     function bit has_ia(int unsigned entry);
@@ -605,6 +708,35 @@ package yd_model_pkg;
     int unsigned undo_dead_count;
     bit undo_exact;
 
+    // Demand state words written with a flipped parity bit, and the cycle of
+    // each entry's latest demand write. A demand in the cycle after the write
+    // takes the word from the forward register, which is not checked.
+    yd_parity_model parity;
+    bit state_bad[NumEntries];
+    longint state_written[NumEntries];
+    longint now;
+    int unsigned par_state_restarts;
+
+    // Count words: the report step of each entry's latest lane write, whether
+    // it took a flip, the increments of that step, and a demand counter
+    // restart due in a later step. A lane read two steps after the write, or
+    // a snapshot three steps after it, finds the flipped word in its file.
+    bit counts_bad[NumEntries];
+    longint counts_written[NumEntries];
+    int unsigned step_issued[NumEntries][NumEng];
+    int unsigned step_confirmed[NumEntries][NumEng];
+    longint restart_at[NumEntries];
+    bit lane_failed[NumEntries];
+    bit before_bad[NumEntries];
+    longint before_written[NumEntries];
+    int unsigned par_lane_restarts;
+    int unsigned par_snapshot_restarts;
+
+    // Queued snapshots dropped at the head, and the entry whose counts and
+    // epoch restart after the demand of this step
+    int unsigned par_heads_dropped;
+    int queue_restart;
+
     function new(yd_alloc_model alloc_model);
       alloc = alloc_model;
       reset();
@@ -619,12 +751,38 @@ package yd_model_pkg;
       dead_count[entry] = 0;
       filter_flag[entry] = 1'b0;
       exact[entry] = 1'b1;
+      clear_counts_word(entry);
+      restart_at[entry] = -1;
+    endfunction
+
+    // A pending clear hides the stored count word; a lane write of this step
+    // lands after the clear and keeps its flip
+    function void clear_counts_word(int unsigned entry);
+      if (counts_written[entry] != now) counts_bad[entry] = 1'b0;
     endfunction
 
     function void reset();
-      for (int i = 0; i < NumEntries; i++) clear_entry(i);
+      now = 0;
+      for (int i = 0; i < NumEntries; i++) begin
+        counts_written[i] = -100;
+        clear_entry(i);
+        state_bad[i] = 1'b0;
+        state_written[i] = -100;
+        counts_bad[i] = 1'b0;
+        lane_failed[i] = 1'b0;
+      end
       queue.delete();
       undo_valid = 1'b0;
+      par_state_restarts = 0;
+      par_lane_restarts = 0;
+      par_snapshot_restarts = 0;
+      par_heads_dropped = 0;
+      queue_restart = -1;
+    endfunction
+
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
     endfunction
 
     // Bring back the state of the last step as if its dead reset had not fired
@@ -648,6 +806,7 @@ package yd_model_pkg;
         demand_count[i] = 0;
         dead_count[i] = 0;
         filter_flag[i] = 1'b0;
+        state_bad[i] = 1'b0;
       end
       queue.delete();
       undo_valid = 1'b0;
@@ -668,8 +827,35 @@ package yd_model_pkg;
       foreach (queue[i]) queue[i].exact = 1'b0;
     endfunction
 
-    // Count one increment pair of an entry and engine, halving first on overflow
+    // Count one increment pair of an entry and engine, halving first on
+    // overflow. The lane that counts it reads the entry's word and writes it
+    // back in the next cycle; the first write of a step takes an armed flip.
     function void count(int unsigned entry, int unsigned engine, bit inc_issued, bit inc_confirmed);
+      if (counts_written[entry] != now) begin
+        before_bad[entry] = counts_bad[entry];
+        before_written[entry] = counts_written[entry];
+        for (int e = 0; e < NumEng; e++) begin
+          step_issued[entry][e] = 0;
+          step_confirmed[entry][e] = 0;
+        end
+
+        // A failing word restarts the counts from this step's increments and the epoch
+        if (counts_bad[entry] && now - counts_written[entry] >= 2) begin
+          for (int e = 0; e < NumEng; e++) begin
+            issued[entry][e] = 0;
+            confirmed[entry][e] = 0;
+          end
+          exact[entry] = 1'b1;
+          restart_at[entry] = now + 1;
+          lane_failed[entry] = 1'b1;
+          par_lane_restarts++;
+          parity.report(YD_PAR_SAMPLE_COUNTS, entry);
+        end
+        counts_written[entry] = now;
+        counts_bad[entry] = take_flip(YD_PAR_SAMPLE_COUNTS);
+      end
+      if (inc_issued) step_issued[entry][engine]++;
+      if (inc_confirmed) step_confirmed[entry][engine]++;
       if ((inc_issued && issued[entry][engine] == MaxCount) ||
           (inc_confirmed && confirmed[entry][engine] == MaxCount)) begin
         issued[entry][engine] >>= 1;
@@ -679,9 +865,53 @@ package yd_model_pkg;
       if (inc_confirmed) confirmed[entry][engine]++;
     endfunction
 
+    // Lowest slot free at the start of the step
+    function int unsigned free_slot();
+      bit used[YD_EVAL_QUEUE_DEPTH];
+      foreach (used[s]) used[s] = 1'b0;
+      foreach (queue[i]) used[queue[i].slot] = 1'b1;
+      for (int s = 0; s < YD_EVAL_QUEUE_DEPTH; s++) if (!used[s]) return s;
+      return 0;
+    endfunction
+
+    // Head of the step, before it is offered. A failing row leaves unoffered,
+    // unless the head was pushed into an emptied queue in the step before and
+    // comes from the push register.
+    function void head_check(longint step_cycle);
+      yd_model_snap_t head;
+      now = step_cycle;
+      queue_restart = -1;
+      if (queue.size() == 0 || !queue[0].bad) return;
+      if (queue[0].from_push && now == queue[0].pushed + 1) return;
+      head = queue.pop_front();
+      par_heads_dropped++;
+      parity.report(YD_PAR_SAMPLE_QUEUE, head.slot);
+      if (head.owner_kept) queue_restart = int'(head.entry);
+    endfunction
+
+    // Counts and epoch of an entry restart after the demand of the step
+    function void restart_counts(int unsigned entry);
+      for (int e = 0; e < NumEng; e++) begin
+        issued[entry][e] = counts_written[entry] == now ? step_issued[entry][e] : 0;
+        confirmed[entry][e] = counts_written[entry] == now ? step_confirmed[entry][e] : 0;
+      end
+      demand_count[entry] = 0;
+      exact[entry] = 1'b1;
+      clear_counts_word(entry);
+    endfunction
+
     // One cycle. Entries are found through the tags as they stand at the
     // start of the cycle, so call it before the cycle's allocation.
     function yd_sample_out_t step(yd_sample_in_t in, yd_cfg_t cfg);
+      yd_sample_out_t out;
+      out = step_body(in, cfg);
+      if (queue_restart >= 0) restart_counts(32'(queue_restart));
+      queue_restart = -1;
+      foreach (lane_failed[i]) lane_failed[i] = 1'b0;
+      return out;
+    endfunction
+
+    function yd_sample_out_t step_body(yd_sample_in_t in, yd_cfg_t cfg);
       yd_sample_out_t out;
       int unsigned start_size;
       int unsigned start_issued[NumEng];
@@ -691,12 +921,16 @@ package yd_model_pkg;
       int filter_entry;
       int issue_entry;
       int confirm_entry;
+      bit state_fails;
+      bit snap_fails;
+      int unsigned slot;
       out.dead = 1'b0;
       out.closed = 1'b0;
       out.postponed = 1'b0;
       out.popped = 1'b0;
       out.snap.exact = 1'b0;
       start_size = queue.size();
+      slot = free_slot();
 
       // Hand the oldest snapshot over
       if (in.pop && queue.size() != 0) begin
@@ -704,8 +938,11 @@ package yd_model_pkg;
         out.popped = 1'b1;
       end
 
-      // Clear on allocation
-      if (in.demand_valid && in.allocated) clear_entry(in.entry);
+      // Clear on allocation, which also ends the claim of the entry's queued snapshots
+      if (in.demand_valid && in.allocated) begin
+        clear_entry(in.entry);
+        foreach (queue[i]) if (queue[i].entry == in.entry) queue[i].owner_kept = 1'b0;
+      end
       if (in.demand_valid) begin
         for (int e = 0; e < NumEng; e++) begin
           start_issued[e] = issued[in.entry][e];
@@ -735,6 +972,50 @@ package yd_model_pkg;
       end
       if (!in.demand_valid) return out;
 
+      // A restart of the epoch from a failing lane read of an earlier step
+      if (restart_at[in.entry] >= 0 && now >= restart_at[in.entry]) demand_count[in.entry] = 0;
+      restart_at[in.entry] = -1;
+
+      // A failing demand state word reads as zero, takes no close and clears
+      // the entry's counts as a close does
+      state_fails = !in.allocated && state_bad[in.entry] && now - state_written[in.entry] >= 2;
+      state_bad[in.entry] = 1'b0;
+      if (state_fails) begin
+        demand_count[in.entry] = 0;
+        dead_count[in.entry] = 0;
+        for (int e = 0; e < NumEng; e++) begin
+          issued[in.entry][e] = 32'(inc_issued[e]);
+          confirmed[in.entry][e] = 32'(inc_confirmed[e]);
+        end
+        exact[in.entry] = 1'b1;
+        clear_counts_word(in.entry);
+        par_state_restarts++;
+        parity.report(YD_PAR_DEMAND_STATE, in.entry);
+      end
+      state_written[in.entry] = now;
+
+      // A failing count word read for the snapshot: the demand counts from
+      // zero, takes no close, and the counts clear as at a close. The
+      // snapshot was read before a lane write of this step, and a lane that
+      // failed on the entry in this step has already reported the table.
+      if (counts_written[in.entry] == now) begin
+        snap_fails = before_bad[in.entry] && now - before_written[in.entry] >= 3;
+      end else begin
+        snap_fails = counts_bad[in.entry] && now - counts_written[in.entry] >= 3;
+      end
+      snap_fails &= !in.allocated;
+      if (snap_fails) begin
+        demand_count[in.entry] = 0;
+        for (int e = 0; e < NumEng; e++) begin
+          issued[in.entry][e] = 32'(inc_issued[e]);
+          confirmed[in.entry][e] = 32'(inc_confirmed[e]);
+        end
+        exact[in.entry] = 1'b1;
+        clear_counts_word(in.entry);
+        par_snapshot_restarts++;
+        if (!lane_failed[in.entry]) parity.report(YD_PAR_SAMPLE_COUNTS, in.entry);
+      end
+
       // Dead counter
       if (in.has_ia) begin
         if (filter_flag[in.entry]) begin
@@ -748,12 +1029,17 @@ package yd_model_pkg;
 
       // Demand counter and epoch close
       if (demand_count[in.entry] < MaxCount) demand_count[in.entry]++;
-      if (demand_count[in.entry] >= cfg.epoch_len) begin
+      if (!state_fails && !snap_fails && demand_count[in.entry] >= cfg.epoch_len) begin
         if (start_size < YD_EVAL_QUEUE_DEPTH) begin
           yd_model_snap_t snap;
           snap.entry   = in.entry;
           snap.pc_hash = in.pc_hash;
           snap.exact   = exact[in.entry];
+          snap.slot    = slot;
+          snap.from_push = queue.size() == 0;
+          snap.pushed  = now;
+          snap.owner_kept = 1'b1;
+          snap.bad     = take_flip(YD_PAR_SAMPLE_QUEUE);
           for (int e = 0; e < NumEng; e++) begin
             snap.issued[e] = start_issued[e];
             snap.confirmed[e] = start_confirmed[e];
@@ -763,6 +1049,7 @@ package yd_model_pkg;
           queue.push_back(snap);
           demand_count[in.entry] = 0;
           exact[in.entry] = 1'b1;
+          clear_counts_word(in.entry);
           out.closed = !out.dead;
         end else begin
           demand_count[in.entry] = 32'(cfg.epoch_len);
@@ -792,6 +1079,9 @@ package yd_model_pkg;
           confirmed[in.entry][e] = 32'(inc_confirmed[e]);
         end
       end
+
+      // The demand writes its entry's state word
+      state_bad[in.entry] = take_flip(YD_PAR_DEMAND_STATE);
       return out;
     endfunction
   endclass
@@ -822,6 +1112,21 @@ package yd_model_pkg;
     // Page cut of the latest training
     int unsigned cut;
 
+    // Entries whose table write took a flip. For each job: whether its write
+    // into the wait file took one, its slot and the cycle of its push. The
+    // wait tail moves only on writes into the file. A trial leaves all of
+    // them alone.
+    yd_parity_model parity;
+    bit bad[StrideEntries];
+    bit job_bad[$];
+    int unsigned job_slot[$];
+    longint unsigned job_pushed[$];
+    int unsigned wait_tail;
+    longint unsigned now;
+    bit trying;
+    bit head_started;
+    int unsigned par_jobs_dropped;
+
     function new();
       reset();
     endfunction
@@ -830,7 +1135,16 @@ package yd_model_pkg;
       wrote  = 1'b0;
       writes = 0;
       cut = 0;
+      trying = 1'b0;
+      head_started = 1'b0;
+      wait_tail = 0;
+      now = 0;
+      par_jobs_dropped = 0;
+      job_bad.delete();
+      job_slot.delete();
+      job_pushed.delete();
       for (int i = 0; i < StrideEntries; i++) begin
+        bad[i] = 1'b0;
         valid[i] = 1'b0;
         tag[i] = '0;
         last[i] = '0;
@@ -845,7 +1159,15 @@ package yd_model_pkg;
     endfunction
 
     function void flush();
-      foreach (valid[i]) valid[i] = 1'b0;
+      foreach (valid[i]) begin
+        valid[i] = 1'b0;
+        bad[i] = 1'b0;
+      end
+    endfunction
+
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null || trying) return 1'b0;
+      return parity.take(table_id);
     endfunction
 
     // Candidates a demand would push if it trained now; the table is left alone
@@ -858,6 +1180,7 @@ package yd_model_pkg;
       int unsigned saved_confidence;
       int unsigned saved_generated;
       int unsigned saved_cut;
+      bit saved_bad;
       yd_cand_t cands[$];
       index = 32'(demand.pc_hash[6:0]);
       saved_cut = cut;
@@ -867,7 +1190,11 @@ package yd_model_pkg;
       saved_stride = stride[index];
       saved_confidence = confidence[index];
       saved_generated = generated[index];
+      saved_bad = bad[index];
+      trying = 1'b1;
       train(demand, degree, level, cands);
+      trying = 1'b0;
+      bad[index] = saved_bad;
       valid[index] = saved_valid;
       tag[index] = saved_tag;
       last[index] = saved_last;
@@ -878,8 +1205,17 @@ package yd_model_pkg;
       return cands.size();
     endfunction
 
-    // Drop rule at the start of a routed demand's n+2 cycle
+    // The head leaves unloaded at the end of this cycle: it was read from the
+    // wait file and fails. A job popped in the cycle after its push comes from
+    // the bypass register and is not checked.
+    function bit head_fails();
+      return jobs.size() != 0 && !head_started && job_bad[0] && job_pushed[0] + 1 != now;
+    endfunction
+
+    // Drop rule at the start of a routed demand's n+2 cycle. A failing head
+    // leaves the buffer in its cycle, so it never drops a training.
     function bit drop_rule(int unsigned pushes);
+      if (head_fails()) return 1'b0;
       return pushes != 0 && jobs.size() == StrideJobs && jobs[0] >= 2;
     endfunction
 
@@ -890,21 +1226,67 @@ package yd_model_pkg;
     // Train a routed demand and queue its job, unless the job is dropped
     function void take(yd_demand_t demand, int unsigned degree, yd_level_t level,
                        ref yd_cand_t cands[$], input bit dropped = 1'b0);
+      bit queued;
+      bit flipped;
       cands.delete();
       train(demand, degree, level, cands, dropped);
-      if (wrote) writes++;
+      if (wrote) begin
+        writes++;
+        bad[32'(demand.pc_hash[6:0])] = take_flip(YD_PAR_STRIDE_TABLE);
+      end
       if (cands.size() == 0) return;
+
+      // Only a job that waits behind another is written into the wait file.
+      // One that finds no job waiting and the output empty or on its last
+      // candidate is loaded straight into the output.
+      queued = head_started || jobs.size() != 0;
+      flipped = 1'b0;
+      if (queued) begin
+        flipped = take_flip(YD_PAR_STRIDE_WAIT);
+        job_slot.push_back(wait_tail);
+        wait_tail = (wait_tail + 1) % StrideJobs;
+      end else begin
+        job_slot.push_back(0);
+      end
       jobs.push_back(cands.size());
+      job_bad.push_back(flipped);
+      job_pushed.push_back(now);
       foreach (cands[i]) pending.push_back(cands[i]);
+    endfunction
+
+    function void pop_job();
+      void'(jobs.pop_front());
+      void'(job_bad.pop_front());
+      void'(job_slot.pop_front());
+      void'(job_pushed.pop_front());
     endfunction
 
     // Register the next candidate at the end of the cycle
     function void end_cycle();
+
+      // Drop a failing head unloaded, which leaves the output empty for a cycle
+      if (head_fails()) begin
+        parity.report(YD_PAR_STRIDE_WAIT, job_slot[0]);
+        par_jobs_dropped++;
+        repeat (jobs[0]) void'(pending.pop_front());
+        pop_job();
+        out_valid = 1'b0;
+        now++;
+        return;
+      end
+
+      // Push the next candidate
       out_valid = jobs.size() != 0;
-      if (!out_valid) return;
-      out_cand = pending.pop_front();
-      jobs[0]--;
-      if (jobs[0] == 0) void'(jobs.pop_front());
+      if (out_valid) begin
+        out_cand = pending.pop_front();
+        head_started = 1'b1;
+        jobs[0]--;
+        if (jobs[0] == 0) begin
+          head_started = 1'b0;
+          pop_job();
+        end
+      end
+      now++;
     endfunction
 
     // Candidates still to come, the registered one included
@@ -926,6 +1308,13 @@ package yd_model_pkg;
       index = 32'(demand.pc_hash[6:0]);
       wrote = 1'b1;
       cut = 0;
+
+      // A failing valid entry is taken as invalid, and the training claims it
+      if (valid[index] && bad[index]) begin
+        valid[index] = 1'b0;
+        bad[index] = 1'b0;
+        if (!trying) parity.report(YD_PAR_STRIDE_TABLE, index);
+      end
 
       // Miss: claim the entry
       if (!valid[index] || tag[index] != demand.pc[31:0]) begin
@@ -1149,15 +1538,51 @@ package yd_model_pkg;
     bit [39:0] evicted_key;
     bit met_drop;
 
+    // Words written with a flipped parity bit: the filter and confirmation
+    // copies of each way, and the trees
+    yd_parity_model parity;
+    bit way_bad[YD_SB_BANKS][YD_SB_SETS][YD_SB_WAYS];
+    bit confirm_bad[YD_SB_BANKS][YD_SB_SETS][YD_SB_WAYS];
+    bit tree_bad[YD_SB_BANKS][YD_SB_SETS];
+    bit filter_reported;
+
+    // Cycle of each insert, because a compare that takes the word from the
+    // insert register sees no error
+    longint cycle;
+    longint inserted_at[YD_SB_BANKS][YD_SB_SETS][YD_SB_WAYS];
+    longint tree_written_at[YD_SB_BANKS][YD_SB_SETS];
+    bit tree_rule;
+    int tree_rule_way;
+    int tree_choice_way;
+    int unsigned tree_pinned_drops;
+
+    // Take a flip only when a parity model is attached. The unit test of the
+    // model builds this class alone, without one.
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
+    endfunction
+
     function new();
       reset();
     endfunction
 
     function void reset();
+      tree_rule = 1'b0;
+      tree_rule_way = -1;
+      tree_choice_way = -1;
+      filter_reported = 1'b0;
+      cycle = 0;
+      tree_pinned_drops = 0;
       for (int b = 0; b < YD_SB_BANKS; b++) begin
         for (int s = 0; s < YD_SB_SETS; s++) begin
           plru[b][s] = '0;
+          tree_bad[b][s] = 1'b0;
+          tree_written_at[b][s] = -2;
           for (int w = 0; w < YD_SB_WAYS; w++) begin
+            way_bad[b][s][w] = 1'b0;
+            confirm_bad[b][s][w] = 1'b0;
+            inserted_at[b][s][w] = -2;
             valid[b][s][w] = 1'b0;
             used[b][s][w] = 1'b0;
             pinned[b][s][w] = 1'b0;
@@ -1213,6 +1638,11 @@ package yd_model_pkg;
       evicted_valid = 1'b0;
       evicted_key = '0;
       met_drop = 1'b0;
+      tree_rule = 1'b0;
+      filter_reported = 1'b0;
+
+      // A failing valid way counts as a hit, and an unpinned one is invalidated
+      if (failing_ways(bank, set)) return FILTER_DUP;
       for (int w = 0; w < YD_SB_WAYS; w++) begin
         if (valid[bank][set][w] && tag[bank][set][w] == line_tag) begin
           if (!(drop_armed && 32'(drop_loc.bank) == bank && 32'(drop_loc.set) == set &&
@@ -1224,12 +1654,31 @@ package yd_model_pkg;
       end
       if (met_drop) invalidate(drop_loc);
 
-      // Victim: lowest invalid way, else the tree choice among unpinned ways
+      // Victim: lowest invalid way, else the tree choice among unpinned ways.
+      // A failing tree reads as zero, which gives the first unpinned way, and
+      // the insert rewrites it. With every way pinned the candidate is dropped
+      // and the tree is left failing for its next read.
       way = -1;
       for (int w = YD_SB_WAYS - 1; w >= 0; w--) begin
         if (!valid[bank][set][w]) way = w;
       end
-      if (way < 0) way = victim(bank, set);
+      if (way < 0 && tree_bad[bank][set] && tree_written_at[bank][set] != cycle - 1) begin
+        tree_rule = 1'b1;
+        tree_choice_way = victim(bank, set);
+        for (int w = YD_SB_WAYS - 1; w >= 0; w--) begin
+          if (!pinned[bank][set][w]) way = w;
+        end
+        tree_rule_way = way;
+        if (way >= 0) begin
+          plru[bank][set] = '0;
+          tree_bad[bank][set] = 1'b0;
+          parity.report(YD_PAR_SANDBOX_PLRU, bank * YD_SB_SETS + set);
+        end else begin
+          tree_pinned_drops++;
+        end
+      end else if (way < 0) begin
+        way = victim(bank, set);
+      end
       if (way < 0) return FILTER_PINNED;
 
       if (valid[bank][set][way]) begin
@@ -1243,6 +1692,11 @@ package yd_model_pkg;
       pc_hash[bank][set][way] = req.pc_hash;
       engine[bank][set][way] = req.engine;
       touch(bank, set, way);
+      way_bad[bank][set][way] = take_flip(YD_PAR_SANDBOX_WAYS);
+      confirm_bad[bank][set][way] = way_bad[bank][set][way];
+      tree_bad[bank][set] = take_flip(YD_PAR_SANDBOX_PLRU);
+      inserted_at[bank][set][way] = cycle;
+      tree_written_at[bank][set] = cycle;
       loc.bank = 1'(bank);
       loc.set  = 5'(set);
       loc.way  = 2'(way);
@@ -1261,7 +1715,19 @@ package yd_model_pkg;
       set = 32'(line[5:1]);
       line_tag = model_sb_tag(line);
       hit_engine = YD_ENG_STREAM;
+
+      // A fresh way whose confirmation copy fails is a miss, pinned or not.
+      // It is marked used and reported, unless the filter reported in this
+      // cycle, which leaves it for a later read.
       for (int w = 0; w < YD_SB_WAYS; w++) begin
+        if (confirm_failing(bank, set, w)) begin
+          if (!filter_reported) begin
+            used[bank][set][w] = 1'b1;
+            confirm_bad[bank][set][w] = 1'b0;
+            parity.report(YD_PAR_SANDBOX_WAYS, bank * YD_SB_SETS + set);
+          end
+          continue;
+        end
         if (valid[bank][set][w] && !used[bank][set][w] && tag[bank][set][w] == line_tag &&
             pc_hash[bank][set][w] == demand_hash) begin
           used[bank][set][w] = 1'b1;
@@ -1279,6 +1745,60 @@ package yd_model_pkg;
     function void invalidate(yd_sb_loc_t loc);
       valid[loc.bank][loc.set][loc.way]  = 1'b0;
       pinned[loc.bank][loc.set][loc.way] = 1'b0;
+      way_bad[loc.bank][loc.set][loc.way] = 1'b0;
+      confirm_bad[loc.bank][loc.set][loc.way] = 1'b0;
+    endfunction
+
+    // A stored bit of one copy of a way flipped by the testbench acts as a
+    // flipped write of that copy. The filter copy is held while the way is
+    // valid, the confirmation copy while it is also fresh.
+    function void upset_way(int unsigned bank, int unsigned set, int unsigned way,
+                            bit confirm_copy);
+      if (!valid[bank][set][way]) return;
+      if (!confirm_copy) way_bad[bank][set][way] = 1'b1;
+      else if (!used[bank][set][way]) confirm_bad[bank][set][way] = 1'b1;
+    endfunction
+
+    // The confirmation copy acts while the way is fresh, and an insert of
+    // this cycle or the last one comes from the insert register
+    function bit confirm_failing(int unsigned bank, int unsigned set, int unsigned way);
+      return valid[bank][set][way] && !used[bank][set][way] && confirm_bad[bank][set][way] &&
+          inserted_at[bank][set][way] < cycle - 1;
+    endfunction
+
+    // Filter read of a set: tells whether a valid way fails, and invalidates
+    // and reports the unpinned ones. A pinned failing way stays valid until
+    // its queue entry leaves and is handled by the first read after that.
+    // The insert of the last cycle comes from the insert register.
+    function bit failing_ways(int unsigned bank, int unsigned set);
+      bit seen;
+      seen = 1'b0;
+      for (int w = 0; w < YD_SB_WAYS; w++) begin
+        if (!valid[bank][set][w] || !way_bad[bank][set][w]) continue;
+        if (inserted_at[bank][set][w] == cycle - 1) continue;
+        seen = 1'b1;
+        if (!pinned[bank][set][w]) begin
+          valid[bank][set][w] = 1'b0;
+          way_bad[bank][set][w] = 1'b0;
+          confirm_bad[bank][set][w] = 1'b0;
+          filter_reported = 1'b1;
+          parity.report(YD_PAR_SANDBOX_WAYS, bank * YD_SB_SETS + set);
+        end
+      end
+      return seen;
+    endfunction
+
+    function bit resident_pinned(yd_line_t line);
+      int unsigned bank;
+      int unsigned set;
+      bank = 32'(line[0]);
+      set  = 32'(line[5:1]);
+      for (int w = 0; w < YD_SB_WAYS; w++) begin
+        if (valid[bank][set][w] && tag[bank][set][w] == model_sb_tag(line)) begin
+          return pinned[bank][set][w];
+        end
+      end
+      return 1'b0;
     endfunction
 
     function bit resident(yd_line_t line);
@@ -1303,15 +1823,65 @@ package yd_model_pkg;
     yd_queue_entry_t out_entry;
     yd_fill_e out_fill;
 
+    // Payload slot of each entry, and the entries whose payload write took a flip
+    yd_parity_model parity;
+    int unsigned slot[$];
+    bit bad[$];
+    bit slot_used[YD_QUEUE_DEPTH];
+    bit par_dropped_valid;
+    yd_queue_entry_t par_dropped;
+    yd_line_t par_dropped_lines[$];
+
+    // Take a flip only when a parity model is attached. The unit test of the
+    // model builds this class alone, without one.
+    function bit take_flip(yd_par_table_e table_id);
+      if (parity == null) return 1'b0;
+      return parity.take(table_id);
+    endfunction
+
     function new();
       reset();
     endfunction
 
     function void reset();
+      par_dropped_lines.delete();
       entries.delete();
       out_valid = 1'b0;
       out_entry = '0;
       out_fill  = YD_FILL_L2;
+      slot.delete();
+      bad.delete();
+      foreach (slot_used[i]) slot_used[i] = 1'b0;
+      par_dropped_valid = 1'b0;
+      par_dropped = '0;
+    endfunction
+
+    function void remove(int index);
+      slot_used[slot[index]] = 1'b0;
+      entries.delete(index);
+      slot.delete(index);
+      bad.delete(index);
+    endfunction
+
+    // A stored bit of a payload slot flipped by the testbench acts as a
+    // flipped write of the waiting entry that the slot holds. The entry is
+    // taken by the slot when its line and PC hash match the flipped word,
+    // else by that line and PC hash alone. Returns the model's slot of the
+    // entry, or -1 when no waiting entry holds the word.
+    function int upset(int unsigned index, yd_line_t line, yd_pc_hash_t pc_hash);
+      foreach (entries[i]) begin
+        if (slot[i] == index && entries[i].line == line && entries[i].pc_hash == pc_hash) begin
+          bad[i] = 1'b1;
+          return int'(index);
+        end
+      end
+      foreach (entries[i]) begin
+        if (entries[i].line == line && entries[i].pc_hash == pc_hash) begin
+          bad[i] = 1'b1;
+          return int'(slot[i]);
+        end
+      end
+      return -1;
     endfunction
 
     // A push in this cycle would drop the oldest entry: the queue still
@@ -1329,30 +1899,46 @@ package yd_model_pkg;
     function bit cycle(bit accepted, bit push_valid, yd_queue_entry_t push, bit llc,
                        output yd_queue_entry_t dropped);
       bit drop;
+      int unsigned free_slot;
       drop = 1'b0;
       dropped = '0;
+      par_dropped_valid = 1'b0;
       if (accepted) out_valid = 1'b0;
 
-      // Load the oldest entry of the highest level
+      // Load the oldest entry of the highest level. An entry whose payload
+      // fails is dropped instead, and the output register stays empty.
       if (!out_valid && entries.size() != 0) begin
         int best;
         best = 0;
         for (int i = 1; i < entries.size(); i++) begin
           if (entries[i].level > entries[best].level) best = i;
         end
-        out_entry = entries[best];
-        out_fill  = llc ? YD_FILL_LLC : YD_FILL_L2;
-        out_valid = 1'b1;
-        entries.delete(best);
+        if (bad[best]) begin
+          par_dropped_valid = 1'b1;
+          par_dropped = entries[best];
+          par_dropped_lines.push_back(entries[best].line);
+          parity.report(YD_PAR_QUEUE_PAYLOAD, slot[best]);
+        end else begin
+          out_entry = entries[best];
+          out_fill  = llc ? YD_FILL_LLC : YD_FILL_L2;
+          out_valid = 1'b1;
+        end
+        remove(best);
       end
 
-      // Write the survivor, dropping the oldest when full
+      // Write the survivor, dropping the oldest when full, into the lowest free slot
       if (push_valid) begin
         if (entries.size() >= YD_QUEUE_DEPTH) begin
-          dropped = entries.pop_front();
+          dropped = entries[0];
+          remove(0);
           drop = 1'b1;
         end
+        free_slot = YD_QUEUE_DEPTH;
+        for (int i = YD_QUEUE_DEPTH - 1; i >= 0; i--) if (!slot_used[i]) free_slot = i;
+        slot_used[free_slot] = 1'b1;
         entries.push_back(push);
+        slot.push_back(free_slot);
+        bad.push_back(take_flip(YD_PAR_QUEUE_PAYLOAD));
       end
       return drop;
     endfunction
@@ -1392,6 +1978,8 @@ package yd_model_pkg;
     yd_pc_engine_report_t issue_report;
     bit dropped_valid;
     yd_queue_entry_t dropped;
+    bit par_dropped_valid;
+    yd_queue_entry_t par_dropped;
   } yd_sandbox_step_t;
 
   function automatic yd_lookup_t no_lookup();
@@ -1425,6 +2013,8 @@ package yd_model_pkg;
     result.issue_report = '0;
     result.dropped_valid = 1'b0;
     result.dropped = '0;
+    result.par_dropped_valid = 1'b0;
+    result.par_dropped = '0;
     return result;
   endfunction
 
@@ -1506,6 +2096,7 @@ package yd_model_pkg;
     yd_sandbox_model sandbox;
     yd_queue_model queue;
     yd_throttle_model throttle;
+    yd_parity_model parity;
 
     // Degree caps the routing uses: the throttle model's, or the design's
     // when follow_caps is set
@@ -1543,6 +2134,14 @@ package yd_model_pkg;
       sandbox = new();
       queue   = new();
       throttle = new();
+      parity  = new();
+      alloc.parity = parity;
+      stride.parity = parity;
+      stream.parity = parity;
+      spatial.parity = parity;
+      sample.parity = parity;
+      sandbox.parity = parity;
+      queue.parity = parity;
       follow_caps = 1'b0;
       reset();
     endfunction
@@ -1559,6 +2158,7 @@ package yd_model_pkg;
       sandbox.reset();
       queue.reset();
       throttle.reset();
+      parity.reset();
       for (int e = 0; e < NumEng; e++) caps_in[e] = YD_MAX_DEGREE;
       cycle = 0;
       flush_active = 1'b0;
@@ -1585,6 +2185,8 @@ package yd_model_pkg;
     function void sandbox_compare(bit pf_valid, bit pf_ready);
       yd_engine_e engine;
       now = no_sandbox_step();
+      sandbox.cycle = cycle;
+      sandbox.filter_reported = 1'b0;
       now.accepted = pf_valid && pf_ready && queue.out_valid;
       if (now.accepted) begin
         now.issued = queue.out_entry;
@@ -1629,6 +2231,11 @@ package yd_model_pkg;
       llc = congestion_q >= cfg.llc_threshold;
       now.dropped_valid = queue.cycle(now.accepted, now.filtered && now.filter_kind == FILTER_PASS,
                                       survivor, llc, now.dropped);
+
+      // The location of an entry dropped for its payload is held in flops, so its way is freed
+      now.par_dropped_valid = queue.par_dropped_valid;
+      now.par_dropped = queue.par_dropped;
+      if (queue.par_dropped_valid) sandbox.invalidate(queue.par_dropped.loc);
       if (now.dropped_valid != (now.drop_armed && now.filtered && now.filter_kind == FILTER_PASS) ||
           (now.dropped_valid && now.dropped.loc != now.drop_loc)) begin
         $fatal(1, "model: the queue dropped another entry than the filter invalidated");
@@ -1637,6 +2244,11 @@ package yd_model_pkg;
 
     function bit snap_ready();
       return cycle > eval_busy_until;
+    endfunction
+
+    // Queued snapshot at the head, checked before the cycle's offer
+    function void sample_head();
+      sample.head_check(cycle);
     endfunction
 
     // Sample table with the demand of n+2, last cycle's confirmation and this
@@ -1652,6 +2264,7 @@ package yd_model_pkg;
       in.confirm = confirm_q;
       in.issue = now.issue_report;
       in.pop = pop;
+      sample.now = cycle;
       return sample.step(in, cfg);
     endfunction
 
@@ -1747,6 +2360,28 @@ package yd_model_pkg;
       stride.flush();
     endfunction
 
+    // A stored bit flipped by the testbench in word index of a table, in the
+    // given copy or way of the table. Returns 0 for a table whose outcome the
+    // model does not follow.
+    function bit upset(yd_par_table_e table_id, int unsigned index, int unsigned part);
+      case (table_id)
+        YD_PAR_STRIDE_TABLE: stride.bad[index] = 1'b1;
+        YD_PAR_SANDBOX_WAYS: begin
+          sandbox.upset_way(index / YD_SB_SETS, index % YD_SB_SETS, part / 2, part % 2 == 1);
+        end
+        YD_PAR_SANDBOX_PLRU: sandbox.tree_bad[index/YD_SB_SETS][index%YD_SB_SETS] = 1'b1;
+        default: return 1'b0;
+      endcase
+      return 1'b1;
+    endfunction
+
+    // A stored bit flipped by the testbench in a payload slot that held this
+    // line and PC hash. Returns the model's slot of the entry, or -1.
+    function int upset_payload(int unsigned index,
+                               logic [$bits(yd_line_t)+$bits(yd_pc_hash_t)-1:0] payload);
+      return queue.upset(index, yd_line_t'(payload >> $bits(yd_pc_hash_t)), yd_pc_hash_t'(payload));
+    endfunction
+
     // Registers at the clock edge
     function void end_cycle(yd_obs_t obs, logic [YD_CONGESTION_W-1:0] congestion);
       lookup_q = lookup_d;
@@ -1760,6 +2395,7 @@ package yd_model_pkg;
       stream.end_cycle();
       spatial.end_cycle();
       cycle++;
+      parity.cycle = cycle;
     endfunction
   endclass
 

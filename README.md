@@ -99,6 +99,12 @@ in full in `doc/known_issues.rst`.
   registered on entry, and every output comes from a flop.
 - No unit uses the word of a register-file read whose address is written in
   the same cycle. The simulation models return X for such a read.
+- Even parity on every register-file table (allocation states, sample
+  table, the four engines, sandbox, queue payload and event counters), with
+  a status, first-error record, error count, inject register and
+  `err_irq_o`. A failing word is dropped or rebuilt by its table's outcome,
+  never corrected, and the queue's release locations, held in flops, carry
+  no parity.
 
 Tie `test_en_i` low in functional use. When it is high, every clock gate is
 open and `rst_ni` bypasses the reset synchronizer.
@@ -174,7 +180,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | first stride prefetch of an aggressive PC | by cycle n+6 | n+6 for isolated, steady-state and back-to-back triggers, with lower-level entries waiting in the queue, and after the stride engine idled for 200 to 2,000 cycles | `make test` (`top_latency`, `top_queue_latency_waiting`, `top_latency_idle`) |
 | line and branch coverage of the shipped RTL | at least 90% | lines 99.1% (2,677 of 2,702), branches 96.0% (783 of 816) without exclusions; 99.8% and 98.0% with `dv/coverage/exclusions.txt`; 218 of 218 cover points hit | `make coverage` |
 | formal properties | proved at small sizes | on this tree all seven proofs passed and five of the six covers were reached, the queue at 8 entries; `queue_token:prove` ran into its 600 s limit once on a machine loaded with fifteen layouts and passed alone in 372 s (195 s of processor time); `ib_release:cover`, which `.ci/run` starts first, was not run on this tree outside `.ci/run` (see `doc/formal.rst`) | `make formal` |
-| mutants | 30 drawn, at most two waived | 71 rows on this tree: 67 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived (reset values that no logic reads), in 715 s | `make mutants` |
+| mutants | 30 drawn, at most two waived | 91 rows, m85 to m104 drawn from the lines that parity changed: in the last full run 87 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived (reset values that no logic reads); 1,315 s of wall time and 2,325 s of processor time at `JOBS=2` | `make mutants` |
 | `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | this tree, eight cores on an idle machine: 811 s (13.5 min), passed; two cores was measured on the previous tree only (`taskset -c 0,1`, `JOBS=2`, 3,115 s, passed) | `.ci/run` |
 
 Cells per unit build from the hierarchical run of `make synth`, which keeps
