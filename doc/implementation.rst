@@ -541,6 +541,47 @@ the queue drop.
        removed and 6,084 tie cells added (``make pnr``, ``2_1_floorplan``
        metrics). Not taken again for this netlist.
 
+Synthesis with parity
+~~~~~~~~~~~~~~~~~~~~~
+
+The figures above are those of the tree without parity, on which the unit
+layouts below were run. With parity on every register-file table,
+``make synth`` gives 65,522 standard cells in the flat run, within the limit
+of 66,000 for the block with parity, with 67 register file macros, 11,229
+flops, 338 clock gates and 5,425 buffers, and a worst setup slack at WC of
++291.4 ps before placement (Block synthesis in ``doc/units/parity.rst``).
+Parity bits go into spare columns where a table leaves them, and the tables
+whose data fill their macros take the added macros below, 22 in all.
+
+.. list-table:: Register file macros added for parity
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Table
+     - Added
+     - Reason
+   * - Sample counts
+     - 6 x 64x64
+     - Four pairs of 8-bit counts fill all 64 columns of each copy.
+   * - Counts waiting for evaluation
+     - 1 x 64x64
+     - Same word as the sample counts.
+   * - Pattern history rows
+     - 4 x 128x64
+     - 32 two-bit counters fill all 64 columns.
+   * - Spatial training words
+     - 1 x 32x46
+     - PC hash, trigger and footprint fill all 46 columns.
+   * - Metadata cache pairs
+     - 8 x 64x64
+     - A pair fills all 64 columns.
+   * - Written-line map
+     - 1 x 64x64
+     - One bit per line fills all 64 columns.
+   * - Previous keys
+     - 1 x 64x64
+     - PC tag and key fill all 64 columns.
+
 Unit builds
 ~~~~~~~~~~~
 
