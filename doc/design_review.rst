@@ -556,8 +556,9 @@ finding O4 asks for.
      - ``make budget``, which fails on a net whose allowances, S and W
        exceed the cycle or whose receiver expects the data later than the
        driver promises, the ``make pnr`` report of every unit (second
-       attempt: every unit but ``yd_stream_engine`` and
-       ``yd_stride_engine`` passes, see Known issues), and ``make
+       attempt: 12 of the 15 units pass, and ``yd_alloc_table``,
+       ``yd_stream_engine`` and ``yd_stride_engine`` miss, see Known
+       issues), and ``make
        assemble``, which has run only in development mode on the units
        that pass
    * - P1
@@ -569,8 +570,10 @@ finding O4 asks for.
      - A parity flag acts only on a word that its table holds as valid or
        written, and a table with no such state is swept with good parity
        after reset (``doc/units/parity.rst``).
-     - None yet. Parity is the first feature after release 1.0 and is not
-       built in this tree.
+     - ``top_par_clean`` from three random initial states of the register
+       files, with no report, and ``make gls``, which checks that
+       ``err_irq_o`` is known and low after reset on the netlist with
+       parity
    * - P2
      - A failing sandbox word lets a queued line pass again. Line L waits
        in the queue, pinned in way 1, another engine's copy of L reaches the
@@ -582,7 +585,9 @@ finding O4 asks for.
        candidate, and on the confirmation port it is a miss. After a failing
        tree the victim is the first invalid way, then the first unpinned
        way, else the candidate is dropped.
-     - None yet. Parity is not built in this tree.
+     - ``top_par_sandbox_ways``, ``top_par_sandbox_tree`` and
+       ``top_par_sandbox_backpressure``, with the scoreboard's
+       no-duplicate and no-lost-candidate checks on
    * - P3
      - A queue location under parity can pin a way for good. The queue is
        full, the oldest entry is dropped, and its stored sandbox location
@@ -591,8 +596,9 @@ finding O4 asks for.
      - Medium
      - Each queue slot's sandbox bank, set and way stay in flops, so a
        failed or dropped entry always releases its way.
-     - None yet. Parity is not built in this tree. The release locations
-       sit in a register file today.
+     - ``top_par_queue_payload``, ``top_par_queue_drops`` and
+       ``top_par_queue_release``, and the proof ``queue_parity:prove``
+       (a queue word that fails never reaches ``pf_o``)
    * - P4
      - Lines waiting in the queue could be confirmed ahead of issue. Under
        long backpressure, demands meet lines still queued, and if those

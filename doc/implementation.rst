@@ -742,6 +742,193 @@ and ``yd_reset_sync`` and the row halo of ``yd_temporal_engine`` (Flow
 configuration). ``make assemble`` then times
 every path between the routed builds.
 
+The second attempt ran on commit ``6a7202a``, whose RTL is that of the
+first attempt, with the same ``make synth`` netlist (58,026 standard cells
+flat, 61,767 in the hierarchical run) and budgets from one ``make budget``
+with the rules above: RHO of 80 ps, the promise of an output reached first
+through a port taken at its block arrival less S (25 output bits with only
+such paths and 19 with one first), and 832 input bits that need hold delay
+in their unit. ``YD_PNR_PARALLEL=6 make pnr-units`` laid out every build,
+largest first, six at a time with two threads each, beside 16 GB of swap.
+No run was stopped or ran out of memory. ``yd_temporal_engine`` first
+stopped in its clock tree step, where the legalizer could not place two
+clock buffers with the rows cut 3 um from its macros (DPL-0036). It was run
+again at once with the platform's 2 um (commit ``86c3ea6``, which changes
+that setting alone), and that run is the one below.
+
+.. list-table:: Second attempt of the unit builds (``make pnr`` report of each)
+   :header-rows: 1
+   :widths: 18 20 14 14 13 13 8
+
+   * - Build
+     - Standard cells after routing, unrouted nets, router DRC violations
+     - Worst setup slack, WC and BC
+     - Worst hold slack, WC and BC
+     - Reference flop insertion, late, WC and BC
+     - Clock-input latency that lines it up, WC and BC
+     - Result
+   * - ``yd_temporal_engine``
+     - 15,432, 0, 0
+     - 409.03, 574.62 ps
+     - 32.53, 8.51 ps
+     - 348.86, 201.85 ps
+     - 0.00, 0.00 ps
+     - PASS
+   * - ``yd_sample_table``
+     - 9,458, 0, 0
+     - 8.16, 66.38 ps
+     - 62.72, 5.96 ps
+     - 302.81, 167.59 ps
+     - 46.05, 34.26 ps
+     - PASS
+   * - ``yd_spatial_engine``
+     - 8,981, 0, 0
+     - 42.97, 225.47 ps
+     - 33.23, 13.83 ps
+     - 240.85, 129.68 ps
+     - 108.01, 72.17 ps
+     - PASS
+   * - ``yd_alloc_table``
+     - 10,448, 0, 0
+     - -81.66, 103.02 ps
+     - 68.76, -0.51 ps
+     - 334.77, 178.07 ps
+     - 14.09, 23.78 ps
+     - FAIL
+   * - ``yd_sandbox``
+     - 8,371, 0, 0
+     - 5.52, 225.86 ps
+     - 34.54, 17.94 ps
+     - 194.69, 115.54 ps
+     - 154.17, 86.31 ps
+     - PASS
+   * - ``yd_pf_queue``
+     - 5,672, 0, 0
+     - 53.82, 196.63 ps
+     - 47.80, 12.73 ps
+     - 202.42, 111.29 ps
+     - 146.44, 90.56 ps
+     - PASS
+   * - ``yd_stream_engine``
+     - 5,665, 0, 0
+     - 26.60, 116.09 ps
+     - -6.67, -50.14 ps
+     - 207.26, 108.73 ps
+     - 141.60, 93.12 ps
+     - FAIL
+   * - ``yd_cand_merge``
+     - 4,951, 0, 0
+     - 13.84, 123.44 ps
+     - 42.75, 5.80 ps
+     - 222.28, 116.80 ps
+     - 126.58, 85.05 ps
+     - PASS
+   * - ``yd_stride_engine``
+     - 4,944, 0, 0
+     - 10.47, 90.05 ps
+     - 18.40, -51.09 ps
+     - 214.55, 111.11 ps
+     - 134.31, 90.74 ps
+     - FAIL
+   * - ``yd_regs``
+     - 4,534, 0, 0
+     - 202.79, 306.64 ps
+     - 27.56, 13.77 ps
+     - 191.92, 98.22 ps
+     - 156.94, 103.63 ps
+     - PASS
+   * - ``yd_intake``
+     - 3,247, 0, 0
+     - 122.44, 319.04 ps
+     - 25.63, 15.32 ps
+     - 186.06, 95.28 ps
+     - 162.80, 106.57 ps
+     - PASS
+   * - ``yd_throttle``
+     - 1,820, 0, 0
+     - 19.32, 101.85 ps
+     - 57.09, 14.56 ps
+     - 124.69, 57.69 ps
+     - 224.17, 144.16 ps
+     - PASS
+   * - ``yd_epoch_eval``
+     - 1,789, 0, 0
+     - 11.23, 123.91 ps
+     - 42.74, 15.59 ps
+     - 175.80, 92.13 ps
+     - 173.06, 109.72 ps
+     - PASS
+   * - ``yd_flush_ctrl``
+     - 83, 0, 0
+     - 11.66, 78.49 ps
+     - 49.22, 18.14 ps
+     - 59.42, 32.09 ps
+     - 289.44, 169.76 ps
+     - PASS
+   * - ``yd_reset_sync``
+     - 17, 0, 0
+     - 1891.51, 1989.17 ps
+     - 57.26, 20.86 ps
+     - 57.08, 30.56 ps
+     - 291.78, 171.29 ps
+     - PASS
+
+Every build routed with no unrouted net and no router DRC violation, and
+``yd_pf_queue`` passed the power grid check with the rows cut as far as the
+macro halo. The four output bits of the stream and stride engines that were
+untimed in the first attempt are tied to a constant (``activity_o[3:2]`` and
+``cand_o[14:13]``) and are now listed apart.
+
+``yd_alloc_table`` misses setup at WC by 81.66 ps (863.47 ps in all) on the
+paths from its demand input to the routing outputs (``lookup_route_o[19]``,
+``[11]`` and ``[3]`` the worst), and hold at BC by 0.51 ps. These paths pass
+through the unit without a flop, and the layout adds more to them than the
+reserve of 80 ps that the budget gives such a segment over its synthesized
+delay.
+
+``yd_stream_engine`` and ``yd_stride_engine`` miss hold at BC by 50.14 and
+51.09 ps, both on the path from ``lookup_train_i`` to ``activity_o[1]``,
+which passes through the engine without a flop. The driver of
+``lookup_train_i`` is a routing bit of the allocation table
+(``lookup_route_o[7]`` and ``[15]``) whose earliest path enters that unit
+through a port, so it promises its block arrival less S (70.8 - 50 ps), and
+the engine takes S off that promise again (-29.2 ps). ``activity_o[1]`` is
+reached first by a path from the engine's own flops, so it promises its
+full block arrival (85.0 and 89.9 ps). The through path in the engine then
+has to be 2 S slower than in the block, and the flow's hold repair stopped
+at that bit, because the same path has only 26.60 ps of setup slack at WC
+in the stream engine. The skew is charged twice on that path, once at each
+crossing, although the data crosses from one launching flop to one
+capturing flop. All three runs count as second attempts.
+
+A third run of the two engines tried a later rule, in which every receiving
+unit takes the block arrival less S (20.8 ps at ``lookup_train_i``), and the
+sign-off report checks that the paths from the driving unit's own flops to
+an output promised below their earliest arrival still arrive no earlier
+than that arrival (commit ``2d18fe4``). Under that rule
+``yd_stream_engine`` passed (worst hold slack 8.21 ps at BC) and
+``yd_stride_engine`` missed hold at BC by 1.18 ps on the same path.
+Reported again under that rule, the finished builds show its gap: in ``yd_intake`` the flop paths to ``demand_o[112]`` arrive
+30.79 ps before their own block arrival, because its constraints carry only
+the lower promise, which the flow repairs to, and in ``yd_sample_table`` no
+flop path to ``dead_reset_o[16]`` was found among the first 2,000 paths.
+The flow can only repair what the constraints carry, so the rule needs a
+constraint on the flop-to-port paths of such outputs, which has not been
+written, and it was not kept.
+
+``make assemble`` needs every build to pass, so it was not run as a
+sign-off. ``YD_ASSEMBLE_UNITS`` with the twelve builds that had passed when
+it ran (every build but the two engines and the allocation table) timed the
+810 net arcs between them in 66 s. No path failed: the worst setup slack was
++846.81 ps at WC and the worst hold slack +32.13 ps at BC (from
+``u_sample_table`` to ``u_epoch_eval``). The run still failed its own check
+that each reference flop sits where its unit report put it: in the
+assembled run the reference flops arrive up to 20.33 ps earlier at WC
+(``u_sandbox``, 174.36 against 194.69 ps) and 17.83 ps at BC, because the
+``clk_i`` net into each unit is only partly annotated without a top-level
+SPEF, so the clock-input latencies that line them up leave offsets of the
+same size. That limit is listed in ``doc/known_issues.rst``.
+
 The first attempt ran on the RTL of commit ``4fc6a5f``, with the
 ``make synth`` netlist of that RTL (58,026 standard cells flat) and its
 budgets from one ``make budget`` (RHO of 40 ps, 822 input bits that need

@@ -96,11 +96,18 @@ Missed targets
        resized or split, and the flow's default options are kept.
    * - Unit-by-unit sign-off: every unit build with its port budget passes
        its ``make pnr`` report, and ``make assemble`` passes
-     - First attempt: 3 of 15 builds pass (``yd_regs``, ``yd_epoch_eval``, ``yd_reset_sync``), 5 fail their report (``yd_stream_engine``, ``yd_stride_engine``, ``yd_intake``, ``yd_throttle``, ``yd_flush_ctrl``), and 7 have no sign-off report (``yd_temporal_engine``, ``yd_sample_table``, ``yd_spatial_engine``, ``yd_alloc_table``, ``yd_sandbox``, ``yd_pf_queue``, ``yd_cand_merge``)
-     - One attempt so far. Paths that pass through a unit from port to port
-       miss their budgets (see Implementation under Known weaknesses).
-       ``make assemble`` needs every build routed and passing, so it has not
-       been run on this tree.
+     - Second attempt (commit ``6a7202a``): 12 of 15 builds pass.
+       ``yd_alloc_table`` misses setup at WC by 81.66 ps and hold at BC by
+       0.51 ps, and ``yd_stream_engine`` and ``yd_stride_engine`` miss hold
+       at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net
+       and no router DRC violation. First attempt: 3 of 15 passed.
+     - Two attempts made, so the miss is listed. Both engines miss on one
+       path from ``lookup_train_i`` to ``activity_o[1]``, whose skew the
+       budget charges twice, and the allocation table's paths from its
+       demand input to its routing outputs take more than the reserve (see
+       Implementation under Known weaknesses).
+       ``make assemble`` needs every build to pass, so it has run only in
+       development mode on the builds that pass.
 
 Whole-block layout
 ~~~~~~~~~~~~~~~~~~
@@ -332,33 +339,46 @@ Implementation
   net is in force only where ``syn/constraint.sdc`` is read itself (the
   flow's first step and ``make synth``). Every clock gate of the design is an
   ``ICGx1`` cell, whose own arcs time its enable in every step.
-- The unit-by-unit sign-off has had one attempt on this tree (Unit-by-unit
-  sign-off in ``doc/implementation.rst``). Every unit that finished routed
-  with no unrouted net and no router DRC violation, but not every one met
-  its budget, ``yd_pf_queue`` stopped in the flow's final report at
-  PSM-0069 (VSS connectivity of the power grid check), and seven builds
-  were killed by the machine running out of memory or stopped to free it.
-  It is not counted as two attempts.
-- The hold budget charges S at every crossing, also on a path that passes
-  through a unit without a flop. The unit then takes its input as early as
-  the block's BC arrival less S, while its output must not arrive before the
-  block's own BC arrival, so its through path must be S slower than in the
-  block. ``yd_throttle`` and ``yd_flush_ctrl`` missed hold at BC by 36.22
-  and 36.01 ps on such paths (their reports give the same worst figure at
-  an input and an output port), and ``yd_stream_engine``,
-  ``yd_stride_engine`` and ``yd_intake`` by 14.91, 8.52 and 7.35 ps. The fix is for an output whose earliest path enters the unit
-  through a port to promise its block arrival less S, so that S is counted
-  once at each crossing. It has not been made.
-- The reserve RHO of 40 ps per crossing is too small for some through
-  segments after layout. ``yd_stride_engine`` missed setup at WC by
-  12.65 ps, ``yd_throttle`` by 12.31 ps and ``yd_flush_ctrl`` by 5.26 ps on
-  port-to-port paths, and ``yd_epoch_eval`` met it by 7.86 ps. The block would take a reserve of up to 80 ps on every
-  crossing (the loop between the queue and the sandbox makes three). The
-  reserve has not been raised, because that changes every budget and needs
-  every unit laid out again.
+- The unit-by-unit sign-off has had two attempts on this tree (Unit-by-unit
+  sign-off in ``doc/implementation.rst``). In the second every build routed
+  with no unrouted net and no router DRC violation, and every build but
+  ``yd_alloc_table``, ``yd_stream_engine`` and ``yd_stride_engine`` passed
+  its report.
+- ``yd_alloc_table`` misses setup at WC by 81.66 ps on the paths from its
+  demand input through the lookup to ``lookup_route_o``, which pass through
+  the unit without a flop. The budget gives such a segment its synthesized
+  delay plus RHO (80 ps), and the layout adds more. The block keeps 90.4 ps
+  of slack per crossing at the tightest nets, so RHO cannot grow much, and
+  the segment needs either a larger share of its net's slack or a flop.
+- The hold budget charges S twice on a path that enters a unit through a
+  port whose driver is itself reached first through a port. The driver
+  promises its block arrival less S, because the skew was taken off where
+  the path entered it, and the receiver takes S off that promise again,
+  because the driver's own flop paths need it. When the receiver passes the
+  data on to an output that its own flops reach first, and so promise the
+  full block arrival, its through path must be 2 S slower than in the
+  block. ``yd_stream_engine`` and ``yd_stride_engine`` miss hold at BC by
+  50.14 and 51.09 ps on such a path (``lookup_train_i`` to
+  ``activity_o[1]``), where the setup slack leaves the flow no room to add
+  the delay. A receiver rule of the block arrival less S, with a check that
+  the driver's flop paths still arrive no earlier than their own block
+  arrival, removes the double charge, but the flow cannot repair that check
+  unless the constraints carry it. Reported under that rule, ``yd_intake``'s
+  flop paths to ``demand_o[112]`` arrive 30.79 ps early. The rule was
+  therefore not kept.
+- The reserve RHO is 80 ps on every crossing, and the tightest nets, between
+  the queue and the sandbox, keep 90.4 ps of slack with it. The tightest
+  setup slack after layout among the builds that pass is 5.52 ps at WC in
+  ``yd_sandbox``.
+- In the development run of ``make assemble`` on the twelve builds that
+  pass, the reference flops arrive up to 20.33 ps earlier at WC than in
+  their unit reports, because the ``clk_i`` net into each unit is only
+  partly annotated without a top-level SPEF. The run fails its own
+  alignment check on that, although no path between the units fails.
 - ``make assemble`` has not been run on a complete set of routed unit
-  builds, because not every unit passed. Its development run on two units
-  of an earlier tree is described in ``doc/implementation.rst``.
+  builds, because not every unit passed. Its development runs on the builds
+  that pass are described in ``doc/implementation.rst`` and are not a
+  sign-off.
 - No SPEF covers the top level, so OpenSTA annotates a net between units,
   ``clk_i`` included, only partly, and in the development run it gave the
   wire arcs of such nets no delay. The wire inside each unit from its pin

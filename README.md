@@ -28,13 +28,15 @@ Dynamic Request Allocation Improves Prefetching Efficiency" (sections 3.1 to
 
 ## Status
 
-This tree is a release candidate for 1.0, and its layout sign-off is open.
-Every unit of the design specification is built and runs inside `yd_pf`,
-which holds only the unit instances, and no port or unit is tied off. The
-clock tree has one gate level, every output of `yd_pf` comes from a flop,
-and no combinational path joins an input port to an output port (`make elab`
-checks both). The block is 58,026 standard cells after synthesis, within its
-budget of 60,000.
+This tree is a release candidate for 1.0 with parity on the register-file
+tables added after it, and its layout sign-off is open. Every unit of the
+design specification is built and runs inside `yd_pf`, which holds only the
+unit instances, and no port or unit is tied off. The clock tree has one gate
+level, every output of `yd_pf` comes from a flop, and no combinational path
+joins an input port to an output port (`make elab` checks both). With parity
+the block is 65,522 standard cells after synthesis, within the 66,000 that
+the requirements allow for the block with parity. Without parity, on the
+tree of the sign-off attempts, it is 58,026, within its budget of 60,000.
 
 Two whole-block layouts passed clock tree synthesis and global routing but
 need more than a working session and the machine's whole memory in detailed
@@ -45,11 +47,15 @@ requirements allow past 40,000 cells. Each of the 15 unit builds of
 `make assemble` then times every path between them. That check models the
 top-level route and clock tree only by S and W (a clock uncertainty and a
 setup allowance on each net between units, `doc/implementation.rst`), and
-leaves out the route and tree above the units beyond them. The first
-attempt of the unit-by-unit sign-off did not pass every unit (see Measured
-results), so `make assemble` has not been run on a complete set, and the
-block is not released. The misses are listed under Known issues below and
-in full in `doc/known_issues.rst`.
+leaves out the route and tree above the units beyond them.
+
+The second attempt of the unit-by-unit sign-off ran on commit `6a7202a`,
+the tree before parity. 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. `make assemble` needs every
+build to pass, so it has run only in development mode on the builds that
+pass, and the block is not released. Parity was merged after that attempt
+and has not been laid out, so every unit that it changes needs its sign-off
+again. The misses are listed under Known issues below and in full in
+`doc/known_issues.rst`.
 
 ## Features
 
@@ -117,7 +123,7 @@ open and `rst_ni` bypasses the reset synchronizer.
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops and bad nets, a combinational path from an input port to an output port, and a clock gate not clocked by `clk_i` |
 | `make test` | every unit testbench and the top-level tests, from random initial state with assertions on, built with coverage counters |
 | `make coverage` | merges the coverage that `make test` wrote for the files of `rtl/yd_pf.f`, prints line and branch totals with and without `dv/coverage/exclusions.txt` and every cover point, and fails below 90% or on a cover point never hit |
-| `make formal` | the seven SymbiYosys proofs and six covers of `dv/formal` in one run |
+| `make formal` | the eight SymbiYosys proofs and seven covers of `dv/formal` in one run |
 | `make mutants` | every mutant of `dv/mutants/table.tsv` against its unit test |
 | `make synth` | the OpenROAD flow's synthesis step for ASAP7, flat and hierarchical, the flop, clock-gate and buffer counts, a timing report at the slow corner, and the standard cells and macros of every unit build; fails on a cell in no build or in two |
 | `make pnr` | the OpenROAD flow for ASAP7 to the final report, then the sign-off report (`syn/report_pnr.py`); `YD_TOP=<unit>` builds one unit alone with its port budget from the folder of `make budget` (`YD_BUDGET_DIR`, `build/budget` by default), and stops if that budget is missing or older than the hierarchical netlist |
@@ -165,26 +171,28 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| standard cells after synthesis | at most 60,000 | 58,026 flat, with 46 register file macros, 10,731 flops, 306 clock gates and 4,528 buffers | `make synth` |
-| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | +668.2 ps, +1,240.3 ps register to register, before placement; no path from an input port to an output port | `make synth`, `make elab` |
+| standard cells after synthesis | at most 60,000, and at most 66,000 with parity | with parity: 65,522 flat, with 67 register file macros, 11,229 flops, 338 clock gates and 5,425 buffers; without parity (tree of the sign-off attempts): 58,026 flat, with 46 register file macros, 10,731 flops, 306 clock gates and 4,528 buffers | `make synth` |
+| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | with parity +291.4 ps (from `md_req_ready_i` to PARITY_ERROR.COUNT), +765.1 ps register to register; without parity +668.2 ps and +1,240.3 ps; before placement; no path from an input port to an output port | `make synth`, `make elab` |
 | place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | open: with the reference-pin port model two runs passed clock tree synthesis and global routing with no setup violation and hold repaired (second run: 1,853 and 1,502 hold buffers, worst hold +17.0 ps and worst setup +304.8 ps at WC after global routing, no overflow); the second run left 23,769 violations after its first detailed routing iteration and was stopped before it finished, so the sign-off report was not run | `make pnr` |
 | clock tree skew of the whole block | about 100 ps at WC | 207.07 ps at WC (158.00 ps at BC), best of eleven clock tree passes | `YD_PNR_TARGET=cts make pnr` with timing repair skipped |
-| place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | first attempt: 3 of 15 builds pass (`yd_regs`, `yd_epoch_eval`, `yd_reset_sync`), 5 fail their report (`yd_stream_engine`, `yd_stride_engine`, `yd_intake`, `yd_throttle`, `yd_flush_ctrl`), and 7 have no sign-off report (`yd_temporal_engine`, `yd_sample_table`, `yd_spatial_engine`, `yd_alloc_table`, `yd_sandbox`, `yd_pf_queue`, `yd_cand_merge`); every build that finished routed with no unrouted net and no router DRC violation; `make assemble` not run, because not every build passes | `make pnr-units` |
+| place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | second attempt (commit `6a7202a`, without parity): 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net and no router DRC violation. First attempt: 3 of 15 passed. `make assemble` ran only in development mode on the builds that pass (see `doc/implementation.rst`) | `make pnr-units` |
 | layout memory of the whole block | within the machine's 24 GB | 2.4 GB through global routing; 22.9 GB in detailed routing with six threads, run with a swap area | `make pnr` |
-| gate-level simulation | control outputs known after reset, one top-level test passes | control outputs X before reset and known from the first cycle after it, `gls_stride_aggressive` passes on the netlist of `make synth` of this tree (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked); the register file test models hold random data where the design has not written | `make gls` |
+| gate-level simulation | control outputs known after reset, one top-level test passes | control outputs X before reset and known from the first cycle after it, `err_irq_o` low after reset, `gls_stride_aggressive` passes on the `make synth` netlist with parity (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked), and it passed on the netlist without parity of the sign-off attempts; the register file test models hold random data where the design has not written | `make gls` |
 | table activity, allocated against bypass, mixed trace set | at least 35% lower | 55.2% lower (5,575.4 against 12,438.2 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
 | table activity per kernel | reported | copy 85.2%, column 82.3%, gather 21.1%, list 1.1%, mixed 55.4% lower | `make test` (`top_trace_activity`) |
 | confirmed over issued, mixed trace set | at least 0.55 | 0.917 allocated (0.481 in bypass) | `make test` (`top_trace_quality`) |
 | bypass-covered L2 demand misses also covered with allocation | at least 90% | 93.3% (12,554 of the 13,462 misses that bypass covers) | `make test` (`top_trace_quality`) |
 | records accepted, one a cycle for 100,000 cycles, every engine present | none dropped by intake | 100,000 records in 100,000 cycles, none dropped by intake (6,619 repeats suppressed; training drops: stream 473, stride 72 generation jobs, spatial 3, temporal 45,609) | `make test` (`top_throughput`) |
 | first stride prefetch of an aggressive PC | by cycle n+6 | n+6 for isolated, steady-state and back-to-back triggers, with lower-level entries waiting in the queue, and after the stride engine idled for 200 to 2,000 cycles | `make test` (`top_latency`, `top_queue_latency_waiting`, `top_latency_idle`) |
-| line and branch coverage of the shipped RTL | at least 90% | lines 99.1% (2,677 of 2,702), branches 96.0% (783 of 816) without exclusions; 99.8% and 98.0% with `dv/coverage/exclusions.txt`; 218 of 218 cover points hit | `make coverage` |
-| formal properties | proved at small sizes | on this tree all seven proofs passed and five of the six covers were reached, the queue at 8 entries; `queue_token:prove` ran into its 600 s limit once on a machine loaded with fifteen layouts and passed alone in 372 s (195 s of processor time); `ib_release:cover`, which `.ci/run` starts first, was not run on this tree outside `.ci/run` (see `doc/formal.rst`) | `make formal` |
+| line and branch coverage of the shipped RTL | at least 90% | lines 99.2% (3,038 of 3,063), branches 96.3% (861 of 894) without exclusions; 99.8% and 98.2% with `dv/coverage/exclusions.txt`; 252 of 252 cover points hit, among them an error in each parity table | `make coverage` |
+| formal properties | proved at small sizes | all eight proofs passed and all seven covers were reached in `.ci/run` on a clean clone, the queue at 8 entries and the queue parity proof at 4 (`queue_token:prove` in 209 s, `ib_release:cover` started first on its own) | `make formal` |
 | mutants | 30 drawn, at most two waived | 91 rows, m85 to m104 drawn from the lines that parity changed: in the last full run 87 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived (reset values that no logic reads); 1,315 s of wall time and 2,325 s of processor time at `JOBS=2` | `make mutants` |
-| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | this tree, eight cores on an idle machine: 811 s (13.5 min), passed; two cores was measured on the previous tree only (`taskset -c 0,1`, `JOBS=2`, 3,115 s, passed) | `.ci/run` |
+| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | this tree, eight cores with one unit layout on the same machine: 1,001 s (16.7 min), passed; CI2MARK | `.ci/run` |
 
-Cells per unit build from the hierarchical run of `make synth`, which keeps
-exactly the unit builds (the shares are a guide; the flat total binds):
+Cells per unit build from the hierarchical run of `make synth` on the tree
+of the sign-off attempts, without parity, which keeps exactly the unit
+builds (the shares are a guide; the flat total binds). With parity the
+hierarchical run gives 69,765 in all, per build in `doc/units/parity.rst`:
 
 | unit build | standard cells | macros | share |
 |---|---|---|---|
@@ -219,25 +227,37 @@ The figures of `make test` come from seed 1 of each test.
   (91 minutes, 22.9 GB) and was stopped in the next one.
 - The clock tree's skew is 207 ps at WC in its best pass, against a target
   of about 100 ps.
-- The unit-by-unit sign-off is open after its first attempt. Units with a
-  path that passes through them from port to port missed their budgets
-  (`yd_stride_engine`, `yd_throttle`, `yd_flush_ctrl`, `yd_stream_engine`
-  and `yd_intake`, by up to 12.65 ps of setup at WC and 36.22 ps of hold at
-  BC), because the hold budget charges S at each
-  crossing of such a path and the reserve of 40 ps per crossing is short
-  for it. Not every unit finished within the working time, and `make
-  assemble` has not been run on a complete set.
+- The unit-by-unit sign-off is missed after two attempts. 12 of 15 builds
+  pass. `yd_alloc_table` misses setup at WC by 81.66 ps on paths that pass
+  through it from its demand input to its routing outputs, which the layout
+  makes slower than the budget's reserve allows. `yd_stream_engine` and
+  `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps on the path from
+  `lookup_train_i` to `activity_o[1]`, because the hold budget charges the
+  skew twice where a unit receives data that entered its driver through a
+  port. A later receiver rule passed the
+  stream engine and missed the stride engine by 1.18 ps, but needs a check
+  that the flow cannot repair, and was not kept. `make assemble` has run
+  only in development mode.
+- Parity has not been laid out, and the units it changes have no sign-off
+  with it.
+- `top_par_upsets` (two seeds) and `top_par_upsets_all` fail: under random
+  upsets of the stored words the design's sandbox reports differ from the
+  model's, the scoreboard finds issue errors late in one seed, the queue
+  puts pushes in other slots than the model, and a metadata index never
+  written is read after pair upsets. None of these is traced.
+- `top_par_md_unwritten` fails: a line dropped for a parity error keeps its
+  index's map bit, so a later walk reads an index that was never written
+  to the L2. The specification gives that outcome and has to change.
 - `top_sample_lane_stress` fails its own traffic threshold, because two
   stride PCs at one demand a cycle fill the candidate path. The scoreboard
   finds no count error.
 - Six units are over their guide shares while the block is within its
   budget.
-- Parity on the register-file tables, the first feature after 1.0, is not
-  in this tree.
 - Further weaknesses of the design and of the tests (two stride PCs at full
   rate leave IA through their verdicts, sandbox tag aliasing above line
   bit 39, an enabled engine's gate that opens on every record while every
-  PC blocks it, and the limits of the proofs and of the gate-level test).
+  PC blocks it, parity outcomes that no test reaches, and the limits of the
+  proofs and of the gate-level test).
 
 Every failing test, missed target and known weakness is listed with its
 reason in `doc/known_issues.rst`.
