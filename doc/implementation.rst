@@ -2082,6 +2082,18 @@ of system processor time. Its targets took 44 s (lint and elab), 415 s
 (``ib_release:cover``, beside the first targets) and 470 s (mutants, 67
 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived).
 
+Run 5 was made on commit ``5154ef1``, the tree with parity, on eight cores
+with one unit layout on the same machine, and passed in 1,001 s: 28 s (lint
+and elab), 351 s (test, 147 passed and 5 known), 5 s (coverage), 209 s
+(formal without the cover, 14 of 14), 405 s (mutants, 91 rows, 87 killed,
+m70 and m74 proved equivalent with eqy, m50 and m58 waived) and 360 s
+(``ib_release:cover``, beside the first targets). Run 6 was made on the same
+commit on two cores and took 38 s (lint and elab), 1,045 s (test), 5 s
+(coverage) and 408 s (formal without the cover), all passing, and then
+stopped in ``make mutants`` when the disk of the machine filled with the
+build folders of other runs, so its total is not known. The two-core time
+of the tree with parity has therefore not been measured.
+
 Runs 1 and 2 came before it and did not finish. Run 1 was made on the tree
 before the large unit testbench classes were compiled in parts. Its clone
 had one local change, which let ``.ci/run`` go on after ``make coverage``

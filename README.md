@@ -187,7 +187,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | line and branch coverage of the shipped RTL | at least 90% | lines 99.2% (3,038 of 3,063), branches 96.3% (861 of 894) without exclusions; 99.8% and 98.2% with `dv/coverage/exclusions.txt`; 252 of 252 cover points hit, among them an error in each parity table | `make coverage` |
 | formal properties | proved at small sizes | all eight proofs passed and all seven covers were reached in `.ci/run` on a clean clone, the queue at 8 entries and the queue parity proof at 4 (`queue_token:prove` in 209 s, `ib_release:cover` started first on its own) | `make formal` |
 | mutants | 30 drawn, at most two waived | 91 rows, m85 to m104 drawn from the lines that parity changed: in the last full run 87 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived (reset values that no logic reads); 1,315 s of wall time and 2,325 s of processor time at `JOBS=2` | `make mutants` |
-| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | this tree, eight cores with one unit layout on the same machine: 1,001 s (16.7 min), passed; CI2MARK | `.ci/run` |
+| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | this tree, eight cores with one unit layout on the same machine: 1,001 s (16.7 min), passed; two cores (`taskset -c 0,1`, `JOBS=2`) on this tree: lint and elab 38 s, test 1,045 s, coverage 5 s and formal 408 s passed, and the run stopped in `make mutants` when the disk of the machine filled, so the two-core total was not measured on this tree (3,115 s on the tree before parity) | `.ci/run` |
 
 Cells per unit build from the hierarchical run of `make synth` on the tree
 of the sign-off attempts, without parity, which keeps exactly the unit
