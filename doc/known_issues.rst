@@ -397,9 +397,10 @@ Verification
   with parity. The run got through lint, elab, test, coverage and formal in
   1,496 s and stopped in ``make mutants`` when the disk of the machine
   filled with the build folders of other runs. Parity added tests and 20
-  mutant rows, and the eight-core time grew from 811 s to 1,001 s, so the
-  two-core time may now be above the 60 minutes that the requirements set
-  (3,115 s on the tree before parity).
+  mutant rows, and the eight-core run took 1,001 s with a layout beside it,
+  against 811 s on an idle machine before parity, so the two-core time may
+  now be above the 60 minutes that the requirements set (3,115 s on the
+  tree before parity).
 - Of the clock gates, only the spatial engine's is tested with a reset
   that starts low and never falls (its unit test). The top-level testbench
   gives the reset a falling edge, so no top-level test opens a gate in
