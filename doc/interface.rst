@@ -994,7 +994,8 @@ feedback counts are in THROTTLE_STATE\ *e* for the current window.
 A counter read returns the events up to the cycle before its access phase,
 as the APB4 slave section gives. Between two clears or resets, a later read
 of a counter never returns less than an earlier one, unless the counter has
-wrapped from 2\ :sup:`48`\-1 to 0.
+wrapped from 2\ :sup:`48`\-1 to 0 or was restarted after a parity error of
+its word.
 
 Read a counter low half first. A read of COUNTER_LO\ *k* returns bits 31:0 and
 latches bits 47:32 of the same value. A read of COUNTER_HI\ *k* returns the

@@ -81,8 +81,8 @@ holds the evaluation queue.
    * - ``state_lost_i``
      - in
      - [64]
-     - Entries whose allocation states failed parity, each cleared as by an
-       allocation in that cycle
+     - Entries whose allocation states failed parity, each cleared as at a
+       dead reset (see Parity)
    * - ``par_inject_i``, ``par_inject_taken_o``
      - in, out
      - [3], [3]
@@ -329,9 +329,10 @@ fails reads as zero and is never used.
        demand of that cycle. An allocation of the entry to another PC since
        the push leaves the entry alone.
 
-An entry in ``state_lost_i`` clears its counts, its demand and dead counters
-and its filter flag at the end of the cycle, after the demand and the reports
-of that cycle, and its queued snapshots stay.
+An entry in ``state_lost_i`` clears as at a dead reset. Its demand and dead
+counters and its filter flag clear after the demand and the filter report of
+that cycle, its issued and confirmed counts restart from that cycle's
+reports, and its queued snapshots stay.
 
 Each table reports on its own entry of ``par_error_o``, in the cycle of the
 write that rewrites the word: the lane write, the pending clear of the
