@@ -161,7 +161,10 @@ instance outside the table, and ``md_rsp_ready_o`` is its ready output.
 
 The wrappers ``yd_ram_1r1w``, ``yd_clock_gate`` and ``yd_reset_sync`` hold
 every register file, clock gate and synchronizer. The single-port wrapper
-``yd_ram_1p`` is compiled with them, but no unit instances it. The types are
+``yd_ram_1p`` is compiled with them, but no unit instances it. A read
+(``en_i`` high, ``we_i`` low) returns the word on ``rdata_o`` from the next
+edge and holds it until the next read, and a write leaves ``rdata_o``
+unchanged. The types are
 in ``yd_pkg``, ``yd_reg_pkg`` and ``yd_temporal_pkg``, and ``rtl/yd_pf.f``
 lists every file in compile order.
 
@@ -804,9 +807,10 @@ The job of a routed training demand is dropped in its *n*\+2 only if all
 three of these hold at the start of that cycle:
 
 * The demand generates at least one line.
-* The job being pushed has two or more candidates left, not counting the one
-  on ``cand_valid_o`` in that cycle.
-* Seven jobs are waiting.
+* The job being pushed, which is the next waiting job when ``cand_valid_o``
+  carries the last candidate of its job, has two or more candidates left, not
+  counting the one on ``cand_valid_o`` in that cycle.
+* Seven other jobs are waiting.
 
 Only the generation is dropped. The demand trains as given under Training
 and writes its entry with the base as the generated count. It pushes no

@@ -725,7 +725,8 @@ Every other offset is unmapped.
      - 0
      - A write with PSTRB[3] set arms the flip when PWDATA[31] is set and
        cancels it when it is clear. The block clears the bit when the table's
-       next write takes the flip. A TABLE value of 19 or above arms nothing.
+       next write takes the flip. A write that leaves TABLE at 19 or above
+       clears ARMED.
    * - THROTTLE_STATE\ *e*
      - 7:0
      - ISSUED

@@ -104,8 +104,11 @@ cycle of its read, beside its use, so routing stays in *n*\+2.
    * - Update copy, every way of the set
      - Because the write puts the other three ways back as read, every
        failing held way of the set is acted on. Its UI bit is set, its bit of
-       ``state_lost_o`` clears its sample entry in the same cycle, and an
-       epoch result for it is dropped.
+       ``state_lost_o`` clears its sample entry in the same cycle, and the
+       epoch result of that cycle, if it is for that way, is dropped.
+       Results of its queued snapshots apply later as usual. A failing held
+       way found by the read for a result that a dead reset cancels in its
+       result cycle is acted on in the same way.
 
 The error report (``par_error_o``, table 0) carries the set as its index. A
 cycle in which both copies fail on different sets reports the lookup copy's

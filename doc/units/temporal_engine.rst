@@ -217,9 +217,10 @@ specification, the engine writes line *j* of the line states and row *j* of
 the map in cycle *R*\+*j*. ``busy_o`` is high throughout. A trigger taken in
 the sweep trains the table as usual, but a pair it records waits in CHECK
 until the sweep ends, and the demands that arrive meanwhile are dropped by the
-usual rule. A walk that starts in the sweep ends at once. Nothing has been
-written to the metadata store since reset at that point, so no walk could
-find a pair.
+usual rule. A walk that starts in the sweep ends at once and reads no line
+state, so the trigger taken next, if it records a pair, reads its line in
+*n*\+3. Nothing has been written to the metadata store since reset at that
+point, so no walk could find a pair.
 
 Allocation
 ~~~~~~~~~~
@@ -256,7 +257,8 @@ in the cycle after a WB_READ start or in a cycle in which a write transfers.
   The eight words are registered in *c*\+1, every slot whose valid bit is
   clear as zeros, and the request register holds {tag *s*, write, index
   {victim tag, *L*}} from *c*\+2. The slot enters WB_WAIT in *c*\+1. A
-  WB_READ is not started in a cycle in which a read response is written.
+  WB_READ is not started in a cycle in which a read response is written,
+  and the lowest-numbered slot in RD_REQ, if any, starts instead.
 * RD_REQ: the request register holds {tag *s*, read, index *i*} from the
   next cycle, and the slot enters RD_WAIT.
 
@@ -658,8 +660,9 @@ From the cycle after a failure the dropped line counts as not valid for
 both readers, and an allocation of the line makes no write-back. Its state
 is rewritten with the rebuilt state in the first cycle with no other
 line-state write, no WB_READ start and no write-back capture. A fill, an
-allocation or a cancellation of the line that comes first rewrites it
-instead, and the report moves to that write. A recorded pair's write does
+allocation or a cancellation of the line, from the failure cycle on, that
+comes first rewrites it instead, and the report moves to that write, also
+while another failing line waits. A recorded pair's write does
 not count. One line waits at a time. A second failing line found meanwhile
 is handed to its reader as rebuilt and waits until it is read again (see
 the known issues).
@@ -667,7 +670,9 @@ the known issues).
 A failing map row is rewritten by the record stage's set of a bit in it,
 which then writes the bit into a zero row, or else as zeros in the first
 cycle with no map read, set or clear. A record stage that waits in state MAP
-on a failing row keeps reading it as zero and reports it once.
+on a failing row keeps reading it as zero and reports it once. A failing
+line or map row found in the cycle of the waiting one's rewrite takes its
+place.
 
 A victim whose write-back read fails is written as an empty line rather
 than left out. Its index may have its map bit set with no earlier write to
