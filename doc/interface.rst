@@ -725,7 +725,8 @@ Every other offset is unmapped.
      - 0
      - A write with PSTRB[3] set arms the flip when PWDATA[31] is set and
        cancels it when it is clear. The block clears the bit when the table's
-       next write takes the flip. A TABLE value of 19 or above arms nothing.
+       next write takes the flip. A write that leaves TABLE at 19 or above
+       clears ARMED.
    * - THROTTLE_STATE\ *e*
      - 7:0
      - ISSUED
@@ -994,7 +995,8 @@ feedback counts are in THROTTLE_STATE\ *e* for the current window.
 A counter read returns the events up to the cycle before its access phase,
 as the APB4 slave section gives. Between two clears or resets, a later read
 of a counter never returns less than an earlier one, unless the counter has
-wrapped from 2\ :sup:`48`\-1 to 0.
+wrapped from 2\ :sup:`48`\-1 to 0 or was restarted after a parity error of
+its word.
 
 Read a counter low half first. A read of COUNTER_LO\ *k* returns bits 31:0 and
 latches bits 47:32 of the same value. A read of COUNTER_HI\ *k* returns the
