@@ -30,7 +30,7 @@ module yd_sample_epoch
     input logic          flush_i,
     input logic          queue_full_i,
 
-    // Entries whose allocation states were lost, cleared as by an allocation
+    // Entries whose allocation states were lost, cleared as at a dead reset
     input logic [YD_ALLOC_ENTRIES-1:0] state_lost_i,
 
     // Count words lost to parity, whose entries restart their epoch: a lane's

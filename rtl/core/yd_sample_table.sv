@@ -38,7 +38,7 @@ module yd_sample_table
     output yd_epoch_snap_t snap_o,
 
     // Entries whose allocation states were lost to a parity error, each
-    // cleared as by an allocation
+    // cleared as at a dead reset
     input logic [YD_ALLOC_ENTRIES-1:0] state_lost_i,
 
     // Dead reset and events
