@@ -1938,12 +1938,55 @@ the address written in the same cycle returns X, as in the simulation model
 of ``yd_ram_1r1w``, so a unit that uses such a word spreads X through the
 netlist. The platform's own Verilog of these macros is not used, because it
 ORs written data into the word, ignores the write mask and drives X in a
-cycle without a read. Before the netlist runs,
-``dv/gls/tb_regfile_models.sv`` drives 20,000 cycles of random reads and
-writes into each model and into ``yd_ram_1r1w``, a quarter of them to one
-address in one cycle. It compares the read data of every read of a written
-word that did not collide, and requires the data of a colliding read of a
-written word to be neither the old nor the written word, in both models.
+cycle without a read.
+
+The macros have no reset pin, so each model watches ``rst_ni`` of the
+testbench that the define ``YD_REGFILE_TB`` names (``tb_gls`` in the netlist
+run). Its handling of an unknown input changes when that reset is first
+released, as the table gives.
+
+.. list-table:: Unknown inputs of the register file test models
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Input
+     - Before the first reset release
+     - After it
+   * - ``wen_in``, or ``waddr_in`` with ``wen_in`` high
+     - Every word is set to random data
+     - Reported, and every word is set to X
+   * - A bit of ``wdata_in`` or ``wmask_in`` in a write
+     - Stored as a random bit
+     - Stored as X, not reported
+   * - ``ren_in``, or ``raddr_in`` with ``ren_in`` high
+     - The read data is set to random data
+     - Reported, and the read data is set to X
+
+Before the release the flops still hold X, and the design masks every word
+that it has not written, so random data stands for the arbitrary contents
+of a register file. X words there would let the cell models pass a masked
+word as X where the mask and the read bit meet again in the netlist (see
+Gate-level test in the verification plan). A report is an ``$error`` with
+the time, the instance and the pin, counted in ``regfile_errors`` of the
+testbench, and ``gls_stride_aggressive`` fails at its end if the count is
+not zero. An unknown data bit is not reported, because the design writes
+words whose unused fields are not reset. After reset the sweep of the
+temporal line states writes every line as not valid, with the tag of the
+tracker slot fields, which are loaded only while the engine runs. The X then
+shows only where a read uses the bit. Note that such a word also holds an
+unknown parity bit, so in the netlist run a read of a swept line before its
+first fill gives an unknown parity flag.
+
+Before the netlist runs, ``dv/gls/tb_regfile_models.sv`` drives 20,000
+cycles of random reads and writes into each model and into ``yd_ram_1r1w``
+in Verilator, a quarter of them to one address in one cycle. It compares
+the read data of every read of a written word that did not collide, and
+requires the data of a colliding read of a written word to be neither the
+old nor the written word, in both models. Because Verilator holds no X, its
+module ``tb_regfile_unknown`` then runs in Icarus Verilog. It drives each
+unknown input of the table into all three models, before and after a reset
+release, and requires a report from each of the three models where the
+table gives one, and the data that the table gives.
 
 The test ``gls_stride_aggressive`` (``dv/gls/tb_gls.sv``) runs the same
 source on the RTL with Verilator (``YD_GATE`` undefined) and on the netlist.
@@ -1992,17 +2035,20 @@ source on the RTL with Verilator (``YD_GATE`` undefined) and on the netlist.
      - PASS
      - 59 prefetches in order at their cycles, ISSUED1 59, CONFIRMED1 53,
        every transfer with its wait states
-   * - Netlist of the flat ``make synth`` run of this tree, 58,026
-       standard cells and 46 macros, Icarus Verilog 13
+   * - Netlist of the flat ``make synth`` run of the tree with parity,
+       65,522 standard cells and 67 macros, Icarus Verilog 13
      - PASS
      - 59 prefetches in order at their cycles, every transfer with its wait
        states, ISSUED1 59, CONFIRMED1 53 (see Gate-level test in the
-       verification plan). The control outputs were X before reset and known
-       from the first cycle after it.
+       verification plan). The control outputs were X before reset, and they
+       and ``err_irq_o`` were known from the first cycle after it. No
+       register file enable or address was unknown after reset release.
 
 Earlier runs compared the two counters with ``!=``, which an X count passes,
 so their counter figures are not confirmed. The same test also passed on the
-netlist of the tree before the sandbox order change (58,461 cells). Earlier versions of the test, with zero wait
+netlists of the tree before parity (58,026 cells) and of the tree before the
+sandbox order change (58,461 cells), with models that did not report an
+unknown input after reset. Earlier versions of the test, with zero wait
 states, passed on the netlist of an earlier tree (55,839 cells) and on the
 85,052-cell design before the area work. The netlist simulated is the one
 of ``make synth``, not a routed one, because no whole-block layout has been

@@ -2052,10 +2052,10 @@ Gate-level test
 ``make synth`` (see Gate-level simulation in the implementation guide). In the
 netlist run every flop starts at X, so the run shows logic that depends on
 state that reset does not set. The register file test models start every
-word and their read data at random data, and store random data wherever a
-write is unknown (before the first reset, while the flops hold X) or writes
-an unknown bit, because a macro holds arbitrary words that the design has
-not written and masks. Note that the cell
+word and their read data at random data, because a macro holds arbitrary
+words that the design has not written and masks. After the first reset
+release they report an unknown enable or address (see Gate-level simulation
+in the implementation guide for the rule). Note that the cell
 models are pessimistic: a gate that receives one X on two paths gives X even
 where its function does not depend on it. Synthesis merges a mask such as an
 occupied bit into the logic behind it, so an X that the RTL masks can still
@@ -2099,8 +2099,8 @@ while reset is held, and its check of the outputs in reset covers
        RTL, but in the netlist bit 11 of ``counter_sum`` comes from an AOI22
        and an AOI21 that both take that read data bit, so the masked X passed
        and was written back.
-     - Fixed in the test models, which hold random data where a write is
-       unknown. ISSUED1 and CONFIRMED1 read 59 and 53.
+     - Fixed in the test models, which hold random data where a write
+       before the first reset release is unknown. ISSUED1 and CONFIRMED1 read 59 and 53.
 
 Cover points
 ------------

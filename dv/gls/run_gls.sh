@@ -26,11 +26,19 @@ check_run() {
 # Compare the register file test models with the RAM wrapper's model
 echo "gls: checking the register file test models against yd_ram_1r1w"
 verilator --binary --timing --assert -Wno-fatal -Irtl/pkg --timescale 1ns/10ps \
-  rtl/lint.vlt rtl/lib/yd_ram_1r1w.sv dv/gls/yd_regfile_models.v dv/gls/tb_regfile_models.sv \
-  --top-module tb_regfile_models -Mdir "$work/models" >"$work/models_build.log" 2>&1 ||
+  -DYD_REGFILE_TB=tb_regfile_models rtl/lint.vlt rtl/lib/yd_ram_1r1w.sv dv/gls/yd_regfile_models.v \
+  dv/gls/tb_regfile_models.sv --top-module tb_regfile_models -Mdir "$work/models" >"$work/models_build.log" 2>&1 ||
   { echo "gls: model check build failed, see $work/models_build.log" >&2; exit 1; }
 "$work/models/Vtb_regfile_models" | tee "$work/models.log"
 grep -q '^PASS regfile_models' "$work/models.log" || { echo "gls: model check failed" >&2; exit 1; }
+
+# Check the models' handling of unknown inputs around reset release in Icarus, which holds X
+echo "gls: checking unknown register file inputs around reset release"
+iverilog -g2012 -DYD_REGFILE_TB=tb_regfile_unknown -o "$work/unknown.vvp" -s tb_regfile_unknown \
+  dv/gls/yd_regfile_models.v dv/gls/tb_regfile_models.sv >"$work/unknown_build.log" 2>&1 ||
+  { echo "gls: unknown-input check build failed, see $work/unknown_build.log" >&2; exit 1; }
+vvp -n "$work/unknown.vvp" | tee "$work/unknown.log"
+grep -q '^PASS regfile_unknown' "$work/unknown.log" || { echo "gls: unknown-input check failed" >&2; exit 1; }
 
 # Run the test on the RTL
 if [[ " $stages " == *" rtl "* ]]; then
@@ -62,7 +70,7 @@ if [[ " $stages " == *" gate "* ]]; then
   echo "gls: delayed the outputs of $flops sequential cell models"
 
   echo "gls: compiling $netlist with Icarus Verilog"
-  iverilog -g2012 -DYD_GATE -o "$work/gate.vvp" -s tb_gls \
+  iverilog -g2012 -DYD_GATE -DYD_REGFILE_TB=tb_gls -o "$work/gate.vvp" -s tb_gls \
     dv/gls/tb_gls.sv dv/gls/yd_regfile_models.v "$netlist" \
     "$cells"/asap7sc7p5t_{AO,OA,SIMPLE,INVBUF}_RVT_TT_201020.v \
     "$work/cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" >"$work/gate_build.log" 2>&1 ||

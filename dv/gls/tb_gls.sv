@@ -93,6 +93,11 @@ module tb_gls;
   int cycle;
   bit out_of_reset;
 
+`ifdef YD_GATE
+  // Unknown register file inputs after reset release, counted by the macro models
+  int regfile_errors = 0;
+`endif
+
   initial begin
     clk = 1'b0;
     forever #(ClockPeriod / 2) clk = ~clk;
@@ -484,6 +489,12 @@ module tb_gls;
     $display("gls: CONFIRMED1 %0d, expected %0d", counter_value, confirm_count);
     if (counter_value !== 48'(confirm_count)) fail("CONFIRMED1 differs from the specification");
 
+`ifdef YD_GATE
+    if (regfile_errors != 0) begin
+      fail($sformatf("%0d unknown register file enables or addresses after reset release", regfile_errors));
+    end
+    $display("gls: every register file enable and address known after reset release");
+`endif
     $display("PASS gls_stride_aggressive");
     $finish;
   end

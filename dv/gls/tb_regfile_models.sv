@@ -11,6 +11,11 @@ module tb_regfile_models;
   int compares;
   int collisions;
 
+  // Reset and report count that the macro models read. Verilator holds no X,
+  // so tb_regfile_unknown checks the models' rule for unknown inputs.
+  logic rst_ni = 1'b1;
+  int regfile_errors = 0;
+
   // Fail when a read word equals the old or the new word of its collision
   task automatic check_collision(input string macro, input logic [63:0] macro_data,
                                  input logic [63:0] ram_data, input logic [63:0] old_word,
@@ -240,6 +245,198 @@ module tb_regfile_models;
     $display("regfile_models: %0d read data compares and %0d colliding reads, %0d of them checked, over %0d cycles",
              compares, collisions, collision_checks, Cycles);
     $display("PASS regfile_models");
+    $finish;
+  end
+
+endmodule
+
+// Unknown inputs of the register file test models around reset release. It
+// runs in Icarus Verilog, because Verilator holds no X.
+
+module tb_regfile_unknown;
+
+  localparam int Macros = 3;
+  localparam logic [63:0] FirstWord = 64'h0123_4567_89ab_cdef;
+  localparam logic [63:0] SecondWord = 64'hfedc_ba98_7654_3210;
+  localparam int UnknownBit = 5;
+
+  logic clk;
+  logic rst_ni;
+  int regfile_errors = 0;
+  int reports;
+  int steps;
+
+  // Shared inputs, cut to the width of each macro
+  logic rd_en, wr_en;
+  logic [6:0] rd_addr, wr_addr;
+  logic [63:0] wr_data;
+  logic [45:0] data_32;
+  logic [63:0] data_64, data_128;
+
+  fakeregfile_32x46 u_macro_32 (
+      .rdata_out(data_32),
+      .raddr_in(rd_addr[4:0]),
+      .ren_in(rd_en),
+      .wdata_in(wr_data[45:0]),
+      .waddr_in(wr_addr[4:0]),
+      .wen_in(wr_en),
+      .wmask_in({46{1'b1}}),
+      .rclk(clk),
+      .wclk(clk)
+  );
+
+  fakeregfile_64x64 u_macro_64 (
+      .rdata_out(data_64),
+      .raddr_in(rd_addr[5:0]),
+      .ren_in(rd_en),
+      .wdata_in(wr_data),
+      .waddr_in(wr_addr[5:0]),
+      .wen_in(wr_en),
+      .wmask_in({64{1'b1}}),
+      .rclk(clk),
+      .wclk(clk)
+  );
+
+  fakeregfile_128x64 u_macro_128 (
+      .rdata_out(data_128),
+      .raddr_in(rd_addr),
+      .ren_in(rd_en),
+      .wdata_in(wr_data),
+      .waddr_in(wr_addr),
+      .wen_in(wr_en),
+      .wmask_in({64{1'b1}}),
+      .rclk(clk),
+      .wclk(clk)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic fail(input string what);
+    $display("FAIL regfile_unknown: %s", what);
+    $fatal(1);
+  endtask
+
+  // Run one cycle of a write and a read, then check the reports it raised
+  task automatic access(input logic write, input logic [6:0] write_addr, input logic [63:0] data,
+                        input logic read, input logic [6:0] read_addr, input int expected);
+    int start_count;
+    @(negedge clk);
+    wr_en = write;
+    wr_addr = write_addr;
+    wr_data = data;
+    rd_en = read;
+    rd_addr = read_addr;
+    start_count = regfile_errors;
+    @(negedge clk);
+    wr_en = 1'b0;
+    rd_en = 1'b0;
+    if (regfile_errors - start_count != expected) begin
+      fail($sformatf("%0d reports for wen %b waddr %b ren %b raddr %b, expected %0d",
+                     regfile_errors - start_count, write, write_addr, read, read_addr, expected));
+    end
+    reports += expected;
+    steps++;
+  endtask
+
+  // Check the read data of every macro against one 64-bit word
+  task automatic check_read(input string what, input logic [63:0] expected);
+    if (data_32 !== expected[45:0] || data_64 !== expected || data_128 !== expected) begin
+      fail($sformatf("%s: read %h %h %h, expected %h", what, data_32, data_64, data_128, expected));
+    end
+  endtask
+
+  // Require known read data from every macro
+  task automatic check_known(input string what);
+    if ($isunknown(data_32) || $isunknown(data_64) || $isunknown(data_128)) begin
+      fail($sformatf("%s: read %h %h %h, expected known data", what, data_32, data_64, data_128));
+    end
+  endtask
+
+  // Write the two test words to addresses 1 and 2
+  task automatic write_words();
+    access(1'b1, 7'd1, FirstWord, 1'b0, 7'd0, 0);
+    access(1'b1, 7'd2, SecondWord, 1'b0, 7'd0, 0);
+  endtask
+
+  initial begin
+    logic [63:0] partly_unknown;
+    reports = 0;
+    steps = 0;
+    rst_ni = 1'b1;
+    wr_en = 1'b0;
+    rd_en = 1'b0;
+    wr_addr = '0;
+    rd_addr = '0;
+    wr_data = '0;
+    partly_unknown = SecondWord;
+    partly_unknown[UnknownBit] = 1'bx;
+
+    // Before the first reset, unknown inputs give random data and no report
+    $display("regfile_unknown: unknown inputs before reset");
+    write_words();
+    access(1'bx, 7'd1, FirstWord, 1'b0, 7'd0, 0);
+    access(1'b0, 7'd0, '0, 1'b1, 7'd2, 0);
+    check_known("word after an unknown enable before reset");
+    access(1'b1, 7'bx, FirstWord, 1'b0, 7'd0, 0);
+    access(1'b0, 7'd0, '0, 1'b1, 7'd2, 0);
+    check_known("word after an unknown address before reset");
+    access(1'b1, 7'd2, partly_unknown, 1'b0, 7'd0, 0);
+    access(1'b0, 7'd0, '0, 1'b1, 7'd2, 0);
+    check_known("word with an unknown bit before reset");
+    access(1'b0, 7'd0, '0, 1'bx, 7'd2, 0);
+    check_known("read with an unknown enable before reset");
+    access(1'b0, 7'd0, '0, 1'b1, 7'bx, 0);
+    check_known("read with an unknown address before reset");
+
+    // Hold reset for two cycles and release it
+    @(negedge clk);
+    rst_ni = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_ni = 1'b1;
+    $display("regfile_unknown: reset released");
+
+    // Read back known words
+    write_words();
+    access(1'b0, 7'd0, '0, 1'b1, 7'd1, 0);
+    check_read("first word", FirstWord);
+    access(1'b0, 7'd0, '0, 1'b1, 7'd2, 0);
+    check_read("second word", SecondWord);
+
+    // Report an unknown write enable or address, and leave every word at X
+    $display("regfile_unknown: unknown inputs after reset release, a report from each model expected");
+    access(1'bx, 7'd1, FirstWord, 1'b0, 7'd0, Macros);
+    access(1'b0, 7'd0, '0, 1'b1, 7'd2, 0);
+    check_read("word after an unknown write enable", 'x);
+    write_words();
+    access(1'b1, {6'd0, 1'bx}, FirstWord, 1'b0, 7'd0, Macros);
+    access(1'b0, 7'd0, '0, 1'b1, 7'd2, 0);
+    check_read("word after an unknown write address", 'x);
+
+    // Store an unknown data bit as X without a report
+    write_words();
+    access(1'b1, 7'd2, partly_unknown, 1'b0, 7'd0, 0);
+    access(1'b0, 7'd0, '0, 1'b1, 7'd2, 0);
+    check_read("word with an unknown bit", partly_unknown);
+    access(1'b0, 7'd0, '0, 1'b1, 7'd1, 0);
+    check_read("word next to the unknown bit", FirstWord);
+
+    // Report an unknown read enable or address, and read X
+    access(1'b0, 7'd0, '0, 1'bx, 7'd1, Macros);
+    check_read("read with an unknown enable", 'x);
+    access(1'b0, 7'd0, '0, 1'b1, 7'd1, 0);
+    check_read("first word after an unknown read enable", FirstWord);
+    access(1'b0, 7'd0, '0, 1'b1, {6'd0, 1'bx}, Macros);
+    check_read("read with an unknown address", 'x);
+
+    if (reports != 4 * Macros || regfile_errors != reports) begin
+      fail($sformatf("%0d reports, expected %0d", regfile_errors, 4 * Macros));
+    end
+    $display("regfile_unknown: %0d accesses, %0d reports of unknown inputs after reset release", steps,
+             regfile_errors);
+    $display("PASS regfile_unknown");
     $finish;
   end
 

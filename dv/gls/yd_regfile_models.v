@@ -66,12 +66,37 @@ module yd_regfile_model #(
     end
   end
 
-  // Write the masked bits. An unknown write leaves every word at random data,
-  // and an unknown data bit is stored as a random bit. Unknown writes happen
-  // while the flops still hold X before the first reset, and a macro then
-  // holds some word that the design has not written, which it masks.
+  // Watch the block's reset, which the macros have no pin for. The testbench
+  // named by YD_REGFILE_TB drives rst_ni and counts the reports in
+  // regfile_errors.
+  reg reset_seen = 1'b0;
+  reg released = 1'b0;
+
+  always @(`YD_REGFILE_TB.rst_ni) begin
+    if (`YD_REGFILE_TB.rst_ni === 1'b0) reset_seen = 1'b1;
+    if (`YD_REGFILE_TB.rst_ni === 1'b1 && reset_seen) released = 1'b1;
+  end
+
+  // Write the masked bits. Until the first reset release the flops hold X and
+  // the design masks every word it has not written, so an unknown write leaves
+  // random data. After release an unknown enable or address is reported and
+  // leaves every word at X, and an unknown data bit is stored as X.
   always @(posedge wclk) begin
-    if (wen_in !== 1'b0 && wen_in !== 1'b1 || wen_in === 1'b1 && ^waddr_in === 1'bx) begin
+    if (released && wen_in !== 1'b0 && wen_in !== 1'b1) begin
+      $error("%m: wen_in unknown at %0t after reset release", $time);
+      `YD_REGFILE_TB.regfile_errors = `YD_REGFILE_TB.regfile_errors + 1;
+      for (word = 0; word < WORDS; word = word + 1) begin
+        mem[word] <= {BITS{1'bx}};
+      end
+    end else if (released && wen_in === 1'b1 && ^waddr_in === 1'bx) begin
+      $error("%m: waddr_in unknown at %0t after reset release", $time);
+      `YD_REGFILE_TB.regfile_errors = `YD_REGFILE_TB.regfile_errors + 1;
+      for (word = 0; word < WORDS; word = word + 1) begin
+        mem[word] <= {BITS{1'bx}};
+      end
+    end else if (released && wen_in === 1'b1) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end else if (wen_in !== 1'b0 && wen_in !== 1'b1 || wen_in === 1'b1 && ^waddr_in === 1'bx) begin
       for (word = 0; word < WORDS; word = word + 1) begin
         mem[word] <= random_word(0);
       end
@@ -82,11 +107,18 @@ module yd_regfile_model #(
 
   // Register the word on a read and hold it otherwise. A read of the address
   // written on the same edge gives X, because the macro views state no result.
-  // A read with an unknown enable or address gives random data. That happens
-  // only at the first edge, while the unreset APB input flops still hold X,
-  // and the macro then holds some word that the design has not written.
+  // An unknown enable or address gives random data until the first reset
+  // release, and a report and X after it.
   always @(posedge rclk) begin
-    if (ren_in !== 1'b0 && ren_in !== 1'b1 || ren_in === 1'b1 && ^raddr_in === 1'bx) begin
+    if (released && ren_in !== 1'b0 && ren_in !== 1'b1) begin
+      $error("%m: ren_in unknown at %0t after reset release", $time);
+      `YD_REGFILE_TB.regfile_errors = `YD_REGFILE_TB.regfile_errors + 1;
+      rdata_out <= #(OUT_DELAY) {BITS{1'bx}};
+    end else if (released && ren_in === 1'b1 && ^raddr_in === 1'bx) begin
+      $error("%m: raddr_in unknown at %0t after reset release", $time);
+      `YD_REGFILE_TB.regfile_errors = `YD_REGFILE_TB.regfile_errors + 1;
+      rdata_out <= #(OUT_DELAY) {BITS{1'bx}};
+    end else if (ren_in !== 1'b0 && ren_in !== 1'b1 || ren_in === 1'b1 && ^raddr_in === 1'bx) begin
       rdata_out <= #(OUT_DELAY) random_word(0);
     end else if (ren_in === 1'b1 && wen_in !== 1'b0 && raddr_in === waddr_in) begin
       rdata_out <= #(OUT_DELAY) {BITS{1'bx}};
