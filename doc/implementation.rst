@@ -43,8 +43,9 @@ Flow configuration
 ------------------
 
 The block runs at 320 MHz (3,125 ps) at both corners, WC and BC. The register
-file macros behind ``yd_ram_1r1w`` are listed in ``ADDITIONAL_LEFS`` and
-``ADDITIONAL_LIBS``, and their empty GDS is allowed by
+file macros behind ``yd_ram_1r1w`` are listed in ``ADDITIONAL_LEFS``, their
+Liberty copies of each corner in ``WC_LIB_FILES`` and ``BC_LIB_FILES`` (see
+Timing constraints), and their empty GDS is allowed by
 ``GDS_ALLOW_EMPTY = fake.*``. The settings that are chosen for this design
 are these.
 
@@ -147,6 +148,19 @@ later step.
    * - Minimum output delay
      - -40 ps
      - 3 ps of wire, less a 13 ps hold and the same 30 ps of skew.
+   * - Driving cell of every input but ``clk_i``
+     - ``BUFx2_ASAP7_75t_R``, from the library of each corner
+     - The buffer that the flow places on a port of the sending block or
+       unit. ``rst_ni`` and ``test_en_i`` get it too, so no input has an
+       ideal edge.
+   * - Load on every output
+     - 18 fF, minimum and maximum
+     - The input pin of the same buffer (0.51 fF at SS to 0.58 fF at FF,
+       taken as 0.6 fF) and 100 um of signal wire at 0.1733 fF/um, the
+       platform's ``set_wire_rc -signal`` figure. The length is half the
+       edge of the block's 212 um die, the route from the block to the L2 or
+       from a unit to its neighbour. The wire delay between units is timed
+       apart by W in the port budget.
    * - False path from ``rst_ni`` (``yd_pf`` and ``yd_reset_sync``)
      -
      - It asserts asynchronously, and its release is retimed by the reset
@@ -173,6 +187,52 @@ constraints of any flow step after synthesis (``yd_flush_ctrl`` and
 ``yd_epoch_eval`` runs of ``make pnr``), and only ``make synth`` applies it.
 The sign-off report counts the clock gates, requires a timed path to every
 enable at both corners, and fails on a negative slack.
+
+The platform serves the ``fakeregfile`` macros at ``tt_1.0_25.0`` only, with
+constant arcs. ``syn/macro_corners.py`` therefore writes a WC and a BC copy
+of each of the three Liberty files into ``build/macro_lib``, and
+``syn/config.mk`` runs it whenever the flow reads the configuration. Every
+``values`` table of a delay, an output transition and a setup or hold
+constraint is multiplied by the factor of its corner, and so is
+``min_period``. The WC copies are in ``WC_LIB_FILES`` and in
+``ADDITIONAL_LIBS``, which synthesis reads with the WC standard cells, and
+the BC copies are in ``BC_LIB_FILES``. Every target that reads the corner
+libraries (``make synth``, ``make budget``, ``make pnr``, ``make pnr-units``
+and ``make assemble``) takes them from the flow's configuration, so all of
+them get the copies.
+
+.. list-table:: Corner factors of the macros, against the typical file
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Tables
+     - WC
+     - BC
+     - Basis
+   * - Clock-to-data delay
+     - 1.50
+     - 0.70
+     - The SS and FF ratios of the clock-to-``QN`` delay of
+       ``DFFHQNx1_ASAP7_75t_R`` and ``DFFHQNx2_ASAP7_75t_R`` (1.47 to 1.50,
+       0.71 to 0.72) and of the delay of ``BUFx2_ASAP7_75t_R`` (1.38 to
+       1.44, 0.72 to 0.75). The slowest WC and the fastest BC ratio are
+       taken, to two places.
+   * - Output transition
+     - 1.60
+     - 0.69
+     - The output transitions of the same cells (1.48 to 1.61, 0.69 to
+       0.74).
+   * - Setup and hold
+     - 1.60
+     - 1.00
+     - The setup ratio of the ``D`` pin of ``DFFHQNx1_ASAP7_75t_R`` is 1.57
+       at SS and 0.62 at FF, and its positive hold ratio is 1.42 at SS and
+       0.81 at FF. BC keeps the typical figures, which is pessimistic for
+       hold, the check that matters at that corner.
+
+The ratios are read at the middle point of each table of the RVT libraries
+that the flow uses (SS for WC, FF for BC) against the TT library. They stand
+in for corner files of the macros, which the platform does not have.
 
 Before placement the reset tree is not buffered, so ``make synth`` times data
 pins only. It sets a false path from the reset synchronizer's flops in
@@ -1310,6 +1370,19 @@ bounds.
        is not tied (``find_timing_paths``), with their count and worst
        slack
      - a bit without a timed path, or a negative slack
+   * - Input drive, WC and BC
+     - The slew at every input port but ``clk_i`` (``report_slews``), and
+       that of the first data input
+     - an input with a slew of zero, which has no drive
+   * - Output load
+     - The external pin and wire capacitance of every output port, minimum
+       and maximum, and that of the first output
+     - an output without a load
+   * - Macro clock-to-data delay, WC and BC
+     - The delay of the ``rclk`` to ``rdata_out[0]`` arc of every register
+       file macro (``report_dcalc``), and that of the first macro
+     - a macro with the same delay at both corners, which is timed from the
+       typical file, or a WC delay not above the BC delay
    * - Reference pin of the port delays
      - Read back from the constraints in force (``write_sdc`` to
        ``6_yd_constraints.sdc``)

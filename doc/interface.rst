@@ -435,7 +435,7 @@ port timing follows the block's tree at each corner. You must clock the
 flops on the other side of the ports from a die-level tree that is balanced
 to the block's own insertion delay. The minimum delays below allow 30 ps of
 skew between the two trees. The layout of the block is constrained with these
-delays (``syn/constraint.sdc``).
+delays, drives and loads (``syn/constraint.sdc``).
 
 .. list-table:: Port delays outside the block, from the clock at that sink
    :header-rows: 1
@@ -450,8 +450,16 @@ delays (``syn/constraint.sdc``).
    * - Minimum
      - +5 ps
      - -40 ps
+   * - Drive, at each corner's library
+     - ``BUFx2_ASAP7_75t_R``
+     -
+   * - Load, at both corners
+     -
+     - 18 fF
 
-``rst_ni`` and ``test_en_i`` are not timed. The reset asserts
+The drive applies to every input but ``clk_i``, ``rst_ni`` and
+``test_en_i`` included, and the load to every output. ``rst_ni`` and
+``test_en_i`` are not timed. The reset asserts
 asynchronously and its release is synchronized inside the block, and the
 scan enable is held low in functional operation.
 

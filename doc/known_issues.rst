@@ -334,6 +334,15 @@ Implementation
   later at the inject arm flop of ``yd_regs``, but ``make budget`` has not
   been run to give the port its own budget, so the unit would fail its
   sign-off with the default budgets.
+- The WC and BC timing of the register file macros comes from copies of the
+  typical Liberty files scaled by factors taken from the platform's
+  standard cells (Timing constraints in ``doc/implementation.rst``), because
+  the platform has no corner files for them. The macro figures of any
+  corner are therefore estimates.
+- The layout figures of both unit-by-unit attempts and of the whole-block
+  runs were measured without the port drives and loads and with the macros
+  at the typical corner at WC and BC. None of those layouts has been made
+  again with the present constraints.
 - OpenSTA's ``write_sdc`` leaves out ``set_clock_gating_check``, so the
   margin of 50 ps for setup and 20 ps for hold on gates inferred on a clock
   net is in force only where ``syn/constraint.sdc`` is read itself (the

@@ -30,12 +30,28 @@ endif
 # Register file macros behind yd_ram_1r1w
 YD_MACROS = fakeregfile_32x46 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach m,$(YD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(YD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
+# Time the macros at each corner from scaled copies of their Liberty files.
+# The platform serves them at the typical corner only, and
+# syn/macro_corners.py writes the WC and BC copies into build/macro_lib
+# whenever the flow reads this file. The platform folder is not yet defined
+# here, so it is found from the flow's own Makefile.
+YD_MACRO_SOURCE := $(or $(FLOW_HOME),$(abspath $(dir $(firstword $(MAKEFILE_LIST)))))/platforms/$(PLATFORM)/lib/NLDM
+YD_MACRO_LIB_DIR := $(YD_ROOT)/build/macro_lib
+YD_MACRO_ERROR := $(shell python3 $(YD_ROOT)/syn/macro_corners.py $(YD_MACRO_SOURCE) $(YD_MACRO_LIB_DIR) $(YD_MACROS) 2>&1 || echo failed)
+ifneq ($(YD_MACRO_ERROR),)
+$(error syn/macro_corners.py: $(YD_MACRO_ERROR))
+endif
+YD_MACRO_LIBS_WC = $(foreach m,$(YD_MACROS),$(YD_MACRO_LIB_DIR)/$(m)_wc.lib)
+YD_MACRO_LIBS_BC = $(foreach m,$(YD_MACROS),$(YD_MACRO_LIB_DIR)/$(m)_bc.lib)
+
+# Synthesis and every single-corner step read ADDITIONAL_LIBS with the
+# standard cells of CORNER
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDITIONAL_LIBS = $(YD_MACRO_LIBS_WC)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(YD_MACRO_LIBS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(YD_MACRO_LIBS_BC)
 
 # Floorplan
 # Give the two smallest unit builds a fixed die. Sized from utilization,

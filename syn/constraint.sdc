@@ -112,6 +112,25 @@ set_input_delay -clock clk -reference_pin $reference_pin -min 5 $data_inputs
 set_output_delay -clock clk -reference_pin $reference_pin -max 1000 [all_outputs]
 set_output_delay -clock clk -reference_pin $reference_pin -min -40 [all_outputs]
 
+# Port drive and load
+# Every input but the clock is driven by a BUFx2, the buffer that the flow
+# puts on a port of the sending side, at the library of each corner. Every
+# output carries 18 fF at both corners, the input pin of such a buffer
+# (0.6 fF) and 100 um of signal wire at the platform's 0.1733 fF/um. The
+# length is half the edge of the block's die, from the block to the L2 or
+# from a unit to its neighbour.
+set port_driving_cell BUFx2_ASAP7_75t_R
+set port_load 18
+set driven_inputs [list]
+foreach port [all_inputs] {
+  if {[get_name $port] ne "clk_i"} {
+    lappend driven_inputs $port
+  }
+}
+set_driving_cell -lib_cell $port_driving_cell -pin Y $driven_inputs
+set_load -min $port_load [all_outputs]
+set_load -max $port_load [all_outputs]
+
 # Port budget of a unit
 # The ports between units take their delays from the block's own timing
 # (make budget). The budget file comes after the delays above and replaces

@@ -183,6 +183,104 @@ path_figures $out port_input -from $data_inputs
 path_figures $out port_output -to $data_outputs
 close $out
 
+# Check the port drive and load. An input without a driving cell or input
+# transition has a slew of zero at its port, and an output without a load has
+# no external capacitance. Only the clock port is left ideal.
+proc port_slew {corner port} {
+  sta::redirect_string_begin
+  report_slews -scenes $corner $port
+  set text [sta::redirect_string_end]
+  if {![regexp {\^ (\S+):(\S+) v (\S+):(\S+)\s*$} $text -> rise_min rise_max fall_min fall_max]} {
+    error "report_slews gave no slew for [get_full_name $port] at $corner:\n$text"
+  }
+  return [tcl::mathfunc::min $rise_min $rise_max $fall_min $fall_max]
+}
+
+set driven_inputs [list]
+foreach port [all_inputs] {
+  if {[get_name $port] ne "clk_i"} {
+    lappend driven_inputs $port
+  }
+}
+set sample_input [lindex [concat $data_inputs $driven_inputs] 0]
+set out [open $report_file a]
+foreach corner $::env(CORNERS) {
+  set undriven [list]
+  foreach port $driven_inputs {
+    if {[port_slew $corner $port] <= 0} {
+      lappend undriven [get_name $port]
+    }
+  }
+  puts $out [format "port_drive %s inputs %d undriven %d sample %s slew %.2f" $corner \
+    [llength $driven_inputs] [llength $undriven] [get_name $sample_input] \
+    [port_slew $corner $sample_input]]
+  foreach name [lrange $undriven 0 9] {
+    puts $out "undriven_input $corner $name"
+  }
+}
+proc port_load {port min_max} {
+  expr {1e15 * ([sta::port_ext_pin_cap $port $min_max] + [sta::port_ext_wire_cap $port $min_max])}
+}
+set unloaded_outputs [list]
+foreach port [all_outputs] {
+  if {[port_load $port min] <= 0 || [port_load $port max] <= 0} {
+    lappend unloaded_outputs [get_name $port]
+  }
+}
+set sample_output [lindex [all_outputs] 0]
+puts $out [format "port_load outputs %d unloaded %d sample %s min %.2f max %.2f" \
+  [llength [all_outputs]] [llength $unloaded_outputs] [get_name $sample_output] \
+  [port_load $sample_output min] [port_load $sample_output max]]
+foreach name [lrange $unloaded_outputs 0 9] {
+  puts $out "unloaded_output $name"
+}
+
+# Read the clock-to-data delay of every register file macro at each corner.
+# The platform's Liberty files have one constant arc at the typical corner,
+# so a macro timed from them has the same delay at both corners.
+proc macro_delay {corner cell} {
+  set clock_pin [get_pins -quiet -of_objects $cell -filter "name == rclk"]
+  set data_pin [lindex [get_pins -quiet -of_objects $cell -filter "direction == output"] 0]
+  if {[llength $clock_pin] != 1 || [llength $data_pin] != 1} {
+    error "no rclk or data output pin found on macro [get_full_name $cell]"
+  }
+  sta::redirect_string_begin
+  report_dcalc -scene $corner -from $clock_pin -to $data_pin -digits 4
+  set text [sta::redirect_string_end]
+  if {![regexp {Delay = (\S+)} $text -> delay]} {
+    error "report_dcalc gave no delay for macro [get_full_name $cell] at $corner:\n$text"
+  }
+  return $delay
+}
+
+set macro_insts [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile*"]
+set same [list]
+set delays [dict create]
+foreach inst $macro_insts {
+  foreach corner $::env(CORNERS) {
+    dict set delays $corner [macro_delay $corner $inst]
+  }
+  if {[llength [lsort -unique -real [dict values $delays]]] != [llength $::env(CORNERS)]} {
+    lappend same [get_full_name $inst]
+  }
+  if {$inst eq [lindex $macro_insts 0]} {
+    set sample_delays $delays
+  }
+}
+foreach corner $::env(CORNERS) {
+  if {[llength $macro_insts] == 0} {
+    puts $out "macro_arc $corner macros 0 same 0 sample none delay_ns none"
+    continue
+  }
+  puts $out [format "macro_arc %s macros %d same %d sample %s delay_ns %.4f" $corner \
+    [llength $macro_insts] [llength $same] [get_full_name [lindex $macro_insts 0]] \
+    [dict get $sample_delays $corner]]
+}
+foreach name [lrange $same 0 9] {
+  puts $out "typical_macro $name"
+}
+close $out
+
 # Read the reference pin of the port delays back from the constraints in force
 set sdc_copy [file join $::env(REPORTS_DIR) 6_yd_constraints.sdc]
 write_sdc -no_timestamp $sdc_copy

@@ -27,6 +27,12 @@ SIGNOFF_LINES = {
     "unrouted": r"unrouted_net (\S+)",
     "unloaded": r"unloaded_input (\S+)",
     "constant": r"constant_output (\S+)",
+    "drive": r"port_drive (WC|BC) inputs (\d+) undriven (\d+) sample (\S+) slew (\S+)",
+    "undriven": r"undriven_input (WC|BC) (\S+)",
+    "load": r"port_load outputs (\d+) unloaded (\d+) sample (\S+) min (\S+) max (\S+)",
+    "unloaded_output": r"unloaded_output (\S+)",
+    "macro_arc": r"macro_arc (WC|BC) macros (\d+) same (\d+) sample (\S+) delay_ns (\S+)",
+    "typical_macro": r"typical_macro (\S+)",
     "reference": r"reference_pin (\S+)",
     "reference_cell": r"reference_cell (\S+) (\S+)",
     "tree": r"clock_tree (WC|BC) min (\S+) max (\S+) skew (\S+) min_sink (\S+) max_sink (\S+) "
@@ -84,6 +90,14 @@ def parse_signoff(path):
         "untimed": lines["untimed"],
         "unloaded": [name for (name,) in lines["unloaded"]],
         "constant": [name for (name,) in lines["constant"]],
+        "drive": {corner: (int(inputs), int(undriven), sample, slew)
+                  for corner, inputs, undriven, sample, slew in lines["drive"]},
+        "undriven": lines["undriven"],
+        "load": lines["load"][0] if len(lines["load"]) == 1 else None,
+        "unloaded_outputs": [name for (name,) in lines["unloaded_output"]],
+        "macro_arcs": {corner: (int(macros), int(same), sample, delay)
+                       for corner, macros, same, sample, delay in lines["macro_arc"]},
+        "typical_macros": [name for (name,) in lines["typical_macro"]],
         "references": [name for (name,) in lines["reference"]],
         "reference_cells": lines["reference_cell"],
         "trees": {tree[0]: tree[1:] for tree in lines["tree"]},
@@ -92,7 +106,7 @@ def parse_signoff(path):
                                "clock_gates", "port_inputs", "port_inputs_unloaded", "port_outputs",
                                "port_outputs_constant")
                 if key not in counts]
-    missing += [name for name in ("design", "die", "area") if figures[name] is None]
+    missing += [name for name in ("design", "die", "area", "load") if figures[name] is None]
     for corner in CORNERS:
         missing += [f"{check} slack at {corner}" for check in CHECKS
                     if (corner, check) not in figures["slack"]]
@@ -100,6 +114,10 @@ def parse_signoff(path):
                     if (kind, check, corner) not in paths]
         if corner not in figures["trees"]:
             missing.append(f"clock tree at {corner}")
+        if corner not in figures["drive"]:
+            missing.append(f"port drive at {corner}")
+        if corner not in figures["macro_arcs"]:
+            missing.append(f"macro arcs at {corner}")
     if missing:
         fail(f"missing from {path}: {', '.join(missing)}")
     return figures
@@ -148,6 +166,37 @@ def check(figures, violations):
     untimed = sorted({name for _, _, _, name in figures["untimed"]})
     if untimed:
         problems.append(f"untimed: {' '.join(untimed[:10])}" + (" ..." if len(untimed) > 10 else ""))
+
+    # Every input but the clock must have a drive and every output a load
+    for corner, (inputs, undriven, sample, slew) in figures["drive"].items():
+        if inputs < counts["port_inputs"] + counts["port_inputs_unloaded"]:
+            problems.append(f"{inputs} inputs checked for a drive at {corner}, fewer than the "
+                            f"{counts['port_inputs'] + counts['port_inputs_unloaded']} data inputs")
+        if undriven or number(slew, f"input slew at {corner}") <= 0:
+            problems.append(f"{undriven} inputs without a drive at {corner}")
+    outputs, unloaded, _, low, high = figures["load"]
+    if int(outputs) != counts["port_outputs"] + counts["port_outputs_constant"]:
+        problems.append(f"{outputs} outputs checked for a load, not the "
+                        f"{counts['port_outputs'] + counts['port_outputs_constant']} outputs")
+    if int(unloaded) or number(low, "output load") <= 0 or number(high, "output load") <= 0:
+        problems.append(f"{unloaded} outputs without a load")
+
+    # Every macro must be timed from the Liberty copy of each corner, so its
+    # clock-to-data delay is longer at WC than at BC
+    for corner, (macros, _, _, _) in figures["macro_arcs"].items():
+        if macros != counts["macros"]:
+            problems.append(f"{macros} of {counts['macros']} macros checked at {corner}")
+    same = max(entry[1] for entry in figures["macro_arcs"].values())
+    if same:
+        problems.append(f"{same} macros with the same arcs at both corners: "
+                        + " ".join(figures["typical_macros"][:4])
+                        + (" ..." if same > 4 else ""))
+    if counts["macros"]:
+        slow, fast = (number(figures["macro_arcs"][corner][3], f"macro delay at {corner}")
+                      for corner in CORNERS)
+        if slow <= fast:
+            problems.append(f"macro clock-to-data delay {slow} ns at WC is not above {fast} ns "
+                            f"at BC")
 
     # The port delays must name one pin of the block's own tree
     if figures["references"] in ([], ["none"]):
@@ -223,6 +272,8 @@ def main():
         ("output bits tied to a constant", " ".join([str(counts["port_outputs_constant"])]
                                                     + figures["constant"][:8]
                                                     + ["..."] * (len(figures["constant"]) > 8))),
+        ("output load", "{1} of {0} unloaded, {2} min {3} fF, max {4} fF".format(
+            *figures["load"])),
         ("reference pin", " ".join(figures["references"])),
         ("reference cell", " ".join(" ".join(cell) for cell in figures["reference_cells"])
                            or "none"),
@@ -241,6 +292,13 @@ def main():
         rows.append((f"clock tree {corner}", f"min {low} ps ({low_sink}), max {high} ps "
                                              f"({high_sink}), skew {skew} ps"))
         rows.append((f"reference insertion {corner}", f"{early} ps early, {late} ps late"))
+        inputs, undriven, sample, slew = figures["drive"][corner]
+        rows.append((f"input drive {corner}", f"{undriven} of {inputs} undriven, {sample} "
+                                              f"slew {slew} ps"))
+        macros, same, sample, delay = figures["macro_arcs"][corner]
+        rows.append((f"macro arcs {corner}", f"{same} of {macros} as at the other corner"
+                                             + ("" if sample == "none"
+                                                else f", {sample} clock to data {delay} ns")))
     for label, value in rows:
         print(f"report_pnr: {label:<26} {value}")
 
