@@ -59,6 +59,8 @@ def main():
     # Place the boundary time of every net between units halfway between
     # its arrival and required time at the driver
     failures = []
+    no_room = []
+    no_room_instances = set()
     budgets = {}
     for key, bit in sorted(wc.items()):
         corner_bit = bc[key]
@@ -105,8 +107,11 @@ def main():
             budget["margin"] = float(bit["required_loads"]) - boundary - skew - wire
         budgets[key] = budget
         if required < arrival - ROUND_PS:
-            failures.append(f"{name}: required {required:.1f} ps before arrival {arrival:.1f} ps"
-                            f" at {bit['driver']}")
+            no_room.append(f"{name}: required {required:.1f} ps before arrival {arrival:.1f} ps"
+                           f" at {bit['driver']}")
+            no_room_instances.add(bit["instance"])
+            no_room_instances.update(far.split("/", 1)[0] for far in bit["far"].split(",")
+                                     if far != "-" and not far.startswith("top:"))
 
     # Pair every receiving bit with the driving bit on its net
     pairs = []
@@ -141,6 +146,13 @@ def main():
         for failure in failures:
             print(f"budget: FAIL {failure}", file=sys.stderr)
         sys.exit(f"budget: {len(failures)} port bits fail")
+
+    # A net whose required time lies before its arrival cannot be shared
+    # between its units. Its boundary time still lies halfway, so both units
+    # get their budgets and fail their sign-off on that net, and the step
+    # fails once every file is written.
+    for failure in no_room:
+        print(f"budget: FAIL {failure}", file=sys.stderr)
 
     # Write the constraints and the table of every unit asked for
     out_dir.mkdir(parents=True, exist_ok=True)
@@ -185,6 +197,10 @@ def main():
                 + [budget["through"], f"{budget['hold_spare']:.1f}"]))
         summary = ", ".join(f"{kind} {count}" for kind, count in sorted(counts.items()))
         lines.append(f"# Port bits: {summary}")
+        if instance in no_room_instances:
+            lines.append("# FAIL: a net of this unit has its required time before its"
+                         " arrival, so this budget cannot be met")
+            summary += ", FAILS on a net without room"
         (out_dir / f"{module}.sdc").write_text("\n".join(lines) + "\n")
         (out_dir / f"{module}.nets").write_text("\n".join(table) + "\n")
         print(f"budget: {module}, {summary}, written to {out_dir / (module + '.sdc')}")
@@ -224,6 +240,11 @@ def main():
                     if wc[key]["direction"] == "output" and budget["through"] == through)
         print(f"budget: {count} output bits with {label}, promising the block arrival less"
               f" the skew")
+
+    if no_room:
+        failed = sorted(module for module in units
+                        if next(iter(modules[module])) in no_room_instances)
+        sys.exit(f"budget: {len(no_room)} port bits have no room, in {' '.join(failed)}")
 
 
 if __name__ == "__main__":

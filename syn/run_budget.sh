@@ -46,9 +46,11 @@ for corner in WC BC; do
 done
 [[ $status == 0 ]] || { echo "budget: OpenSTA failed, see $out_dir/sta_*.log" >&2; exit 1; }
 
-# Place the boundary times and write the constraints
+# Place the boundary times and write the constraints. A net without room
+# for its crossing still gets its files, and the step fails at the end.
+budget_status=0
 python3 "$root/syn/port_budget.py" "$out_dir/ports_WC.txt" "$out_dir/ports_BC.txt" \
-  "$out_dir" $units
+  "$out_dir" $units || budget_status=$?
 
 # Check that every unit asked for got its files
 for unit in $units; do
@@ -59,3 +61,7 @@ done
 
 # Name the netlist that the budgets come from, for make pnr
 echo "$netlist" >"$out_dir/netlist.txt"
+if [[ $budget_status != 0 ]]; then
+  echo "budget: FAIL, the budgets are written but a unit marked FAIL cannot meet its own" >&2
+  exit "$budget_status"
+fi

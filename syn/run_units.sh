@@ -7,8 +7,12 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 parallel=${YD_PNR_PARALLEL:-4}
 netlist=${YD_SYN_WORK:-$root/build/syn}/hier/results/asap7/yd_pf/base/1_2_yosys.v
 
-# Budget every unit once from the block's netlist
-bash "$root/syn/run_budget.sh"
+# Budget every unit once from the block's netlist. A budget with a net
+# that has no room still lays out every unit, and the target fails at the end.
+budget_status=0
+bash "$root/syn/run_budget.sh" || budget_status=$?
+budget_dir=${YD_BUDGET_DIR:-$root/build/budget}
+[[ -s $budget_dir/netlist.txt ]] || { echo "units: make budget wrote no budgets" >&2; exit 1; }
 
 # Order the units by their standard cells, largest first
 units=$(python3 "$root/syn/unit_builds.py" --no-fail "$netlist" \
@@ -44,5 +48,6 @@ for unit in $units; do
     failed=$((failed + 1))
   fi
 done
+((budget_status == 0)) || { echo "units: FAIL make budget, see its FAIL lines" >&2; failed=$((failed + 1)); }
 ((failed == 0)) || { echo "units: $failed units fail" >&2; exit 1; }
 echo "units: every unit passes"
