@@ -213,8 +213,16 @@ if {$corner eq "WC"} {
     foreach pair $tightest {
       puts [format "budget: tight %s %.1f ps" {*}$pair]
     }
+    # Keep the full reserve where no reserve helps, because the nets short of
+    # room then fail at any reserve and the other nets keep their room
     if {$reserve < 10} {
-      puts "budget: even no reserve leaves negative slack between units"
+      puts "budget: even no reserve leaves negative slack between units, keeping 80 ps"
+      set reserve 80.0
+      set charge [expr {$skew + $wire + $reserve}]
+      foreach crossing $crossings {
+        lassign $crossing driver load
+        set_assigned_delay -net -rise -fall -from $driver -to $load $charge
+      }
       break
     }
     set reserve [expr {$reserve - 10.0}]
