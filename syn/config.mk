@@ -73,10 +73,10 @@ export MACRO_PLACE_HALO = 3 3
 # the platform's 2 um, two macros placed one halo apart left row pieces of
 # 1.8 um between them that no power strap reached, and the power grid check
 # of yd_pf_queue failed on them (PSM-0069).
-# The temporal engine keeps the platform's 2 um, because at 3 um the
-# legalizer of its clock tree step could not place two clock buffers
-# (DPL-0036).
-ifeq ($(YD_TOP),yd_temporal_engine)
+# The temporal engine and the sandbox keep the platform's 2 um, because at
+# 3 um the legalizer could not place two clock buffers of the temporal
+# engine's clock tree and two flops of the sandbox (DPL-0036).
+ifneq ($(filter yd_temporal_engine yd_sandbox,$(YD_TOP)),)
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 else
