@@ -70,13 +70,14 @@ are these.
        macro placement of the current netlist left a 1.8 um channel on M2
        that the power grid step could not repair (PDN-0179).
    * - ``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y``
-     - 3, 3 (2, 2 in ``yd_temporal_engine``)
+     - 3, 3 (2, 2 in ``yd_temporal_engine`` and ``yd_sandbox``)
      - Cuts the standard cell rows as far from each macro as the placement
        halo. At the platform's 2 um, two macros of ``yd_pf_queue`` placed
        one halo apart left row pieces of 1.8 um that no power strap
        reached, and the power grid check failed on their cells (PSM-0069).
        At 3 um the clock tree step of ``yd_temporal_engine`` could not
-       place two clock buffers (DPL-0036), so that build keeps 2 um.
+       place two clock buffers, and the detailed placement of
+       ``yd_sandbox`` two flops (DPL-0036), so those builds keep 2 um.
    * - ``RTLMP_BOUNDARY_WT``
      - 500
      - Pushes the macros to the die edge (10 times the default weight).
@@ -371,10 +372,12 @@ arrival and the earliest required time are on different edges.
 
 When some driver has negative slack with RHO at 80 ps, the run prints the
 tightest drivers, lowers RHO in steps of 10 ps to the largest value that
-leaves no negative slack, and uses that value for every crossing. The value
-is written at the head of every unit's file. On the netlist of this tree
-RHO stays at 80 ps, and the tightest nets, between the queue and the
-sandbox, keep 90.4 ps of slack with it.
+leaves no negative slack, and uses that value for every crossing. When even
+RHO = 0 leaves negative slack, RHO goes back to 80 ps, because the short nets
+then fail at any reserve and the other nets keep their room. The value is
+written at the head of every unit's file. On the netlist of the tree with
+parity no reserve leaves every crossing room (see the third attempt under
+Unit-by-unit sign-off), so RHO is 80 ps.
 
 A bit in one of the classes below keeps the delays of
 ``syn/constraint.sdc`` and is listed as a comment in the unit's file.
@@ -397,9 +400,13 @@ A bit in one of the classes below keeps the delays of
      - ``rst_ni`` of a unit or ``rst_no`` of the synchronizer, untimed
        because the reset tree is a false path before placement.
 
-The step fails, names the bits and writes no file when a bit has R < A,
-which means the block cannot take S + W + RHO on some path through it, even
-at RHO = 0. It also fails when a unit port bit fits none of the classes
+A bit with R < A means that the block cannot take S + W + RHO on some path
+through it. Its t still lies halfway between A and R, so both units on the
+net get a budget that they cannot meet, and their sign-off reports fail on
+that net. The step names such bits, writes every file, marks the file of each
+unit on such a net with a ``FAIL`` line, and then fails. ``make pnr-units``
+lays out every unit all the same and fails at the end. The step fails
+before it writes any file when a unit port bit fits none of the classes
 above (untimed, or a net with several drivers), when an output is driven
 from outside its unit or an input from inside it, when the two corners
 classify a bit differently, and when a unit asked for has no instance, or
@@ -798,9 +805,124 @@ hierarchical ``make synth`` netlist sits in exactly one of the 15 builds of
 ``syn/unit_builds.txt``, and each build is laid out alone from the one
 ``syn/config.mk`` and ``syn/constraint.sdc`` with its port budget. The only
 settings that differ between builds are the fixed die of ``yd_flush_ctrl``
-and ``yd_reset_sync`` and the row halo of ``yd_temporal_engine`` (Flow
+and ``yd_reset_sync`` and the row halo of ``yd_temporal_engine`` and
+``yd_sandbox`` (Flow
 configuration). ``make assemble`` then times
 every path between the routed builds.
+
+The third attempt ran on the tree with parity (commits ``96bdedc`` and, for
+``yd_sandbox``, ``97336bb``, which moves that build to the 2 um row halo),
+with the port drives and loads and the corner copies of the macro Liberty
+files. Its RTL is the tree with parity before the mend of the temporal
+engine's written-line map, so ``yd_temporal_engine`` was not
+laid out in it. The budgets came from one ``make budget`` on the
+hierarchical ``make synth`` netlist of that RTL (65,522 standard cells flat,
+69,765 hierarchical). That run failed: 70 port bits of ``yd_pf_queue``,
+``yd_sandbox``, ``yd_regs`` and ``yd_temporal_engine`` have no room for
+their crossings at any reserve, the worst by 1,120.4 ps at
+``u_sandbox/par_error_o[13]`` (see Known issues). The other 11 builds had
+budgets with room on every net, RHO at 80 ps and 794 input bits that need
+hold delay. The 14 builds were laid out five at a time with two threads
+each (``YD_TOP=<unit> make pnr`` with that budget folder), and every one
+routed with no unrouted net and no router DRC violation.
+
+.. list-table:: Third attempt of the unit builds (``make pnr`` report of each)
+   :header-rows: 1
+   :widths: 22 14 16 16 32
+
+   * - Build
+     - Standard cells after routing
+     - Worst setup slack, WC and BC
+     - Worst hold slack, WC and BC
+     - Result
+   * - ``yd_sample_table``
+     - 11,923
+     - 10.16, 73.76 ps
+     - 39.55, 10.00 ps
+     - PASS
+   * - ``yd_spatial_engine``
+     - 10,203
+     - 49.41, 104.86 ps
+     - 14.26, -35.01 ps
+     - FAIL, hold at BC on a port path
+   * - ``yd_alloc_table``
+     - 9,847
+     - -141.87, 243.97 ps
+     - 76.87, 9.83 ps
+     - FAIL, setup at WC on port paths
+   * - ``yd_sandbox``
+     - 8,886
+     - -17.10, 185.13 ps
+     - 27.15, 11.74 ps
+     - FAIL, budget without room; setup at WC on a port path
+   * - ``yd_pf_queue``
+     - 7,533
+     - -610.23, -302.09 ps
+     - 16.76, 19.97 ps
+     - FAIL, budget without room
+   * - ``yd_regs``
+     - 5,748
+     - -463.01, -238.40 ps
+     - 24.11, 16.60 ps
+     - FAIL, budget without room
+   * - ``yd_stream_engine``
+     - 5,508
+     - 5.11, 61.06 ps
+     - 10.76, -61.02 ps
+     - FAIL, hold at BC on a port path
+   * - ``yd_cand_merge``
+     - 5,069
+     - -38.87, 108.00 ps
+     - 51.95, 6.43 ps
+     - FAIL, setup at WC on port paths
+   * - ``yd_stride_engine``
+     - 5,000
+     - 2.88, 78.52 ps
+     - 30.85, -44.43 ps
+     - FAIL, hold at BC on a port path
+   * - ``yd_intake``
+     - 3,185
+     - 81.71, 205.89 ps
+     - 25.68, 15.47 ps
+     - PASS
+   * - ``yd_throttle``
+     - 1,724
+     - -2.26, 93.29 ps
+     - 35.99, -22.23 ps
+     - FAIL, setup at WC and hold at BC on port paths
+   * - ``yd_epoch_eval``
+     - 1,673
+     - 158.33, 285.28 ps
+     - 29.75, 18.23 ps
+     - PASS
+   * - ``yd_flush_ctrl``
+     - 77
+     - -41.11, 57.40 ps
+     - 41.44, 14.09 ps
+     - FAIL, setup at WC on an output path
+   * - ``yd_reset_sync``
+     - 16
+     - 1,839.71, 1,963.89 ps
+     - 57.26, 20.86 ps
+     - PASS
+   * - ``yd_temporal_engine``
+     - not laid out
+     -
+     -
+     - none
+
+Four builds pass. Every other miss is on a path that ends at a port. The
+hold misses of the three engines and the throttle are the double charge of
+the skew that the second attempt found. The setup misses of the builds
+with room end at output ports, which now carry 18 fF, and only the first
+was traced. In ``yd_flush_ctrl``
+the worst path runs from ``rst_ni`` (1,000 ps, as a reset bit without a
+budget) to ``engine_clk_en_o[3]``, and its output buffer takes 35.3 ps to
+drive the load. The budget's block timing gives the nets between units
+their crossing delay but no load, so the driving allowance of such an output
+holds no time for it. At its first try ``yd_sandbox`` stopped in detailed
+placement at the 3 um row halo (DPL-0036, two flops not placed), and the run
+above is the second, at 2 um.
 
 The second attempt ran on commit ``6a7202a``, whose RTL is that of the
 first attempt, with the same ``make synth`` netlist (58,026 standard cells

@@ -96,12 +96,20 @@ Missed targets
        resized or split, and the flow's default options are kept.
    * - Unit-by-unit sign-off: every unit build with its port budget passes
        its ``make pnr`` report, and ``make assemble`` passes
-     - Second attempt (commit ``6a7202a``): 12 of 15 builds pass.
+     - Third attempt, on the tree with parity (commit ``96bdedc``): 4 of
+       the 14 builds laid out pass, ``make budget`` finds 70 port bits
+       without room in ``yd_pf_queue``, ``yd_sandbox``, ``yd_regs`` and
+       ``yd_temporal_engine``, and the temporal engine was not laid out
+       (figures in ``doc/implementation.rst``). Second attempt, before
+       parity (commit ``6a7202a``): 12 of 15 builds pass.
        ``yd_alloc_table`` misses setup at WC by 81.66 ps and hold at BC by
        0.51 ps, and ``yd_stream_engine`` and ``yd_stride_engine`` miss hold
        at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net
        and no router DRC violation. First attempt: 3 of 15 passed.
-     - Two attempts made, so the miss is listed. Both engines miss on one
+     - Two attempts made before parity, so the miss is listed. With
+       parity the chain of the queue's release, the sandbox and the parity
+       error count leaves no budget (see Implementation under Known
+       weaknesses). Both engines miss on one
        path from ``lookup_train_i`` to ``activity_o[1]``, whose skew the
        budget charges twice, and the allocation table's paths from its
        demand input to its routing outputs take more than the reserve (see
@@ -324,25 +332,48 @@ Implementation
   ``pf_ready_i`` now reaches ``invalidate_loc_o`` and the per-engine
   ``evt_queue_drop_o``. In unit synthesis of ``yd_pf_queue`` the worst port
   to port path (``pf_ready_i`` to ``evt_queue_drop_o``) went from +693.4 ps
-  to +507.4 ps. ``make budget`` has not been run again, so the port budgets
-  of the queue and the sandbox do not reflect this yet.
+  to +507.4 ps. In the block this path goes on through the sandbox's
+  compares, the queue's drop and the sandbox's invalidate into
+  PARITY_ERROR.COUNT (see the chain below).
 - In the same unit synthesis of ``yd_stride_engine`` the path from
   ``routed_i`` to ``par_inject_taken_o[1]`` (a push into the waiting-job
   file that carries a flip) misses the default port budgets of 1,000 ps on
   each side by 39.4 ps. ``train_drop_o``, which ends in the same launch
   decision, meets them by 91.2 ps. In the block the take ends a few gates
-  later at the inject arm flop of ``yd_regs``, but ``make budget`` has not
-  been run to give the port its own budget, so the unit would fail its
-  sign-off with the default budgets.
+  later at the inject arm flop of ``yd_regs``. With its own budget from
+  ``make budget`` the third layout attempt of ``yd_stride_engine`` met
+  setup at WC by 2.88 ps.
 - The WC and BC timing of the register file macros comes from copies of the
   typical Liberty files scaled by factors taken from the platform's
   standard cells (Timing constraints in ``doc/implementation.rst``), because
   the platform has no corner files for them. The macro figures of any
   corner are therefore estimates.
-- The layout figures of both unit-by-unit attempts and of the whole-block
-  runs were measured without the port drives and loads and with the macros
-  at the typical corner at WC and BC. None of those layouts has been made
-  again with the present constraints.
+- The layout figures of the first two unit-by-unit attempts and of the
+  whole-block runs were measured without the port drives and loads and
+  with the macros at the typical corner at WC and BC. Only the third unit
+  attempt has the present constraints.
+- With parity the hierarchical netlist has a chain that crosses four unit
+  boundaries in one cycle: from ``pf_ready_i`` through the queue's release
+  to ``invalidate_loc_o``, the sandbox's compares to ``survivor_valid_o``,
+  the queue's drop to ``invalidate_valid_o``, and the sandbox's invalidate
+  to ``par_error_o`` and PARITY_ERROR.COUNT in ``yd_regs``. It misses by
+  190 ps at WC in the hierarchical netlist before any crossing is charged
+  (the flat netlist meets 320 MHz with +280.2 ps), and by 1,120.4 ps with
+  S + W + RHO on each crossing, so ``make budget`` gives 70 port bits of
+  ``yd_pf_queue``, ``yd_sandbox``, ``yd_regs`` and ``yd_temporal_engine``
+  (its ``par_error_o`` bits into the same count) no room. The budget of
+  those units cannot be met. A flop on the chain, for example on the error
+  bits into ``yd_regs`` and between the queue's release and its drop, is
+  the fix, and it changes the cycle of the parity reports and of the
+  queue's drop, so it has not been made.
+- The budget's block timing charges each net between units with its
+  crossing delay but no load, while every unit build loads its outputs with
+  18 fF. A driving allowance therefore holds no time for the output buffer
+  that the load needs, 35.3 ps on the worst path of ``yd_flush_ctrl``. The
+  third attempt's setup misses of ``yd_flush_ctrl``, ``yd_cand_merge`` and
+  ``yd_throttle`` all end at outputs, and only the first was traced. The
+  budget run should load the nets between units as the unit builds load
+  their outputs.
 - OpenSTA's ``write_sdc`` leaves out ``set_clock_gating_check``, so the
   margin of 50 ps for setup and 20 ps for hold on gates inferred on a clock
   net is in force only where ``syn/constraint.sdc`` is read itself (the
