@@ -49,12 +49,18 @@ top-level route and clock tree only by S and W (a clock uncertainty and a
 setup allowance on each net between units, `doc/implementation.rst`), and
 leaves out the route and tree above the units beyond them.
 
-The second attempt of the unit-by-unit sign-off ran on commit `6a7202a`,
-the tree before parity. 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. `make assemble` needs every
-build to pass, so it has run only in development mode on the builds that
-pass, and the block is not released. Parity was merged after that attempt
-and has not been laid out, so every unit that it changes needs its sign-off
-again. The misses are listed under Known issues below and in full in
+The third attempt of the unit-by-unit sign-off ran on commit `96bdedc`,
+the tree with parity, with drives and loads on every port and the register
+file macros timed from corner copies of their Liberty files. Its
+`make budget` fails: a chain from `pf_ready_i` through the queue, the
+sandbox, the queue again and the sandbox into the parity error count in
+`yd_regs` crosses four units in one cycle and leaves 70 port bits of four
+units without room. 4 of the 14 builds laid out pass, every one routed with
+no unrouted net and no router DRC violation, and `yd_temporal_engine` was
+not laid out. The second attempt, on the tree before parity (commit
+`6a7202a`), passed 12 of 15 builds. `make assemble` needs every build to
+pass, so it has run only in development mode, and the block is not
+released. The misses are listed under Known issues below and in full in
 `doc/known_issues.rst`.
 
 ## Features
@@ -175,7 +181,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | worst setup slack at 320 MHz, WC corner, after synthesis | not negative | with parity +291.4 ps (from `md_req_ready_i` to PARITY_ERROR.COUNT), +765.1 ps register to register; without parity +668.2 ps and +1,240.3 ps; before placement; no path from an input port to an output port | `make synth`, `make elab` |
 | place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | open: with the reference-pin port model two runs passed clock tree synthesis and global routing with no setup violation and hold repaired (second run: 1,853 and 1,502 hold buffers, worst hold +17.0 ps and worst setup +304.8 ps at WC after global routing, no overflow); the second run left 23,769 violations after its first detailed routing iteration and was stopped before it finished, so the sign-off report was not run | `make pnr` |
 | clock tree skew of the whole block | about 100 ps at WC | 207.07 ps at WC (158.00 ps at BC), best of eleven clock tree passes | `YD_PNR_TARGET=cts make pnr` with timing repair skipped |
-| place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | second attempt (commit `6a7202a`, without parity): 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net and no router DRC violation. First attempt: 3 of 15 passed. `make assemble` ran only in development mode on the builds that pass (see `doc/implementation.rst`) | `make pnr-units` |
+| place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | third attempt (commit `96bdedc`, with parity and the present constraints): `make budget` leaves 70 port bits of `yd_pf_queue`, `yd_sandbox`, `yd_regs` and `yd_temporal_engine` without room; 4 of the 14 builds laid out pass (`yd_sample_table`, `yd_intake`, `yd_epoch_eval`, `yd_reset_sync`), every one routed with no unrouted net and no router DRC violation, worst misses -610.23 ps setup at WC (`yd_pf_queue`) and -61.02 ps hold at BC (`yd_stream_engine`); `yd_temporal_engine` not laid out. Second attempt (commit `6a7202a`, without parity): 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net and no router DRC violation. First attempt: 3 of 15 passed. `make assemble` ran only in development mode on the builds that pass (see `doc/implementation.rst`) | `make pnr-units` |
 | layout memory of the whole block | within the machine's 24 GB | 2.4 GB through global routing; 22.9 GB in detailed routing with six threads, run with a swap area | `make pnr` |
 | gate-level simulation | control outputs known after reset, one top-level test passes | on the `make synth` netlist without parity of the sign-off attempts (58,026 cells), control outputs X before reset and known from the first cycle after it, and `gls_stride_aggressive` passes (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked); not run on the netlist with parity (see `doc/known_issues.rst`); the register file test models hold random data where the design has not written | `make gls` |
 | table activity, allocated against bypass, mixed trace set | at least 35% lower | 55.2% lower (5,575.4 against 12,438.2 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
@@ -238,8 +244,17 @@ The figures of `make test` come from seed 1 of each test.
   stream engine and missed the stride engine by 1.18 ps, but needs a check
   that the flow cannot repair, and was not kept. `make assemble` has run
   only in development mode.
-- Parity has not been laid out, and the units it changes have no sign-off
-  with it.
+- On the tree with parity (third attempt) `make budget` fails, because a
+  chain from `pf_ready_i` through the queue's release, the sandbox's
+  compares, the queue's drop and the sandbox's invalidate into the parity
+  error count crosses four units in one cycle (-190 ps at WC in the
+  hierarchical netlist before the crossings are charged, -1,120.4 ps with
+  them). A flop on that chain is needed and has not been added. 4 of the 14
+  builds laid out pass. The others miss on port paths: the double skew
+  charge above in the three engines and the throttle, the budget's missing
+  output load in the small units, the allocation table's through paths, and
+  the chain in the queue, the sandbox and the register block.
+  `yd_temporal_engine` has not been laid out with parity.
 - `top_par_upsets` (two seeds) and `top_par_upsets_all` fail: under random
   upsets of the stored words the design's sandbox reports differ from the
   model's, the scoreboard finds issue errors late in one seed, the queue
