@@ -233,7 +233,7 @@ The figures of `make test` come from seed 1 of each test.
   (91 minutes, 22.9 GB) and was stopped in the next one.
 - The clock tree's skew is 207 ps at WC in its best pass, against a target
   of about 100 ps.
-- The unit-by-unit sign-off is missed after two attempts. 12 of 15 builds
+- Before parity the unit-by-unit sign-off was missed after two attempts. 12 of 15 builds
   pass. `yd_alloc_table` misses setup at WC by 81.66 ps on paths that pass
   through it from its demand input to its routing outputs, which the layout
   makes slower than the budget's reserve allows. `yd_stream_engine` and
