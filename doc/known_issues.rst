@@ -406,10 +406,11 @@ Implementation
   unless the constraints carry it. Reported under that rule, ``yd_intake``'s
   flop paths to ``demand_o[112]`` arrive 30.79 ps early. The rule was
   therefore not kept.
-- The reserve RHO is 80 ps on every crossing, and the tightest nets, between
-  the queue and the sandbox, keep 90.4 ps of slack with it. The tightest
-  setup slack after layout among the builds that pass is 5.52 ps at WC in
-  ``yd_sandbox``.
+- Before parity the reserve RHO of 80 ps left the tightest nets, between the
+  queue and the sandbox, 90.4 ps of slack, and the tightest setup slack
+  after layout among the builds that passed was 5.52 ps at WC in
+  ``yd_sandbox``. With parity those nets have no room (see the chain
+  above).
 - In the development run of ``make assemble`` on the twelve builds that
   pass, the reference flops arrive up to 20.33 ps earlier at WC than in
   their unit reports, because the ``clk_i`` net into each unit is only
@@ -433,6 +434,13 @@ Implementation
 Verification
 ~~~~~~~~~~~~
 
+- The scoreboard of ``tb_sandbox_queue`` closes a sandbox entry only on a
+  survivor or an invalidate, not when the filter scrubs an unpinned failing
+  way. A copy of the testbench with a way flip armed in almost every cycle
+  (not in the suite) fails its check that no line issues twice while its
+  entry lives on all three seeds it was run with, around cycles 3,200 to
+  4,200, although the Sandbox parity rule lets such a line pass again. The
+  suite's own sandbox tests flip far less often and pass.
 - The time of ``.ci/run`` on two cores has not been measured on the tree
   with parity. The run got through lint, elab, test, coverage and formal in
   1,496 s and stopped in ``make mutants`` when the disk of the machine
