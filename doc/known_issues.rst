@@ -4,9 +4,11 @@ Known issues
 This list holds every failing test, missed target, unbuilt feature and known
 weakness of the release candidate. Each line gives the reason. A failing test named here
 is also listed in ``dv/known_failures.txt``, so it is reported as ``KNOWN``
-and does not fail ``make test``. Apart from ``top_par_md_unwritten``, whose
-read can return data the engine never wrote, no entry is a data corruption,
-a candidate lost outside a counted drop, or a hang.
+and does not fail ``make test``. Apart from ``top_par_md_unwritten``,
+``top_par_md_lines_unwritten``, ``top_par_md_chase_lines`` and
+``top_par_md_chase_slots``, whose reads can return data the engine never
+wrote, no entry is a data corruption, a candidate lost outside a counted
+drop, or a hang.
 
 Failing tests
 -------------
@@ -37,6 +39,40 @@ Failing tests
        responder and the temporal checker both flag the read. The
        specification keeps the map bit of a dropped line, so the read
        follows it, and such a read returns whatever the L2 data array held.
+   * - ``top_par_md_lines_unwritten``
+     - The pair (A, B) makes E the victim of A's cache line, and the flip
+       armed while E's write-back is acknowledged rides on the fill of A's
+       line (seed 1, cycle 194). A is mapped but never written to the L2. A
+       walk of A's key reports cache line 35 in cycle 203 and pushes
+       nothing, as expected, but it then reads index 483 (A) in cycle 205,
+       which was never written since reset. The dropped line keeps A's map
+       bit, which the metadata format's rule forbids following.
+   * - ``top_par_md_lines_pending_1``
+     - The allocation of A's line by a walk takes the line-state flip (seed
+       1, cycle 173), and A's read is held. A second walk of A's key reads
+       the pending line, and the design's assertion ``alloc_pending_line``
+       fails (cycle 194) at the rewrite of the rebuilt pending state, which
+       the temporal engine specification (Parity) asks for. The assertion
+       stops the run before it prints a result, so the run is listed under
+       its label with the seed.
+   * - ``top_par_md_chase_lines_1``, ``top_par_md_chase_lines``
+     - Five PCs chase lines with the line-state flip armed again after every
+       take. ``alloc_pending_line`` fails in cycle 368 of seed 1 and stops
+       the run, which is then listed under its label with the seed. In a
+       run with the design's assertions switched off (not kept in the test
+       list), the run reaches its end after 13,000 cycles with 931 flips
+       taken and 590 reports, each of which the flip ledger accepts, but the
+       port makes 87 reads of indexes that were never written since reset
+       (the first of index 2969 in cycle 1273), after line-state drops of lines filled
+       empty. With the assertion mended, the test fails on those reads.
+   * - ``top_par_md_chase_slots``
+     - Five PCs chase lines with the pair flip armed again after every
+       take. A walk drops a line filled empty for a failing pair, and a
+       later miss reads its index: index 960 in cycle 1980 of seed 1, never
+       written since reset. The test stops at the end of the lap that holds
+       the read (cycle 3362). With that check skipped in a run that is not
+       kept, seven such reads occur in 13,000 cycles, and the flip ledger
+       accepts all 751 pair reports.
 
    * - ``top_par_upsets``
      - Both seeds run to the end. Every parity report names a word that the
@@ -249,7 +285,9 @@ Design
   that was never written, against the rule of the metadata format. This
   follows from the outcome "dropped without write-back", and for a failing
   line state the index is not known anyway. Clearing the map bit would need
-  a map read and write of its own. No test reaches this case.
+  a map read and write of its own. ``top_par_md_unwritten``,
+  ``top_par_md_lines_unwritten``, ``top_par_md_chase_lines`` and
+  ``top_par_md_chase_slots`` fail on this case.
 - A temporal victim whose write-back read fails its parity check is written
   to the L2 as an empty line, not left out as the outcome "dropped without
   write-back" reads. The empty write keeps the metadata format's rule that
@@ -477,8 +515,10 @@ Verification
 - The temporal checker's rules for the metadata line states, pairs and map
   are untimed. It takes a failing line state or map row as read by the
   next trigger whose walk or recorded pair names it, and a failing pair
-  word only as the first pair of a walk or in a write-back. It does not
-  follow a failing pending line, a failing word read later in a walk, a
+  word only as the first pair of a walk or in a write-back. It follows a
+  failing pending line, or a flip taken by a fill, only where a test holds
+  the allocation and tells it which write took the flip. It does not
+  follow a failing word read later in a walk, a
   lookup that allocates a line and then ends without a push, a clean line
   that leaves the cache without a write-back while its index has lost its
   map bit, or a read cancelled by a flush.
@@ -487,8 +527,29 @@ Verification
   allocated without a read and never written back, its next lookup reads
   an index that has not been written since reset, which the metadata
   format forbids. The specification handles this case only for a failing
-  write-back read (sent as an empty line). ``top_par_md_unwritten`` fails on
-  it (see Failing tests). A failing line state of such a line is not tested.
+  write-back read (sent as an empty line), which
+  ``top_par_md_writeback_empty`` checks. ``top_par_md_unwritten`` and
+  ``top_par_md_lines_unwritten`` fail on the pair and the line-state case
+  (see Failing tests).
+- The flip ledger of the metadata tests accepts a line-state report only
+  for a line that failed a read, but does not require a report for every
+  read of a flipped line state. In ``top_par_md_chase_lines`` (seed 1,
+  assertions off) the flipped state of line 43 was read in cycle 6462, a
+  pair was written into the line in the next cycle, and the line was
+  never reported. The temporal engine specification checks every read in
+  the cycle after it, but also says that a word is checked beside its
+  first use, and a read whose reader is ended in that cycle may have none.
+  Which reading holds has not been decided, and the read has not been
+  traced.
+- The temporal engine specification holds one failing line at a time but
+  does not say whether a line whose check falls in the cycle in which the
+  waiting line is rewritten is held. The design holds it (for example line
+  60 in cycle 1176 of ``top_par_md_chase_lines``, seed 1), and the flip
+  ledger does not judge which line waits.
+- ``top_par_md_unwritten`` requires that index A is never read. The
+  metadata format also allows the engine to write A first and then read
+  it, so a mend that does so fails that test although it meets the rule.
+  The newer tests check only that no index is read before it is written.
 - The queue release locations have no
   register file, and ``top_par_queue_release`` checks only that their flip
   is never taken and stays armed until it is cancelled.

@@ -749,9 +749,12 @@ is an error, and TRAIN_DROP1 counts both kinds of drop.
    * - Metadata line states (temporal checker)
      - A recorded pair into a cached clean line. An allocation is followed
        by its fill, which rewrites the state, so its flip has no outcome.
+       A test that holds an allocation tells the model when the fill or the
+       pending allocation took the flip.
      - The next trigger whose walk or recorded pair reads the line drops
        it. The line's index keeps only the words last written to the L2,
-       or none, and the line holds no index (line).
+       or none, and the line holds no index (line). A failing pending line
+       is reported and keeps its reservation and its pairs (line).
    * - Metadata pairs (temporal checker)
      - Every recorded pair, in its own slot
      - A walk that reads the failing word of a cached line as its first
@@ -789,6 +792,17 @@ are in the table above, and the parts it does not follow are in the known
 issues. The queue release locations have no
 register file, so no write of the model takes their flip, which stays armed
 as the interface specification (Parity errors) gives it.
+
+The metadata tests that arm a flip of the line states or the pairs also
+keep a flip ledger, which follows the register-file ports of the line-state
+file and the eight pair files. A write that takes the flip leaves its word
+flipped until the next write of that address. A line-state report must
+name a line whose flipped state was read in a cycle that did not write the
+line, and it must come with a write of that line's state. A pair report
+must name a line that holds a flipped pair word not yet reported. A take
+without a write of its table fails the test. The ledger does not require a
+report for every read of a flipped state (see the known issues), so the
+directed tests check their reports by hand.
 
 Register-file upsets
 ~~~~~~~~~~~~~~~~~~~~
@@ -1524,7 +1538,10 @@ The parity tests run with the parity checks above and the scoreboard's
 candidate, issue and duplicate checks. Each injecting test arms one flip at a
 time through PARITY_INJECT, causes exactly one write of its table and expects the
 report index that it works out from the stimulus, as well as the model's.
-The tests that fail today are listed in the known issues.
+The two metadata chase tests are the exception. They arm the flip again
+after every take under running traffic and check the reports against the
+flip ledger instead. The tests that fail today are listed in the known
+issues.
 
 .. list-table:: Parity tests (``dv/top/tests_parity.txt``)
    :header-rows: 1
@@ -1687,6 +1704,40 @@ The tests that fail today are listed in the known issues.
        is never written to the L2. A walk of A's key reports the cache line
        and pushes nothing. The next walk of A's key must push nothing and
        make no read of A. This test fails today (see the known issues).
+   * - ``top_par_md_lines_unwritten``
+     - Temporal engine alone. The pair (E, F) fills E's cache line empty,
+       and the pair (A, B) on the same line makes E the victim while the
+       response to E's write is held. The flip armed meanwhile rides on the
+       fill of A's line, so A is mapped but never written to the L2. A walk
+       of A's key reports the cache line, pushes nothing and must make no
+       read of A before a write of A. A new pair (A, D) is walked to D, and
+       when the line is evicted A is written back with D. This test fails
+       today (see the known issues).
+   * - ``top_par_md_lines_pending``
+     - Temporal engine alone. A is written back holding B, and with read
+       responses held a walk of A's key allocates A's line, whose state
+       write takes the flip. A second walk of A's key reads the line while
+       A's read is outstanding. The rewrite of the pending state must carry
+       the report while the read is still held, and once it returns the
+       second walk pushes B. Exactly one read of A follows the flip. This
+       test fails today (see the known issues).
+   * - ``top_par_md_writeback_empty``
+     - Temporal engine alone. The pair (A, B) is recorded into a line
+       allocated without a read and takes the flip of its pair word. The
+       evictor's pair on A's cache line makes A the victim, the write-back
+       read reports the cache line, and A is written as an empty line. A
+       walk of A's key then reads A once and pushes nothing, and a new pair
+       (A, D) is walked to D.
+   * - ``top_par_md_chase_lines``, ``top_par_md_chase_slots``
+     - Temporal engine alone (CTRL = 0x28). Five PCs chase 80 lines each
+       that miss the L2, lap after lap for at least 12,000 cycles, with
+       metadata responses after 2 to 40 cycles. The flip of the line states
+       or of the pairs is armed again after every take, and the design's
+       assertions stay on. The checker's model is detached from the flips,
+       and its candidate and line-content checks are off. The flip ledger
+       (see Parity checks) checks every report, and no index may be read
+       before it is written since reset. Both tests fail today (see the
+       known issues).
    * - ``top_par_upsets`` (seeds 1 and 2)
      - 60,000 random records with all engines under changing backpressure,
        with a flip about every 40 cycles in the stride entries, both sandbox

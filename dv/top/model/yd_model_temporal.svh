@@ -131,6 +131,7 @@
     bit line_clean[TpEntries];
     logic [MdSlotW-1:0] l2_word[yd_md_fold_t];
     bit state_bad[TpEntries];
+    bit pending_bad[TpEntries];
     bit map_bad[TpEntries];
     bit slot_bad[yd_md_fold_t];
     int unsigned par_drops;
@@ -160,6 +161,7 @@
         line_index[i] = -1;
         line_clean[i] = 1'b0;
         state_bad[i] = 1'b0;
+        pending_bad[i] = 1'b0;
         map_bad[i] = 1'b0;
       end
       foreach (prev_bad[i]) begin
@@ -264,10 +266,16 @@
       zero_row(row);
     endfunction
 
-    // A line-state read: a failing state drops the line
+    // A line-state read: a failing state drops the line. A failing pending
+    // line is rebuilt as pending and keeps its reservation and its pairs.
     function void read_state(int unsigned index);
       int unsigned line;
       line = index % TpEntries;
+      if (pending_bad[line]) begin
+        parity.report(YD_PAR_MD_LINES, line);
+        pending_bad[line] = 1'b0;
+        return;
+      end
       if (!state_bad[line]) return;
       parity.report(YD_PAR_MD_LINES, line);
       drop_line(line);
@@ -283,11 +291,25 @@
       return 1'b1;
     endfunction
 
+    // The fill of a line allocated for an index writes its state. A test
+    // that armed the flip after the allocation calls this, because the model
+    // does not follow the fill's cycle.
+    function void fill_flip(int unsigned index);
+      state_bad[index%TpEntries] = take_flip(YD_PAR_MD_LINES);
+    endfunction
+
+    // The allocation of a line took the flip, and the line is still pending
+    // at its next read. A test that holds the allocation's read calls this.
+    function void pending_flip(int unsigned index);
+      pending_bad[index%TpEntries] = take_flip(YD_PAR_MD_LINES);
+    endfunction
+
     // Line allocated for an index, filled from the L2 (clean) or by the record stage (dirty)
     function void allocate(int unsigned index, bit from_read);
       int unsigned line;
       line = index % TpEntries;
       state_bad[line] = 1'b0;
+      pending_bad[line] = 1'b0;
       for (int s = 0; s < MdSlots; s++) begin
         if (slot_bad.exists({3'(s), 12'(index)})) slot_bad.delete({3'(s), 12'(index)});
       end
