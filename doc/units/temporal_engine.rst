@@ -130,7 +130,8 @@ cycle in state CHECK the stage does the first of these that applies to *L*:
    slot in WB_READ, whose victim has not yet been read for its write-back:
    wait.
 #. ``flush_active_i`` is high: the trigger completes with no pair.
-#. No tracker slot is free: wait.
+#. No tracker slot is free, or a mark holds the map (see Written-line map):
+   wait.
 #. Otherwise the miss unit reads the written-line map for *P*'s index, and
    the stage moves to state MAP for the next cycle.
 
@@ -201,13 +202,31 @@ Written-line map
 ~~~~~~~~~~~~~~~~
 
 One ``yd_ram_1r1w`` of 64 x 64 holds a bit per metadata index (row
-*i*\[11:6], bit *i*\[5:0]). The sweep after reset writes every row as zeros.
-A bit is set when index *i* is allocated without a read (see Allocation), and
-never cleared, except that a row failing its parity check is rewritten as
-zeros (see Parity). A map read in a cycle returns every earlier map write. Only the
-record stage sets map bits, in state MAP, and no map read is made in that
-cycle. The miss unit reads one row a cycle, and the record stage has it
-before the walk.
+*i*\[11:6], bit *i*\[5:0]). A set bit means that the index has been written
+to the L2 since reset, or that its write-back has been decided. The sweep
+after reset writes every row as zeros. Bits are set only by marks, and never
+cleared, except that a row failing its parity check is rewritten as zeros
+(see Parity).
+
+An allocation whose victim is dirty marks its tracker slot. A mark reads the
+victim's row in a cycle in which the record stage neither reads the map nor
+is in state MAP, the walk does not read the map, no fill and no recorded pair
+writes a line state, no mark holds the map and the sweep has ended. It takes
+the lowest-numbered marked slot. From the next cycle on the mark holds the
+map, and in the first cycle without a fill it writes the row back with the
+victim's bit set, or leaves it unwritten if the bit is already set, and
+clears the slot's mark. While a mark holds the map, neither the record stage
+nor the walk reads it.
+
+A marked slot does not start its read, fill empty or get cancelled, because
+its line then stops being pending and the victim can be looked up again. A
+line filled empty therefore has a clear bit until its write-back is decided,
+and a line dropped for a parity error before that leaves the bit clear, so
+the index is filled empty again on its next miss.
+
+A map read in a cycle returns every earlier map write, because no map read is
+made in a cycle with a map write. The miss unit reads one row a cycle, the
+record stage ahead of the walk and the walk ahead of a mark.
 
 Sweep after reset
 ~~~~~~~~~~~~~~~~~
@@ -231,9 +250,10 @@ that makes its line dirty, because either writes a line state. The victim is
 the index in *L*'s tag when *L* is valid. *L* becomes pending for *i*, not
 valid and not dirty, and its state records the slot. The slot enters:
 
-* WB_READ, if the victim was dirty (the victim is written back first);
+* WB_READ, if the victim was dirty (the victim is written back first, and
+  the slot is marked, see Written-line map);
 * RD_REQ, if the map bit of *i* is set;
-* EMPTY_FILL, if it is clear. The map bit of *i* is set in the same cycle.
+* EMPTY_FILL, if it is clear.
 
 After the write-back is acknowledged the slot enters RD_REQ or EMPTY_FILL by
 the same map bit. Only the record stage allocates a line whose map bit is
@@ -245,12 +265,12 @@ Tracker and requests
 The tracker has 8 slots, and slot *s* uses tag *s* for every access it makes.
 A slot has at most one access outstanding, so up to 8 accesses, reads and
 write-backs together, are in flight. A slot keeps its phase, index, victim
-cache tag, map bit and an 8-bit mask of slots written by the record stage
+cache tag, map bit, mark and an 8-bit mask of slots written by the record stage
 while the line was pending. One request register drives the metadata port, and
 its payload holds until the transfer.
 
 In each cycle in which the request register is empty, or transfers a read,
-the lowest-numbered slot in WB_READ or RD_REQ is started. Nothing is started
+the lowest-numbered slot in WB_READ, or in RD_REQ without a mark, is started. Nothing is started
 in the cycle after a WB_READ start or in a cycle in which a write transfers.
 
 * WB_READ: all eight cache macros are read at *L* in the start cycle *c*.
@@ -269,7 +289,7 @@ after reset, so ``wdata`` of every read is zero.
 
 While ``flush_active_i`` is high, no slot in RD_REQ is started. In each such
 cycle with no fill and no recorded pair that makes its line dirty, the
-lowest-numbered slot in RD_REQ is cancelled instead: *L* becomes not pending
+lowest-numbered slot in RD_REQ without a mark is cancelled instead: *L* becomes not pending
 and stays not valid, the pairs in its mask are lost, and the slot is freed. A
 read that is already in the request register is issued.
 
@@ -306,7 +326,8 @@ slot waits in RD_WAIT or WB_WAIT until its response is used, so
 ``md_rsp_ready_o`` stays high outside reset.
 
 In a cycle with no read response written, no pair written by the record
-stage and no WB_READ started, the lowest-numbered slot in EMPTY_FILL fills
+stage and no WB_READ started, the lowest-numbered slot in EMPTY_FILL without
+a mark fills
 *L*: the valid bit of every slot outside the mask is cleared, *L* becomes
 valid, dirty and not pending, and the slot is freed. A write-back sends every
 slot whose valid bit is clear as zeros, so the written line meets the
@@ -376,8 +397,8 @@ the record stage reads a line state in the cycle, and in the sweep after reset
 the walk ends at its probe.
 
 A probe also reads the map for *X*'s index when the record stage neither
-uses the miss unit in the cycle nor is in state MAP, and no fill or recorded
-pair writes a line state in the cycle. If *L*
+uses the miss unit in the cycle nor is in state MAP, no mark holds the map,
+and no fill or recorded pair writes a line state in the cycle. If *L*
 held *X*'s index and was valid at the start of the probe cycle and the macro
 was read, the walk reads the pair in the next cycle. Otherwise, from the next
 cycle on, the lookup does the first of these that applies in its cycle, with
@@ -393,8 +414,8 @@ cycle on, the lookup does the first of these that applies in its cycle, with
    map bit of *X*'s index is clear, and otherwise allocates *L* as given
    under Allocation, or waits a cycle when a fill or a recorded pair writes
    a line state in the cycle.
-#. The record stage uses the miss unit in the cycle, or is in state MAP:
-   wait.
+#. The record stage uses the miss unit in the cycle or is in state MAP, or
+   a mark holds the map: wait.
 #. Otherwise the miss unit reads the map. In the next cycle the walk ends if
    the map bit of *X*'s index is clear. If it is set, the walk allocates *L*
    as given under Allocation and then looks *X* up again in the following
@@ -474,9 +495,9 @@ cycle after it. Each of these counts one:
   word of an entry taken over;
 * a line-state read and a line-state write, except the writes of the clear
   after reset;
-* a map read, including those of the walk's probes, and a map write,
-  including the rewrite of a failing row, except the writes of the clear
-  after reset;
+* a map read, including those of the walk's probes and of the marks, and a
+  map write, including the rewrite of a failing row, except the writes of
+  the clear after reset;
 * a pair read of a probe or a lookup, and the eight reads of a WB_READ start;
 * a pair written by the record stage, and each slot written by a read
   response or an empty fill.
@@ -667,17 +688,17 @@ not count. One line waits at a time. A second failing line found meanwhile
 is handed to its reader as rebuilt and waits until it is read again (see
 the known issues).
 
-A failing map row is rewritten by the record stage's set of a bit in it,
-which then writes the bit into a zero row, or else as zeros in the first
+A failing map row is rewritten by a mark's write of a bit in it, which then
+writes the bit into a zero row, or else as zeros in the first
 cycle with no map read, set or clear. A record stage that waits in state MAP
 on a failing row keeps reading it as zero and reports it once. A failing
 line or map row found in the cycle of the waiting one's rewrite takes its
 place.
 
 A victim whose write-back read fails is written as an empty line rather
-than left out. Its index may have its map bit set with no earlier write to
-the L2 (a line filled empty), and the engine must write an index before it
-reads it (see Metadata format). The empty line carries none of the
+than left out. Its mark has set its map bit, and its index may have no
+earlier write to the L2 (a line filled empty), while the engine must write
+an index before it reads it (see Metadata format). The empty line carries none of the
 victim's pairs, and the failing words are rewritten by the line's next fill.
 
 Cost

@@ -21,6 +21,7 @@ module yd_temporal_cache
     input  logic              line_wr_en_i,
     input  yd_tp_line_t       line_wr_line_i,
     input  yd_tp_line_state_t line_wr_state_i,
+    input  logic              line_wr_alloc_i,
     input  logic              line_inject_i,
 
     // Fills of the pair slots
@@ -337,8 +338,13 @@ module yd_temporal_cache
              state_shadow_q[fill_line_i].pending)
   `YD_ASSERT(record_owned_line, rec_write_i |-> state_known_q[rec_line_i] &&
              (state_shadow_q[rec_line_i].valid || state_shadow_q[rec_line_i].pending))
-  `YD_ASSERT_NEVER(alloc_pending_line, line_wr_en_i && line_wr_state_i.pending &&
+  `YD_ASSERT_NEVER(alloc_pending_line, line_wr_en_i && line_wr_alloc_i &&
                    state_known_q[line_wr_line_i] && state_shadow_q[line_wr_line_i].pending)
+  `YD_ASSERT(alloc_writes_pending, line_wr_en_i && line_wr_alloc_i |-> line_wr_state_i.pending)
+  `YD_ASSERT(rewrite_keeps_owner, line_wr_en_i && line_wr_state_i.pending && !line_wr_alloc_i |->
+             state_known_q[line_wr_line_i] && state_shadow_q[line_wr_line_i].pending &&
+             state_shadow_q[line_wr_line_i].tag == line_wr_state_i.tag &&
+             state_shadow_q[line_wr_line_i].slot == line_wr_state_i.slot)
   `YD_ASSERT_NEVER(pending_valid, line_wr_en_i && line_wr_state_i.pending &&
                    line_wr_state_i.valid)
 `endif

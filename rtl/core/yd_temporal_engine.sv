@@ -191,6 +191,13 @@ module yd_temporal_engine
   yd_tp_index_t                          map_rd_index;
   logic                                  map_bit;
   logic                                  map_set;
+  logic                                  mark_any;
+  yd_tp_index_t                          mark_index;
+  logic                                  mark_read;
+  logic                                  mark_write;
+  logic                                  mark_held_q;
+  logic                                  map_busy;
+  logic                                  line_wr_alloc;
   logic                                  alloc;
   yd_tp_index_t                          alloc_index;
   yd_tp_line_t                           alloc_line;
@@ -476,7 +483,7 @@ module yd_temporal_engine
           rec_done = 1'b0;
         end else if (flush_active_i) begin
           rec_done = 1'b1;
-        end else if (slot_free_any) begin
+        end else if (slot_free_any && !mark_held_q) begin
           rec_map_read = 1'b1;
           rec_to_map   = 1'b1;
         end
@@ -553,9 +560,31 @@ module yd_temporal_engine
     end
   end
 
-  // Read the written-line map for one miss a cycle, the record stage first
-  assign map_rd_en = rec_map_read || walk_map_read;
-  assign map_rd_index = rec_map_read ? yd_tp_key_index(rec_target) : walk_index;
+  // Read the written-line map for one miss or mark a cycle: the record
+  // stage first, then the walk, then a mark
+  assign map_rd_en = rec_map_read || walk_map_read || mark_read;
+  assign map_rd_index = rec_map_read ? yd_tp_key_index(rec_target) :
+      walk_map_read ? walk_index : mark_index;
+
+  // Set the map bit of a dirty victim, whose write-back is on its way. A
+  // mark reads the row and holds the map until it writes the row back in a
+  // cycle without a fill, which keeps the macro enables within the activity
+  // count. A bit already set is not written again.
+  assign mark_read = clk_en_i && mark_any && !mark_held_q && !sweep_q && !rec_map_read &&
+      !rec_in_map && !walk_map_read && !alloc_block;
+  assign mark_write = clk_en_i && mark_held_q && !fill;
+  assign map_set = mark_write && !map_bit;
+  assign map_busy = rec_map_read || rec_in_map || mark_held_q;
+
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_held_q <= 1'b0;
+    end else if (mark_read) begin
+      mark_held_q <= 1'b1;
+    end else if (mark_write) begin
+      mark_held_q <= 1'b0;
+    end
+  end
 
   // Allocate one line a cycle, the record stage first, in a cycle in which
   // no fill and no recorded pair changes a line state
@@ -568,7 +597,6 @@ module yd_temporal_engine
   assign alloc_victim_tag = rec_alloc ? rec_line_now.tag : walk_victim_tag;
   assign alloc_victim_dirty = !alloc_drop &&
       (rec_alloc ? (rec_line_now.valid && rec_line_now.dirty) : walk_victim_dirty);
-  assign map_set = rec_alloc && !alloc_written;
 
   // Clear every line state and map row, one a cycle, after reset
   always_ff @(posedge engine_clk or negedge rst_ni) begin
@@ -613,6 +641,8 @@ module yd_temporal_engine
       line_wr_en = 1'b0;
     end
   end
+
+  assign line_wr_alloc = alloc && !sweep_q && !fill && !rec_state_write;
 
   // Rebuild the state of a failing line from the tracker slots. A line is
   // pending exactly while a busy slot holds its index, so a pending line
@@ -739,6 +769,7 @@ module yd_temporal_engine
       .line_wr_en_i       (line_wr_en),
       .line_wr_line_i     (line_wr_line),
       .line_wr_state_i    (line_wr_state),
+      .line_wr_alloc_i    (line_wr_alloc),
       .line_inject_i      (par_inject_i[YD_TP_PAR_LINES]),
       .fill_i             (fill),
       .fill_line_i        (fill_line),
@@ -796,6 +827,10 @@ module yd_temporal_engine
       .alloc_written_i     (alloc_written),
       .free_any_o          (slot_free_any),
       .free_slot_o         (free_slot),
+      .mark_any_o          (mark_any),
+      .mark_index_o        (mark_index),
+      .mark_read_i         (mark_read),
+      .mark_write_i        (mark_write),
       .rec_slot_i          (rec_line_now.slot),
       .rec_mask_ok_o       (rec_mask_ok),
       .mask_set_i          (rec_mask),
@@ -863,7 +898,7 @@ module yd_temporal_engine
       .slot_free_i       (slot_free_any),
       .rec_pair_pending_i(rec_valid_q && rec_need_pair),
       .rec_target_i      (rec_target),
-      .rec_miss_busy_i   (rec_map_read || rec_in_map),
+      .rec_miss_busy_i   (map_busy),
       .wb_start_i        (wb_start),
       .sweep_i           (sweep_q),
       .rec_reads_i       (rec_line_rd),
@@ -927,7 +962,7 @@ module yd_temporal_engine
   `YD_ASSERT(engine_hold, $past(rst_ni) && !$past(clk_en_i) |->
              $stable({rec_valid_q, rec_first_q, rec_state_q, sweep_q, sweep_line_q, entry_valid_q,
                       known_valid_q, rec_line_fresh_q, fwd_walk_q, fwd_clear_q, fwd_prev_q,
-                      activity_q, line_check_q, fix_q}))
+                      activity_q, line_check_q, fix_q, mark_held_q}))
   `YD_ASSERT(prev_hold, $past(rst_ni) && !$past(clk_en_i && rec_first_q) |-> $stable(rec_prev_q))
   `YD_ASSERT(take_hold, $past(rst_ni) && !$past(clk_en_i && qualify) |->
              $stable({rec_entry_q, rec_pc_tag_q, rec_demand_q, rec_key_q, rec_entry_valid_q}))
@@ -944,6 +979,8 @@ module yd_temporal_engine
   `YD_ASSERT_NEVER(alloc_on_line_write, alloc && (fill || rec_state_write || cancel || sweep_q))
   `YD_ASSERT_NEVER(cancel_on_line_write, cancel && (fill || rec_state_write || sweep_q))
   `YD_ASSERT_NEVER(map_read_conflict, rec_map_read && walk_map_read)
+  `YD_ASSERT_NEVER(map_read_in_mark, (rec_map_read || walk_map_read) && (mark_read || mark_held_q))
+  `YD_COVER(cover_mark_waits_fill, mark_held_q && fill)
   `YD_ASSERT_NEVER(start_while_write_held,
                    md_req_valid_o && req_write && !md_req_ready_i && wb_start)
   `YD_ASSERT(activity_fits, activity_sum < ActivityW'(2 ** YD_ACT_W))
@@ -983,6 +1020,20 @@ module yd_temporal_engine
   assign rsp_with_request = md_rsp_valid_i && md_req_valid_o && md_req_ready_i &&
       md_rsp_i.tag == md_req_o.tag;
 
+  // Indexes written at the port since reset. No index is read before its
+  // first write.
+  logic [2**YD_MD_INDEX_W-1:0] port_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_written_q <= '0;
+    end else if (md_req_valid_o && md_req_ready_i && md_req_o.write) begin
+      port_written_q[md_req_o.index] <= 1'b1;
+    end
+  end
+
+  `YD_ASSERT(read_of_written_index, md_req_valid_o && !md_req_o.write |->
+             port_written_q[md_req_o.index])
   `YD_ASSERT(rsp_judged_at_transfer, rsp_valid_q |-> md_tag_error_o == !rsp_was_outstanding_q)
   `YD_ASSERT(rsp_with_own_request, rsp_with_request |=> md_tag_error_o && !rsp_fill)
   `YD_COVER(cover_rsp_with_own_request, rsp_with_request)

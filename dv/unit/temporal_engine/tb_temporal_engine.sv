@@ -1285,24 +1285,20 @@ module tb_temporal_engine;
     wait_idle();
   endtask
 
+  // Give line i of the chain cache line i mod 64, so that no two lines
+  // within 64 places share a cache line. Dropped triggers put the record
+  // stage's previous line dozens of places behind the walk, and a shared
+  // line there would hold the record stage on another index's pending line.
   // Without strict, fewer reads are accepted, because a random line can
-  // meet another index's pending line and hold the record stage
+  // meet another index's pending line and hold the record stage.
   task automatic test_eight_reads_held(bit strict = 1'b1);
     yd_line_t lines[$];
     int waited;
     for (int i = 0; i < 1024; i++) begin
       yd_line_t line;
-      bit clash;
       do begin
         line = {$urandom(), $urandom()} & {YD_LINE_W{1'b1}};
-        clash = 1'b0;
-        for (int back = 1; back <= 15 && back <= i; back++) begin
-          if (fold15(lines[i-back]) % 64 == fold15(line) % 64) clash = 1'b1;
-        end
-        for (int first = 0; first <= 15 - 1024 + i; first++) begin
-          if (fold15(lines[first]) % 64 == fold15(line) % 64) clash = 1'b1;
-        end
-      end while (clash);
+      end while (fold15(line) % 64 != i % 64);
       lines.push_back(line);
     end
     min_latency = 4;
