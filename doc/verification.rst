@@ -322,7 +322,20 @@ cases, and then random traffic.
        reset in mid-traffic, must make a training drop and a write-back, and
        the engine clock enable must go low at least once. A walk that ends
        early because the record stage allocates the metadata line of a later
-       lookup is counted and printed, not failed. Each phase prints its own result line.
+       lookup is counted and printed, not failed. Three parity phases
+       check the written-line map and the rewrite of a pending line. In
+       ``temporal_parity_pair_drop_unwritten`` a pair recorded into a line
+       filled empty takes a flip, and a walk drops the line before its
+       write-back. The index's next walk and record must not read it from
+       the L2, its line must be filled empty, and its write-back must carry
+       the new pair and seven empty slots. In
+       ``temporal_parity_line_drop_unwritten`` the empty fill's line-state
+       write takes the flip, and a walk drops the line on its state, with
+       the same checks. In ``temporal_parity_pending_rewrite`` a walk's
+       allocation of a written index takes a line-state flip while its read
+       response is held. A second walk reads the pending line, which is
+       reported once with its line, and the released response completes the
+       allocation. Each phase prints its own result line.
    * - ``cand_merge``
      - ``yd_cand_merge``
      - Model of the line forming, the FIFOs and the arbitration. The merge

@@ -501,6 +501,20 @@ module tb_temporal_engine;
     end
   end
 
+  // Count the read requests of one metadata index as they transfer, and
+  // keep the cycle of the first
+  int watch_read_index;
+  int watch_reads;
+  longint watch_read_cycle;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && md_req_valid_o && md_req_ready_i && !md_req_o.write &&
+        int'(md_req_o.index) == watch_read_index) begin
+      watch_reads++;
+      if (watch_reads == 1) watch_read_cycle = cycle;
+    end
+  end
+
   // Delay the unexpected-response flag by the engine's response register
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1725,6 +1739,311 @@ module tb_temporal_engine;
     parity_window = 1'b0;
   endtask
 
+  // Leave a parity test of an unwritten index or a pending line, which may
+  // have stopped early, with no read watched, no flip armed and no report
+  // expected
+  task automatic end_parity_test();
+    hold_reads = 1'b0;
+    wait_idle();
+    par_inject_i = '0;
+    par_reports.delete();
+    watch_read_index = -1;
+    capture_index = -1;
+    parity_window = 1'b0;
+  endtask
+
+  // Wait for the engine to go idle and check that no read of the watched
+  // index has been requested. A test stops at the first such read, because
+  // the line it fills holds data the test did not write.
+  task automatic check_no_read(string name, string step, output bit ok);
+    wait_idle();
+    ok = watch_reads == 0;
+    if (!ok) begin
+      error($sformatf("%s: index %03h read from the L2 in cycle %0d (%s), never written there",
+                      name, watch_read_index, watch_read_cycle, step));
+    end
+  endtask
+
+  // Index 041 was dropped from line 1 before it was ever written to the L2.
+  // Make it miss again, by a walk of p and a record of (p, b), and check
+  // that it is filled empty without a read: the walk of p ends at the clear
+  // map bit, the record fills the line empty, a later walk of p finds b alone,
+  // and the write-back of the line carries (p, b) and seven empty slots. Only
+  // the write-back makes the index written, and the next walk reads it.
+  task automatic check_refill_empty(string name, yd_pc_t pc, yd_line_t p, yd_line_t b);
+    yd_line_t w;
+    yd_line_t z;
+    md_line_t expect_line;
+    int first;
+    bit ok;
+    w = 50'h0_0000_0000_0081;
+    z = 50'h0_0000_0000_0137;
+
+    // A walk of p finds line 1 not valid and index 041 unwritten
+    first = cand_log.size();
+    drive(pc, p, 4);
+    check_no_read(name, "walk of p after the drop", ok);
+    if (!ok) return;
+    if (cand_log.size() != first) begin
+      error($sformatf("%s: %0d candidates from a walk of a dropped line", name,
+                      cand_log.size() - first));
+    end
+
+    // The record of (p, b) allocates line 1 and fills it empty
+    drive(pc, b, 4);
+    check_no_read(name, "record of (p, b)", ok);
+    if (!ok) return;
+    first = cand_log.size();
+    drive(pc + 64'h40, p, 4);
+    check_no_read(name, "walk of p after the record of (p, b)", ok);
+    if (!ok) return;
+    if (cand_log.size() - first != 1 || cand_log[first] != b) begin
+      error($sformatf("%s: %0d candidates from p after the record of (p, b), b alone expected",
+                      name, cand_log.size() - first));
+    end
+
+    // Evict line 1 for index 081, which writes 041 back
+    capture_index = 12'h041;
+    captures = 0;
+    expect_line = '0;
+    expect_line[int'(fold15(p)[14:12])*64+:64] = {1'b1, tag13(p), b};
+    drive(pc + 64'h80, w, 4);
+    wait_idle();
+    drive(pc + 64'h80, z, 4);
+    check_no_read(name, "eviction of line 1", ok);
+    if (!ok) return;
+    if (captures != 1) begin
+      error($sformatf("%s: %0d writes of index 041, one expected", name, captures));
+    end else if (captured_line != expect_line) begin
+      error($sformatf("%s: index 041 written back as %h, (p, b) and seven empty slots expected",
+                      name, captured_line));
+    end
+    capture_index = -1;
+
+    // Now written, index 041 is read once by the next walk of p
+    first = cand_log.size();
+    drive(pc + 64'hc0, p, 4);
+    wait_idle();
+    if (watch_reads != 1) begin
+      error($sformatf("%s: index 041 read %0d times after its write-back, once expected", name,
+                      watch_reads));
+    end
+    if (cand_log.size() - first != 1 || cand_log[first] != b) begin
+      error($sformatf("%s: %0d candidates from p after the write-back, b alone expected", name,
+                      cand_log.size() - first));
+    end
+    check_reports($sformatf("%s after", name), '{}, '{});
+  endtask
+
+  // Record (p, a) into line 1, which is allocated for index 041 and filled
+  // empty, with the pair taking a flip. A walk of p drops the line and
+  // reports it. The index was never written to the L2, so its next miss
+  // fills it empty without a read.
+  task automatic test_parity_pair_drop_unwritten();
+    string name;
+    yd_line_t p;
+    yd_line_t a;
+    yd_line_t b;
+    int first;
+    int taken_before;
+    bit ok;
+    name = "pair drop unwritten";
+    p = 50'h0_0000_0000_0041;
+    a = 50'h0_0000_0000_0113;
+    b = 50'h0_0000_0000_0125;
+    do_reset();
+    repeat (80) @(negedge clk_i);
+    parity_window = 1'b1;
+    par_reports.delete();
+    watch_read_index = 12'h041;
+    watch_reads = 0;
+
+    // The pair write of (p, a) takes the flip
+    drive(64'h7e10_0100, p, 4);
+    wait_idle();
+    taken_before = par_taken_count[ParSlots];
+    par_inject_i[ParSlots] = 1'b1;
+    drive(64'h7e10_0100, a, 4);
+    check_no_read(name, "record of (p, a)", ok);
+    if (!ok) return;
+    if (par_taken_count[ParSlots] != taken_before + 1 || par_inject_i[ParSlots]) begin
+      error($sformatf("%s: the record of (p, a) did not take the pair flip", name));
+    end
+    check_reports($sformatf("%s flip", name), '{}, '{});
+
+    // A walk of p reads the failing pair, pushes nothing and drops line 1
+    first = cand_log.size();
+    drive(64'h7e10_0200, p, 4);
+    check_no_read(name, "walk of the failing pair", ok);
+    if (!ok) return;
+    if (cand_log.size() != first) begin
+      error($sformatf("%s: %0d candidates from a failing pair", name, cand_log.size() - first));
+    end
+    check_reports(name, '{ParSlots}, '{1});
+
+    check_refill_empty(name, 64'h7e10_0300, p, b);
+  endtask
+
+  // The same with the flip on the line state that the empty fill of line 1
+  // writes. A walk of p reads the failing state, which drops the line.
+  task automatic test_parity_line_drop_unwritten();
+    string name;
+    yd_line_t p;
+    yd_line_t a;
+    yd_line_t b;
+    int first;
+    int taken_before;
+    int waited;
+    longint alloc_cycle;
+    bit ok;
+    name = "line drop unwritten";
+    p = 50'h0_0000_0000_0041;
+    a = 50'h0_0000_0000_0113;
+    b = 50'h0_0000_0000_0125;
+    do_reset();
+    repeat (80) @(negedge clk_i);
+    parity_window = 1'b1;
+    par_reports.delete();
+    watch_read_index = 12'h041;
+    watch_reads = 0;
+
+    // Arm the flip after the allocation's state write, so that the empty
+    // fill that makes line 1 valid takes it
+    drive(64'h7e20_0100, p, 4);
+    wait_idle();
+    taken_before = par_taken_count[ParLines];
+    drive(64'h7e20_0100, a, 4);
+    waited = 0;
+    alloc_cycle = -1;
+    while (alloc_cycle < 0 && waited < 20) begin
+      if (u_dut.rec_alloc && u_dut.line_wr_en && u_dut.line_wr_line == 6'd1) alloc_cycle = cycle;
+      @(negedge clk_i);
+      waited++;
+    end
+    if (alloc_cycle < 0) begin
+      error($sformatf("%s: the record of (p, a) did not allocate line 1", name));
+    end
+    par_inject_i[ParLines] = 1'b1;
+    check_no_read(name, "record of (p, a)", ok);
+    if (!ok) return;
+    if (par_taken_count[ParLines] != taken_before + 1 || par_inject_i[ParLines]) begin
+      error($sformatf("%s: the fill of line 1 did not take the line-state flip", name));
+    end else if (par_taken_cycle[ParLines] <= alloc_cycle) begin
+      error($sformatf("%s: the flip was taken in cycle %0d, not after the allocation in %0d",
+                      name, par_taken_cycle[ParLines], alloc_cycle));
+    end
+    check_reports($sformatf("%s flip", name), '{}, '{});
+
+    // A walk of p reads the failing state, pushes nothing and drops line 1
+    first = cand_log.size();
+    drive(64'h7e20_0200, p, 4);
+    check_no_read(name, "walk of the failing line state", ok);
+    if (!ok) return;
+    if (cand_log.size() != first) begin
+      error($sformatf("%s: %0d candidates from a failing line", name, cand_log.size() - first));
+    end
+    check_reports(name, '{ParLines}, '{1});
+
+    check_refill_empty(name, 64'h7e20_0300, p, b);
+  endtask
+
+  // The walk's allocation of line 1 for the written index 041 takes a
+  // line-state flip, and its read response is held. A second walk reads
+  // the pending line, gets the rebuilt pending state and waits, and the
+  // line is rewritten with that state and reported once. When the response
+  // comes, the fill completes the allocation and the waiting walk pushes y.
+  task automatic test_parity_pending_rewrite();
+    string name;
+    yd_line_t x;
+    yd_line_t y;
+    yd_line_t w;
+    yd_line_t z;
+    int first;
+    int taken_before;
+    int waited;
+    name = "pending rewrite";
+    x = 50'h0_0000_0000_0041;
+    y = 50'h0_0000_0000_0113;
+    w = 50'h0_0000_0000_0081;
+    z = 50'h0_0000_0000_0125;
+    do_reset();
+    repeat (80) @(negedge clk_i);
+    parity_window = 1'b1;
+    par_reports.delete();
+
+    // Record (x, y) into line 1, then write index 041 back by recording
+    // (w, z) into the same line
+    drive(64'h7e30_0100, x, 4);
+    wait_idle();
+    drive(64'h7e30_0100, y, 4);
+    wait_idle();
+    drive(64'h7e30_0200, w, 4);
+    wait_idle();
+    drive(64'h7e30_0200, z, 4);
+    wait_idle();
+    if (!l2_written[12'h041]) error($sformatf("%s: index 041 was not written back", name));
+    watch_read_index = 12'h041;
+    watch_reads = 0;
+
+    // A walk of x allocates line 1 with the flip, and its read is held
+    hold_reads = 1'b1;
+    taken_before = par_taken_count[ParLines];
+    par_inject_i[ParLines] = 1'b1;
+    first = cand_log.size();
+    drive(64'h7e30_0300, x, 4);
+    waited = 0;
+    while (watch_reads == 0 && waited < 200) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    repeat (5) @(negedge clk_i);
+    if (watch_reads != 1 || reads_outstanding() != 1) begin
+      error($sformatf("%s: %0d reads of index 041 and %0d reads held, one each expected", name,
+                      watch_reads, reads_outstanding()));
+    end
+    if (par_taken_count[ParLines] != taken_before + 1 || par_inject_i[ParLines]) begin
+      error($sformatf("%s: the allocation of line 1 did not take the line-state flip", name));
+    end
+    check_reports($sformatf("%s flip", name), '{}, '{});
+
+    // A second walk of x reads the pending line while the read is held
+    drive(64'h7e30_0400, x, 4);
+    repeat (30) @(negedge clk_i);
+    if (reads_outstanding() != 1) begin
+      error($sformatf("%s: %0d reads held after the second walk, one expected", name,
+                      reads_outstanding()));
+    end
+    if (!busy_o) error($sformatf("%s: the engine is idle with its read held", name));
+    if (cand_log.size() != first) begin
+      error($sformatf("%s: %0d candidates before the read response", name,
+                      cand_log.size() - first));
+    end
+    check_reports(name, '{ParLines}, '{1});
+
+    // Release the response: the fill completes the allocation and the
+    // waiting walk pushes y
+    hold_reads = 1'b0;
+    wait_idle();
+    if (watch_reads != 1) begin
+      error($sformatf("%s: index 041 read %0d times, once expected", name, watch_reads));
+    end
+    if (cand_log.size() - first != 1 || cand_log[first] != y) begin
+      error($sformatf("%s: %0d candidates after the response, y alone expected", name,
+                      cand_log.size() - first));
+    end
+
+    // Line 1 holds index 041 valid, so the next walk finds y without a read
+    first = cand_log.size();
+    drive(64'h7e30_0500, x, 4);
+    wait_idle();
+    if (watch_reads != 1) error($sformatf("%s: index 041 read again after its fill", name));
+    if (cand_log.size() - first != 1 || cand_log[first] != y) begin
+      error($sformatf("%s: %0d candidates from the filled line, y alone expected", name,
+                      cand_log.size() - first));
+    end
+    check_reports($sformatf("%s after", name), '{}, '{});
+  endtask
+
   // Drive random demands of a few PCs for a number of cycles
   task automatic drive_random_demands(int cycles_total);
     yd_line_t pool[$];
@@ -1900,6 +2219,8 @@ module tb_temporal_engine;
     par_inject_i = '0;
     parity_window = 1'b0;
     arm_read_index = -1;
+    watch_read_index = -1;
+    watch_reads = 0;
     par_taken_count = '{default: 0};
     md_rsp_valid_i = 1'b0;
     md_rsp_i = '0;
@@ -2026,6 +2347,21 @@ module tb_temporal_engine;
     $display("[%0d] parity of a victim's pairs in its write-back", cycle);
     test_parity_write_back();
     if (errors == 0) $display("PASS temporal_parity_write_back");
+
+    $display("[%0d] a pair drop before the write-back of a line filled empty", cycle);
+    test_parity_pair_drop_unwritten();
+    end_parity_test();
+    if (errors == 0) $display("PASS temporal_parity_pair_drop_unwritten");
+
+    $display("[%0d] a line-state drop before the write-back of a line filled empty", cycle);
+    test_parity_line_drop_unwritten();
+    end_parity_test();
+    if (errors == 0) $display("PASS temporal_parity_line_drop_unwritten");
+
+    $display("[%0d] a pending line rewritten with its rebuilt state", cycle);
+    test_parity_pending_rewrite();
+    end_parity_test();
+    if (errors == 0) $display("PASS temporal_parity_pending_rewrite");
     do_reset();
     repeat (80) @(negedge clk_i);
 
