@@ -352,13 +352,15 @@ the value the outcome gives.
        sweep acts only for a line below the sweep's current line.
      - The line is dropped without write-back. A pending line keeps its
        reservation, because its state is rebuilt from the tracker slot that
-       holds its index.
+       holds its index. An index that was never written back keeps a clear
+       map bit, so its next miss fills it empty without a read.
    * - Metadata cache pairs
      - The line's state is valid, or the line is the victim of a write-back
        read
      - The line is dropped without write-back, so a corrupt successor never
-       reaches the L2. A victim whose write-back read fails is sent as an
-       empty line (see Temporal engine, Parity).
+       reaches the L2, and its map bit stays as it was. A victim whose
+       write-back read fails is sent as an empty line (see Temporal engine,
+       Parity).
    * - Written-line map
      - Every row, after the same sweep, which also clears the map rows
      - The row reads as zero, so none of its lines counts as written, and the
