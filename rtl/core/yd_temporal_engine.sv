@@ -197,6 +197,7 @@ module yd_temporal_engine
   logic                                  mark_write;
   logic                                  mark_held_q;
   logic                                  map_busy;
+  logic                                  fill_due;
   logic                                  line_wr_alloc;
   logic                                  alloc;
   yd_tp_index_t                          alloc_index;
@@ -483,7 +484,7 @@ module yd_temporal_engine
           rec_done = 1'b0;
         end else if (flush_active_i) begin
           rec_done = 1'b1;
-        end else if (slot_free_any && !mark_held_q) begin
+        end else if (slot_free_any && !mark_read && !mark_held_q) begin
           rec_map_read = 1'b1;
           rec_to_map   = 1'b1;
         end
@@ -560,21 +561,21 @@ module yd_temporal_engine
     end
   end
 
-  // Read the written-line map for one miss or mark a cycle: the record
-  // stage first, then the walk, then a mark
-  assign map_rd_en = rec_map_read || walk_map_read || mark_read;
-  assign map_rd_index = rec_map_read ? yd_tp_key_index(rec_target) :
-      walk_map_read ? walk_index : mark_index;
+  // Read the written-line map for one mark or miss a cycle: a mark first,
+  // then the record stage, then the walk
+  assign map_rd_en = mark_read || rec_map_read || walk_map_read;
+  assign map_rd_index = mark_read ? mark_index :
+      rec_map_read ? yd_tp_key_index(rec_target) : walk_index;
 
   // Set the map bit of a dirty victim, whose write-back is on its way. A
-  // mark reads the row and holds the map until it writes the row back in a
-  // cycle without a fill, which keeps the macro enables within the activity
-  // count. A bit already set is not written again.
-  assign mark_read = clk_en_i && mark_any && !mark_held_q && !sweep_q && !rec_map_read &&
-      !rec_in_map && !walk_map_read && !alloc_block;
-  assign mark_write = clk_en_i && mark_held_q && !fill;
+  // mark reads the row and holds the map until it writes the row back. Both
+  // steps wait while a fill is due, which keeps the macro enables within the
+  // activity count, and is known early enough to keep the mark off the
+  // paths of the line state reads. A bit already set is not written again.
+  assign mark_read = clk_en_i && mark_any && !mark_held_q && !sweep_q && !rec_in_map && !fill_due;
+  assign mark_write = clk_en_i && mark_held_q && !fill_due;
   assign map_set = mark_write && !map_bit;
-  assign map_busy = rec_map_read || rec_in_map || mark_held_q;
+  assign map_busy = rec_map_read || rec_in_map || mark_read || mark_held_q;
 
   always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -829,6 +830,7 @@ module yd_temporal_engine
       .free_slot_o         (free_slot),
       .mark_any_o          (mark_any),
       .mark_index_o        (mark_index),
+      .fill_due_o          (fill_due),
       .mark_read_i         (mark_read),
       .mark_write_i        (mark_write),
       .rec_slot_i          (rec_line_now.slot),
@@ -980,7 +982,8 @@ module yd_temporal_engine
   `YD_ASSERT_NEVER(cancel_on_line_write, cancel && (fill || rec_state_write || sweep_q))
   `YD_ASSERT_NEVER(map_read_conflict, rec_map_read && walk_map_read)
   `YD_ASSERT_NEVER(map_read_in_mark, (rec_map_read || walk_map_read) && (mark_read || mark_held_q))
-  `YD_COVER(cover_mark_waits_fill, mark_held_q && fill)
+  `YD_ASSERT_NEVER(mark_on_fill, (mark_read || mark_write) && fill)
+  `YD_COVER(cover_mark_waits_fill, mark_held_q && fill_due)
   `YD_ASSERT_NEVER(start_while_write_held,
                    md_req_valid_o && req_write && !md_req_ready_i && wb_start)
   `YD_ASSERT(activity_fits, activity_sum < ActivityW'(2 ** YD_ACT_W))

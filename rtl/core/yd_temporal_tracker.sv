@@ -27,6 +27,7 @@ module yd_temporal_tracker
 
     output logic                     mark_any_o,
     output logic [YD_MD_INDEX_W-1:0] mark_index_o,
+    output logic                     fill_due_o,
     input  logic                     mark_read_i,
     input  logic                     mark_write_i,
 
@@ -186,6 +187,7 @@ module yd_temporal_tracker
   assign empty_any = |is_empty_fill;
   assign empty_fill = empty_any && !rsp_fill_o && !rec_write_i && !wb_start_o;
   assign fill_o = rsp_fill_o || empty_fill;
+  assign fill_due_o = rsp_fill_o || empty_any;
 
   // Select one slot for the fill or the cancellation, which never meet
   assign line_slot = rsp_fill_o ? rsp_slot : empty_fill ? empty_slot : cancel_slot;
