@@ -191,7 +191,7 @@ module yd_temporal_engine
   yd_tp_index_t                          map_rd_index;
   logic                                  map_bit;
   logic                                  map_set;
-  logic                                  mark_any;
+  logic                                  mark_pending;
   yd_tp_index_t                          mark_index;
   logic                                  mark_read;
   logic                                  mark_write;
@@ -484,7 +484,7 @@ module yd_temporal_engine
           rec_done = 1'b0;
         end else if (flush_active_i) begin
           rec_done = 1'b1;
-        end else if (slot_free_any && !mark_read && !mark_held_q) begin
+        end else if (slot_free_any && !mark_pending) begin
           rec_map_read = 1'b1;
           rec_to_map   = 1'b1;
         end
@@ -493,7 +493,7 @@ module yd_temporal_engine
           rec_done = 1'b1;
         end else if (!fill) begin
           rec_to_check = 1'b1;
-          rec_alloc = !rec_line_hit && !rec_line_now.pending && slot_free_any;
+          rec_alloc = !rec_line_hit && !rec_line_now.pending && slot_free_any && !mark_pending;
         end
       end
     end
@@ -561,8 +561,8 @@ module yd_temporal_engine
     end
   end
 
-  // Read the written-line map for one mark or miss a cycle: a mark first,
-  // then the record stage, then the walk
+  // Read the written-line map for one mark or miss a cycle. A pending mark
+  // keeps the record stage and the walk off the map.
   assign map_rd_en = mark_read || rec_map_read || walk_map_read;
   assign map_rd_index = mark_read ? mark_index :
       rec_map_read ? yd_tp_key_index(rec_target) : walk_index;
@@ -572,10 +572,10 @@ module yd_temporal_engine
   // steps wait while a fill is due, which keeps the macro enables within the
   // activity count, and is known early enough to keep the mark off the
   // paths of the line state reads. A bit already set is not written again.
-  assign mark_read = clk_en_i && mark_any && !mark_held_q && !sweep_q && !rec_in_map && !fill_due;
+  assign mark_read = clk_en_i && mark_pending && !mark_held_q && !rec_in_map && !fill_due;
   assign mark_write = clk_en_i && mark_held_q && !fill_due;
   assign map_set = mark_write && !map_bit;
-  assign map_busy = rec_map_read || rec_in_map || mark_read || mark_held_q;
+  assign map_busy = rec_map_read || rec_in_map || mark_pending;
 
   always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -828,10 +828,9 @@ module yd_temporal_engine
       .alloc_written_i     (alloc_written),
       .free_any_o          (slot_free_any),
       .free_slot_o         (free_slot),
-      .mark_any_o          (mark_any),
+      .mark_pending_o      (mark_pending),
       .mark_index_o        (mark_index),
       .fill_due_o          (fill_due),
-      .mark_read_i         (mark_read),
       .mark_write_i        (mark_write),
       .rec_slot_i          (rec_line_now.slot),
       .rec_mask_ok_o       (rec_mask_ok),
@@ -982,6 +981,7 @@ module yd_temporal_engine
   `YD_ASSERT_NEVER(cancel_on_line_write, cancel && (fill || rec_state_write || sweep_q))
   `YD_ASSERT_NEVER(map_read_conflict, rec_map_read && walk_map_read)
   `YD_ASSERT_NEVER(map_read_in_mark, (rec_map_read || walk_map_read) && (mark_read || mark_held_q))
+  `YD_ASSERT_NEVER(mark_in_sweep, mark_pending && sweep_q)
   `YD_ASSERT_NEVER(mark_on_fill, (mark_read || mark_write) && fill)
   `YD_COVER(cover_mark_waits_fill, mark_held_q && fill_due)
   `YD_ASSERT_NEVER(start_while_write_held,

@@ -25,10 +25,9 @@ module yd_temporal_tracker
     output logic                           free_any_o,
     output logic [$clog2(Trackers)-1:0]    free_slot_o,
 
-    output logic                     mark_any_o,
+    output logic                     mark_pending_o,
     output logic [YD_MD_INDEX_W-1:0] mark_index_o,
     output logic                     fill_due_o,
-    input  logic                     mark_read_i,
     input  logic                     mark_write_i,
 
     input  logic [$clog2(Trackers)-1:0] rec_slot_i,
@@ -100,9 +99,10 @@ module yd_temporal_tracker
   logic     [     Trackers-1:0] is_startable;
   logic     [     Trackers-1:0] is_empty_fill;
   logic     [     Trackers-1:0] is_cancel;
-  logic     [     Trackers-1:0] mark_q;
-  tracker_t                     mark_slot;
+  logic                         mark_q;
   tracker_t                     mark_slot_q;
+  logic     [YD_MD_INDEX_W-1:0] mark_index_q;
+  logic     [     Trackers-1:0] is_marked;
   tracker_t                     free_slot;
   logic                         start;
   tracker_t                     start_slot;
@@ -134,10 +134,11 @@ module yd_temporal_tracker
   always_comb begin
     for (int unsigned s = 0; s < Trackers; s++) begin
       is_free[s] = phase_q[s] == SlotFree;
+      is_marked[s] = mark_q && mark_slot_q == tracker_t'(s);
       is_startable[s] = (phase_q[s] == SlotWbRead && !rsp_fill_o) ||
-          (phase_q[s] == SlotRdReq && !mark_q[s] && !flush_active_i);
-      is_empty_fill[s] = phase_q[s] == SlotEmptyFill && !mark_q[s];
-      is_cancel[s] = flush_active_i && phase_q[s] == SlotRdReq && !mark_q[s] && !fill_o &&
+          (phase_q[s] == SlotRdReq && !is_marked[s] && !flush_active_i);
+      is_empty_fill[s] = phase_q[s] == SlotEmptyFill && !is_marked[s];
+      is_cancel[s] = flush_active_i && phase_q[s] == SlotRdReq && !is_marked[s] && !fill_o &&
           !port_busy_i;
     end
   end
@@ -148,10 +149,8 @@ module yd_temporal_tracker
     start_slot  = '0;
     empty_slot  = '0;
     cancel_slot = '0;
-    mark_slot   = '0;
     for (int s = Trackers - 1; s >= 0; s--) begin
       if (is_free[s]) free_slot = tracker_t'(s);
-      if (mark_q[s]) mark_slot = tracker_t'(s);
       if (is_startable[s]) start_slot = tracker_t'(s);
       if (is_empty_fill[s]) empty_slot = tracker_t'(s);
       if (is_cancel[s]) cancel_slot = tracker_t'(s);
@@ -292,32 +291,29 @@ module yd_temporal_tracker
 
   end
 
-  // Mark the slot of every dirty victim until the victim's map bit is
-  // written. The slot waits before its read, empty fill or cancellation,
-  // because its line stops being pending then and the victim may be looked
-  // up again.
+  // Keep the mark of a dirty victim until its map bit is written. The slot
+  // waits before its read, empty fill or cancellation, because its line
+  // stops being pending then and the victim may be looked up again. No line
+  // is allocated while a mark is pending, so one mark is enough.
   always_ff @(posedge tracker_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      mark_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < Trackers; s++) begin
-        if (alloc_i && alloc_victim_dirty_i && free_slot == tracker_t'(s)) begin
-          mark_q[s] <= 1'b1;
-        end else if (mark_write_i && mark_slot_q == tracker_t'(s)) begin
-          mark_q[s] <= 1'b0;
-        end
-      end
+      mark_q <= 1'b0;
+    end else if (alloc_i && alloc_victim_dirty_i) begin
+      mark_q <= 1'b1;
+    end else if (mark_write_i) begin
+      mark_q <= 1'b0;
     end
   end
 
   always_ff @(posedge tracker_clk) begin
-    if (mark_read_i) begin
-      mark_slot_q <= mark_slot;
+    if (alloc_i && alloc_victim_dirty_i) begin
+      mark_slot_q  <= free_slot;
+      mark_index_q <= {alloc_victim_tag_i, alloc_index_i[LineW-1:0]};
     end
   end
 
-  assign mark_any_o = |mark_q;
-  assign mark_index_o = {slot_q[mark_slot].victim_tag, slot_q[mark_slot].index[LineW-1:0]};
+  assign mark_pending_o = mark_q;
+  assign mark_index_o = mark_index_q;
 
   // Hold the request register until the transfer. A write enters it one
   // cycle after its start, once the cache has the victim's words registered.
@@ -398,11 +394,9 @@ module yd_temporal_tracker
 
   // Slots, requests and responses
   `YD_ASSERT_NEVER(alloc_without_slot, alloc_i && !free_any_o)
-  `YD_ASSERT_NEVER(mark_read_idle, mark_read_i && !mark_any_o)
-  `YD_ASSERT(mark_write_owned, mark_write_i |-> mark_q[mark_slot_q])
-  for (genvar s = 0; s < Trackers; s++) begin : g_mark
-    `YD_ASSERT(mark_on_busy_slot, mark_q[s] |-> !is_free[s])
-  end
+  `YD_ASSERT_NEVER(alloc_while_marked, alloc_i && mark_q)
+  `YD_ASSERT_NEVER(mark_write_idle, mark_write_i && !mark_q)
+  `YD_ASSERT(mark_on_busy_slot, mark_q |-> !is_free[mark_slot_q])
   `YD_ASSERT_NEVER(fill_and_record_write, fill_o && rec_write_i)
   `YD_ASSERT_NEVER(fill_and_cancel, fill_o && cancel_o)
   `YD_ASSERT(rsp_always_taken, rsp_valid_i |-> rsp_fill_o || rsp_ack || md_tag_error_o)
@@ -440,6 +434,8 @@ module yd_temporal_tracker
 
   `YD_ASSERT(tracker_hold, $past(rst_ni) && !$past(clk_en_i) |->
              $stable({phase_flat, req_valid_q, wb_stage_q, mark_q}))
+  `YD_ASSERT(mark_hold, $past(rst_ni) && !$past(alloc_i && alloc_victim_dirty_i) |->
+             $stable({mark_slot_q, mark_index_q}))
 
   `YD_COVER(cover_write_back, wb_start_o)
   `YD_COVER(cover_record_waits_write_back, !is_free[rec_slot_i] && phase_q[rec_slot_i] == SlotWbRead)
