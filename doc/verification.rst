@@ -763,11 +763,15 @@ is an error, and TRAIN_DROP1 counts both kinds of drop.
        empty line, and the index then holds no pair (line). A failing
        word met later in a walk ends the walk's plan there.
    * - Written-line map (temporal checker)
-     - The map set of a recorded pair whose index is not yet mapped
-     - The next trigger whose own key or recorded pair lies in the row
-       reads it as zero. Every index of the row loses its map bit, and one
-       that is not cached loses its pairs. A cached one keeps them until
-       it is written back (row).
+     - The mark that sets the map bit of a dirty victim whose bit is clear,
+       at the record stage's allocation that evicts it, or at its
+       write-back at the port when a walk evicted it; and the rewrite as
+       zeros of a failing row that the record stage or a walk read
+     - The next trigger whose own key or recorded pair lies in the row, or
+       the next mark in the row, reads it as zero. Every index of the row
+       loses its map bit, and one that is not cached loses its pairs. A
+       cached one keeps them until it is written back, and a marked victim
+       keeps them (row).
 
 The model does not follow the RTL's write timing, so it cannot tell which of
 several writes close together carries the flip. Every parity test therefore
@@ -787,7 +791,11 @@ trigger comes, later than the design does, so a flip taken by such a write
 is not modelled, and no test arms one. For the metadata cache the checker
 follows the index that each cache line holds, from the recorded pairs and
 the reads at the port, whether the line is clean, and the words of every
-index as last written to the L2. Its rules for the three metadata tables
+index as last written to the L2. A read at the port does not replace a
+dirty index that is not yet written back, because the record stage
+allocated that index after the read's allocation. A map bit is set by the
+mark of a dirty victim, so a line filled empty and dropped before its
+write-back leaves its index unmapped. Its rules for the three metadata tables
 are in the table above, and the parts it does not follow are in the known
 issues. The queue release locations have no
 register file, so no write of the model takes their flip, which stays armed
@@ -1683,9 +1691,10 @@ issues.
        the first line's key then pushes nothing, and a walk of the second
        line's key pushes the third and fourth lines.
    * - ``top_par_md_map``
-     - Temporal engine alone. The pair (A, B) sets A's map bit with the
-       flip, and a second PC's pair on A's cache line writes A back to the
-       L2 holding B. A walk of A's key then reports A's map row, pushes
+     - Temporal engine alone. The pair (A, B) fills A's line empty, which
+       leaves A's map bit clear, and a second PC's pair on A's cache line
+       writes A back to the L2 holding B, whose mark sets A's map bit with
+       the flip. A walk of A's key then reports A's map row, pushes
        nothing and makes no read of A. A new pair (A, G) is allocated
        without a read and walked to G.
    * - ``top_par_md_lines``, ``top_par_md_slots``
@@ -1708,11 +1717,11 @@ issues.
      - Temporal engine alone. The pair (E, F) fills E's cache line empty,
        and the pair (A, B) on the same line makes E the victim while the
        response to E's write is held. The flip armed meanwhile rides on the
-       fill of A's line, so A is mapped but never written to the L2. A walk
-       of A's key reports the cache line, pushes nothing and must make no
-       read of A before a write of A. A new pair (A, D) is walked to D, and
-       when the line is evicted A is written back with D. This test fails
-       today (see the known issues).
+       empty fill of A's line, so A is never written to the L2 and its map
+       bit stays clear. A walk of A's key reports the cache line, pushes
+       nothing and must make no read of A before a write of A. A new pair
+       (A, D) is walked to D, and when the line is evicted A is written back
+       with D. This test fails today (see the known issues).
    * - ``top_par_md_lines_pending``
      - Temporal engine alone. A is written back holding B, and with read
        responses held a walk of A's key allocates A's line, whose state

@@ -127,6 +127,10 @@
     // words of every index as last written to the L2. Line states, pair
     // words and map rows written with a flipped parity bit fail at their
     // next read (see Register file parity, Written words and outcomes).
+    // A map bit is set by the mark of a dirty victim, when the record stage's
+    // allocation decides its write-back, or at the latest when the write
+    // reaches the port; marked holds the victims marked at an allocation
+    // whose write has not reached the port yet.
     int line_index[TpEntries];
     bit line_clean[TpEntries];
     logic [MdSlotW-1:0] l2_word[yd_md_fold_t];
@@ -134,6 +138,7 @@
     bit pending_bad[TpEntries];
     bit map_bad[TpEntries];
     bit slot_bad[yd_md_fold_t];
+    bit marked[int unsigned];
     int unsigned par_drops;
     int unsigned par_empty_writes;
     int unsigned par_rows_zeroed;
@@ -154,6 +159,7 @@
       par_misses = 0;
       l2_word.delete();
       slot_bad.delete();
+      marked.delete();
       par_drops = 0;
       par_empty_writes = 0;
       par_rows_zeroed = 0;
@@ -234,36 +240,59 @@
       end
     endfunction
 
-    // Drop of a line without write-back: its index keeps only what the L2 holds
+    // Drop of a line without write-back: its index keeps only what the L2
+    // holds, and nothing when its map bit is clear, because its next miss
+    // then fills it empty
     function void drop_line(int unsigned line);
-      if (line_index[line] >= 0) set_index_words(line_index[line], 1'b1);
+      if (line_index[line] >= 0) set_index_words(line_index[line], mapped[line_index[line]]);
       line_index[line] = -1;
       line_clean[line] = 1'b0;
       state_bad[line] = 1'b0;
       par_drops++;
     endfunction
 
-    // A failing map row reads as zero and is rewritten as zeros. An index of
-    // the row that is not cached is now allocated without a read, so its
-    // pairs are gone. A cached one keeps its words until it leaves the cache.
-    function void zero_row(int unsigned row);
+    // A failing map row reads as zero and is rewritten. An index of the row
+    // that is not cached is now allocated without a read, so its pairs are
+    // gone. A cached one keeps its words until it leaves the cache, and so
+    // does the victim whose mark rewrites the row (keep), because its
+    // write-back carries them.
+    function void zero_row(int unsigned row, int keep = -1);
       for (int k = 0; k < TpEntries; k++) begin
         int unsigned index;
         index = row * TpEntries + k;
         mapped[index] = 1'b0;
-        if (!cached(index)) set_index_words(index, 1'b0);
+        if (!cached(index) && int'(index) != keep) set_index_words(index, 1'b0);
       end
       map_bad[row] = 1'b0;
       par_rows_zeroed++;
     endfunction
 
-    // A map read of a row: a failing row is reported and zeroed
+    // A map read of a row by the record stage or a walk: a failing row is
+    // reported and rewritten as zeros, a map write that can take a flip
     function void read_map_row(int unsigned index);
       int unsigned row;
       row = index / TpEntries;
       if (!map_bad[row]) return;
       parity.report(YD_PAR_MD_MAP, row);
       zero_row(row);
+      map_bad[row] = take_flip(YD_PAR_MD_MAP);
+    endfunction
+
+    // The mark of a dirty victim reads its row and writes it back with the
+    // victim's bit set, or leaves it unwritten when the bit is already set.
+    // A failing row reads as zero, is reported, and the mark's write
+    // rewrites it.
+    function void mark(int unsigned index);
+      int unsigned row;
+      row = index / TpEntries;
+      if (map_bad[row]) begin
+        parity.report(YD_PAR_MD_MAP, row);
+        zero_row(row, int'(index));
+      end
+      if (!mapped[index]) begin
+        map_bad[row] = take_flip(YD_PAR_MD_MAP);
+        mapped[index] = 1'b1;
+      end
     endfunction
 
     // A line-state read: a failing state drops the line. A failing pending
@@ -317,14 +346,25 @@
       line_clean[line] = from_read;
     endfunction
 
-    // A read request of an index at the port
+    // A read request of an index at the port. It is a walk's allocation,
+    // unless the line holds a dirty index not yet written back: the record
+    // stage allocated that index after this read's allocation, which a line
+    // allocated for another index would have written back first, so the
+    // line keeps it.
     function void md_read(int unsigned index);
-      if (!cached(index)) allocate(index, 1'b1);
+      int unsigned line;
+      line = index % TpEntries;
+      if (!cached(index) && !(line_index[line] >= 0 && !line_clean[line])) allocate(index, 1'b1);
     endfunction
 
-    // A write-back at the port. A victim whose write-back read fails is sent
-    // as an empty line, so the L2 and the model hold no pair of it.
+    // A write-back at the port. Its mark was made at the allocation that
+    // evicted it, or is made now when the model did not see that allocation
+    // (a walk's). A victim whose write-back read fails is sent as an empty
+    // line, so the L2 and the model hold no pair of it, and its mark still
+    // sets its map bit.
     function void write_back(int unsigned index, output bit sent_empty);
+      if (marked.exists(index)) marked.delete(index);
+      else mark(index);
       sent_empty = 1'b0;
       for (int s = 0; s < MdSlots; s++) begin
         if (slot_bad.exists({3'(s), 12'(index)})) sent_empty = 1'b1;
@@ -355,14 +395,18 @@
       index = key_index(trigger_key);
       line = index % TpEntries;
 
-      // Line state and map reads and writes of the record
+      // Line state and map reads of the record. An allocation whose victim
+      // is dirty decides its write-back and marks it. A line allocated with
+      // the map bit clear is filled empty and leaves the bit clear.
       read_state(index);
       if (cached(index)) begin
         if (line_clean[line]) state_bad[line] = take_flip(YD_PAR_MD_LINES);
       end else begin
         read_map_row(index);
-        if (!mapped[index]) map_bad[index/TpEntries] = take_flip(YD_PAR_MD_MAP);
-        mapped[index] = 1'b1;
+        if (line_index[line] >= 0 && !line_clean[line]) begin
+          mark(32'(line_index[line]));
+          marked[32'(line_index[line])] = 1'b1;
+        end
         allocate(index, 1'b0);
       end
       line_clean[line] = 1'b0;

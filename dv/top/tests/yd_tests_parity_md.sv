@@ -124,10 +124,11 @@ endtask
 // Written-line map (15)
 // ---------------------------------------------------------------------------
 
-// The pair (A, B) allocates A's cache line without a read, and the set of
-// A's map bit takes the flip. After A is written back, a walk of A's key
-// reads the failing row as zero, so A counts as never written and the walk
-// ends without a read. A new pair of A recovers the row.
+// The pair (A, B) allocates A's cache line without a read, which leaves A's
+// map bit clear. The evictor's pair then takes the line, and the mark of A's
+// write-back sets A's map bit with the flip. After A is written back, a walk
+// of A's key reads the failing row as zero, so A counts as never written and
+// the walk ends without a read. A new pair of A recovers the row.
 task automatic test_par_md_map();
   yd_pc_t learner;
   yd_pc_t evictor;
@@ -162,11 +163,11 @@ task automatic test_par_md_map();
   note($sformatf("%s: A %h index %0d row %0d, evictor E index %0d", what, a, par_md_index(a), row,
                  par_md_index(e)));
 
-  // Set A's map bit with the flip
+  // The mark of A's write-back sets A's map bit with the flip
   par_arm(YD_PAR_MD_MAP, armed);
   par_md_write_back(learner, evictor, a, b, e, f, what);
-  par_tp_took(YD_PAR_MD_MAP, 1, $sformatf("%s: map set of the pair (A, B)", what));
-  par_wait_taken(YD_PAR_MD_MAP, armed, $sformatf("%s: map set of the pair (A, B)", what), taken);
+  par_tp_took(YD_PAR_MD_MAP, 1, $sformatf("%s: mark of A's write-back", what));
+  par_wait_taken(YD_PAR_MD_MAP, armed, $sformatf("%s: mark of A's write-back", what), taken);
   if (par_report_log.size() != 0) fail($sformatf("%s: reported before the row was read", what));
 
   // A walk of A's key reads the failing row and ends without a read
@@ -347,9 +348,9 @@ task automatic test_par_md_slots();
 endtask
 
 // The pair (A, B) allocates A's line without a read and takes the flip in
-// A's word, so A is mapped but never written to the L2. A walk of A's key
-// drops the line. The next walk of A's key must not read A, because the
-// engine never reads an index it has not written since reset.
+// A's word, so A is never written to the L2 and its map bit stays clear. A
+// walk of A's key drops the line. The next walk of A's key must not read A,
+// because the engine never reads an index it has not written since reset.
 task automatic test_par_md_unwritten();
   yd_pc_t learner;
   yd_pc_t reader;
