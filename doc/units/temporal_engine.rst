@@ -130,17 +130,17 @@ cycle in state CHECK the stage does the first of these that applies to *L*:
    slot in WB_READ, whose victim has not yet been read for its write-back:
    wait.
 #. ``flush_active_i`` is high: the trigger completes with no pair.
-#. No tracker slot is free, or a mark holds the map (see Written-line map):
+#. No tracker slot is free, or a mark is pending (see Written-line map):
    wait.
 #. Otherwise the miss unit reads the written-line map for *P*'s index, and
    the stage moves to state MAP for the next cycle.
 
 In state MAP the stage allocates *L* for *P*'s index (see Allocation) unless
 *L* now holds *P*'s index or is pending, ``flush_active_i`` is high (the
-trigger then completes with no pair) or no slot is free. It returns to CHECK
-for the next cycle in every case except two. With ``flush_active_i`` high the
-trigger completes, and in a cycle with a fill the stage stays in MAP and
-tries again in the next cycle.
+trigger then completes with no pair), no slot is free or a mark is pending.
+It returns to CHECK for the next cycle in every case except two. With
+``flush_active_i`` high the trigger completes, and in a cycle with a fill the
+stage stays in MAP and tries again in the next cycle.
 
 Metadata cache
 ~~~~~~~~~~~~~~
@@ -208,25 +208,25 @@ after reset writes every row as zeros. Bits are set only by marks, and never
 cleared, except that a row failing its parity check is rewritten as zeros
 (see Parity).
 
-An allocation whose victim is dirty marks its tracker slot. A mark reads the
-victim's row in a cycle in which the record stage neither reads the map nor
-is in state MAP, the walk does not read the map, no fill and no recorded pair
-writes a line state, no mark holds the map and the sweep has ended. It takes
-the lowest-numbered marked slot. From the next cycle on the mark holds the
-map, and in the first cycle without a fill it writes the row back with the
-victim's bit set, or leaves it unwritten if the bit is already set, and
-clears the slot's mark. While a mark holds the map, neither the record stage
-nor the walk reads it.
+An allocation whose victim is dirty leaves a mark, which keeps the victim's
+index and the allocation's tracker slot. While a mark is pending, no line is
+allocated and neither the record stage nor the walk reads the map, so at
+most one mark is pending. A fill is due in a cycle in which a read response
+is written or an unmarked slot is in EMPTY_FILL. The mark reads the victim's
+row in the first cycle in which no fill is due and the record stage is not
+in state MAP. In the first later cycle in which no fill is due it writes the
+row back with the victim's bit set, or leaves it unwritten if the bit is
+already set, and the mark ends.
 
-A marked slot does not start its read, fill empty or get cancelled, because
+The marked slot does not start its read, fill empty or get cancelled, because
 its line then stops being pending and the victim can be looked up again. A
 line filled empty therefore has a clear bit until its write-back is decided,
 and a line dropped for a parity error before that leaves the bit clear, so
 the index is filled empty again on its next miss.
 
 A map read in a cycle returns every earlier map write, because no map read is
-made in a cycle with a map write. The miss unit reads one row a cycle, the
-record stage ahead of the walk and the walk ahead of a mark.
+made in a cycle with a map write. The miss unit reads one row a cycle, and
+the record stage has it before the walk.
 
 Sweep after reset
 ~~~~~~~~~~~~~~~~~
@@ -251,7 +251,7 @@ the index in *L*'s tag when *L* is valid. *L* becomes pending for *i*, not
 valid and not dirty, and its state records the slot. The slot enters:
 
 * WB_READ, if the victim was dirty (the victim is written back first, and
-  the slot is marked, see Written-line map);
+  the allocation leaves a mark, see Written-line map);
 * RD_REQ, if the map bit of *i* is set;
 * EMPTY_FILL, if it is clear.
 
@@ -265,7 +265,7 @@ Tracker and requests
 The tracker has 8 slots, and slot *s* uses tag *s* for every access it makes.
 A slot has at most one access outstanding, so up to 8 accesses, reads and
 write-backs together, are in flight. A slot keeps its phase, index, victim
-cache tag, map bit, mark and an 8-bit mask of slots written by the record stage
+cache tag, map bit and an 8-bit mask of slots written by the record stage
 while the line was pending. One request register drives the metadata port, and
 its payload holds until the transfer.
 
@@ -397,8 +397,8 @@ the record stage reads a line state in the cycle, and in the sweep after reset
 the walk ends at its probe.
 
 A probe also reads the map for *X*'s index when the record stage neither
-uses the miss unit in the cycle nor is in state MAP, no mark holds the map,
-and no fill or recorded pair writes a line state in the cycle. If *L*
+uses the miss unit in the cycle nor is in state MAP, no mark is pending, and
+no fill or recorded pair writes a line state in the cycle. If *L*
 held *X*'s index and was valid at the start of the probe cycle and the macro
 was read, the walk reads the pair in the next cycle. Otherwise, from the next
 cycle on, the lookup does the first of these that applies in its cycle, with
@@ -415,7 +415,7 @@ cycle on, the lookup does the first of these that applies in its cycle, with
    under Allocation, or waits a cycle when a fill or a recorded pair writes
    a line state in the cycle.
 #. The record stage uses the miss unit in the cycle or is in state MAP, or
-   a mark holds the map: wait.
+   a mark is pending: wait.
 #. Otherwise the miss unit reads the map. In the next cycle the walk ends if
    the map bit of *X*'s index is clear. If it is set, the walk allocates *L*
    as given under Allocation and then looks *X* up again in the following
