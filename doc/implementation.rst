@@ -613,10 +613,10 @@ Synthesis with parity
 
 The figures above are those of the tree without parity, on which the unit
 layouts below were run. With parity on every register-file table,
-``make synth`` gives 65,522 standard cells in the flat run, within the limit
-of 66,000 for the block with parity, with 67 register file macros, 11,229
-flops, 338 clock gates and 5,425 buffers, and a worst setup slack at WC of
-+291.4 ps before placement (Block synthesis in ``doc/units/parity.rst``).
+``make synth`` gives 65,908 standard cells in the flat run, within the limit
+of 66,000 for the block with parity, with 67 register file macros, 11,251
+flops, 338 clock gates and 5,480 buffers, and a worst setup slack at WC of
++345.9 ps before placement (Block synthesis in ``doc/units/parity.rst``).
 Parity bits go into spare columns where a table leaves them, and the tables
 whose data fill their macros take the added macros below, 22 in all.
 

@@ -4,11 +4,8 @@ Known issues
 This list holds every failing test, missed target, unbuilt feature and known
 weakness of the release candidate. Each line gives the reason. A failing test named here
 is also listed in ``dv/known_failures.txt``, so it is reported as ``KNOWN``
-and does not fail ``make test``. Apart from ``top_par_md_unwritten``,
-``top_par_md_lines_unwritten``, ``top_par_md_chase_lines`` and
-``top_par_md_chase_slots``, whose reads can return data the engine never
-wrote, no entry is a data corruption, a candidate lost outside a counted
-drop, or a hang.
+and does not fail ``make test``. No entry is a data corruption, a candidate
+lost outside a counted drop, or a hang.
 
 Failing tests
 -------------
@@ -30,50 +27,6 @@ Failing tests
        count error.
        ``top_sample_lane_ahead`` reaches both reports in the same cycle with
        lines issued ahead, and passes.
-   * - ``top_par_md_unwritten``
-     - The pair (A, B) is recorded into a metadata line allocated without a
-       read, and its pair word takes a flip. A walk of A's key drops the
-       line with the expected report and no candidate. The next walk of
-       A's key should end without a read, because A was never written to
-       the L2, but it reads index A (seed 1, cycle 294), and the metadata
-       responder and the temporal checker both flag the read. The
-       specification keeps the map bit of a dropped line, so the read
-       follows it, and such a read returns whatever the L2 data array held.
-   * - ``top_par_md_lines_unwritten``
-     - The pair (A, B) makes E the victim of A's cache line, and the flip
-       armed while E's write-back is acknowledged rides on the fill of A's
-       line (seed 1, cycle 194). A is mapped but never written to the L2. A
-       walk of A's key reports cache line 35 in cycle 203 and pushes
-       nothing, as expected, but it then reads index 483 (A) in cycle 205,
-       which was never written since reset. The dropped line keeps A's map
-       bit, which the metadata format's rule forbids following.
-   * - ``top_par_md_lines_pending_1``
-     - The allocation of A's line by a walk takes the line-state flip (seed
-       1, cycle 173), and A's read is held. A second walk of A's key reads
-       the pending line, and the design's assertion ``alloc_pending_line``
-       fails (cycle 194) at the rewrite of the rebuilt pending state, which
-       the temporal engine specification (Parity) asks for. The assertion
-       stops the run before it prints a result, so the run is listed under
-       its label with the seed.
-   * - ``top_par_md_chase_lines_1``, ``top_par_md_chase_lines``
-     - Five PCs chase lines with the line-state flip armed again after every
-       take. ``alloc_pending_line`` fails in cycle 368 of seed 1 and stops
-       the run, which is then listed under its label with the seed. In a
-       run with the design's assertions switched off (not kept in the test
-       list), the run reaches its end after 13,000 cycles with 931 flips
-       taken and 590 reports, each of which the flip ledger accepts, but the
-       port makes 87 reads of indexes that were never written since reset
-       (the first of index 2969 in cycle 1273), after line-state drops of lines filled
-       empty. With the assertion mended, the test fails on those reads.
-   * - ``top_par_md_chase_slots``
-     - Five PCs chase lines with the pair flip armed again after every
-       take. A walk drops a line filled empty for a failing pair, and a
-       later miss reads its index: index 960 in cycle 1980 of seed 1, never
-       written since reset. The test stops at the end of the lap that holds
-       the read (cycle 3362). With that check skipped in a run that is not
-       kept, seven such reads occur in 13,000 cycles, and the flip ledger
-       accepts all 751 pair reports.
-
    * - ``top_par_upsets``
      - Both seeds run to the end. Every parity report names a word that the
        testbench flipped, and the stride reports match the model's (198 in
@@ -91,14 +44,6 @@ Failing tests
        than the design. The causes have not been traced. The confirmation
        copy cases may lie in the model's rule that a used way's
        confirmation copy is not held, or in the design.
-
-   * - ``top_par_upsets_all``
-     - The traffic and every report check pass. The metadata responder and
-       the temporal checker then see a read of index 347, never written
-       since reset, in cycle 4802. Flips of the metadata pairs and a report
-       of metadata line 27 (cycle 4760) came shortly before. The cause has
-       not been traced. The rule says that a failing line is dropped
-       without write-back, so this may be a design error.
 
 
 Missed targets
@@ -187,12 +132,12 @@ Units over their guide shares
 -----------------------------
 
 Without parity the block met its budget of 60,000 standard cells (57,746
-flat in ``make synth``). With parity on every table it gives 65,522 flat in
+flat in ``make synth``). With parity on every table it gives 65,908 flat in
 ``make synth``, under the 66,000 allowed for the block with parity. The shares of the architecture are a guide. The table
 below holds the figures of the hierarchical run without parity, whose total
 (61,483) is higher than the flat figure because it optimizes each unit
 build alone. The unit figures with parity are in Register file parity
-(Block synthesis), with a total of 69,765.
+(Block synthesis), with a total of 69,943.
 
 .. list-table::
    :header-rows: 1
@@ -288,14 +233,14 @@ Design
   line is not prefetched. The candidate of that line can pass again once
   its way is invalidated.
 - A temporal line dropped for a parity error is not written back, even when
-  it is dirty. If its index was filled empty and never written to the L2,
-  its map bit stays set, so a later miss on the index reads a metadata line
-  that was never written, against the rule of the metadata format. This
-  follows from the outcome "dropped without write-back", and for a failing
-  line state the index is not known anyway. Clearing the map bit would need
-  a map read and write of its own. ``top_par_md_unwritten``,
-  ``top_par_md_lines_unwritten``, ``top_par_md_chase_lines`` and
-  ``top_par_md_chase_slots`` fail on this case.
+  it is dirty, so the pairs recorded into it since its fill are lost. Its
+  index keeps its map bit as it was, so an index that was filled empty and
+  never written back is filled empty again on its next miss.
+- Every allocation with a dirty metadata victim leaves a mark that holds
+  further allocations, and the map reads of the record stage and the walk,
+  for at least two cycles. The training rates of the temporal engine
+  specification (Sustained training rate) were derived without it and have
+  not been measured again.
 - A temporal victim whose write-back read fails its parity check is written
   to the L2 as an empty line, not left out as the outcome "dropped without
   write-back" reads. The empty write keeps the metadata format's rule that
@@ -362,9 +307,10 @@ Implementation
   register to register slacks of 1,721, 1,717 and 1,599 ps at the slow
   corner before placement.
 - The paths into PARITY_ERROR.COUNT are the worst of ``make synth`` at WC
-  before placement (+291.4 ps from ``md_req_ready_i``, +765.1 ps from a
-  metadata line macro), down from +489.0 ps and +938.2 ps in the first run
-  with parity although the count logic did not change. None of the parity
+  before placement (+345.9 ps from ``md_req_ready_i``, +687.9 ps from a
+  metadata line state macro, with the macros at their WC Liberty copies),
+  against +489.0 ps and +938.2 ps in the first run with parity, which
+  timed the macros at the typical corner. None of the parity
   paths has been through placement or a layout.
 - The prefetch queue's shared release read is addressed by ``take``, so
   ``pf_ready_i`` now reaches ``invalidate_loc_o`` and the per-engine
@@ -569,15 +515,6 @@ Verification
   lookup that allocates a line and then ends without a push, a clean line
   that leaves the cache without a write-back while its index has lost its
   map bit, or a read cancelled by a flush.
-- A line dropped for a failing state or pair word keeps its index's map
-  bit, as the temporal engine specification gives it. If that index was
-  allocated without a read and never written back, its next lookup reads
-  an index that has not been written since reset, which the metadata
-  format forbids. The specification handles this case only for a failing
-  write-back read (sent as an empty line), which
-  ``top_par_md_writeback_empty`` checks. ``top_par_md_unwritten`` and
-  ``top_par_md_lines_unwritten`` fail on the pair and the line-state case
-  (see Failing tests).
 - The flip ledger of the metadata tests accepts a line-state report only
   for a line that failed a read, but does not require a report for every
   read of a flipped line state. In ``top_par_md_chase_lines`` (seed 1,

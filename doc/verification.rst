@@ -1725,7 +1725,7 @@ issues.
        allocated without a read and takes the flip of its pair word, so A
        is never written to the L2. A walk of A's key reports the cache line
        and pushes nothing. The next walk of A's key must push nothing and
-       make no read of A. This test fails today (see the known issues).
+       make no read of A.
    * - ``top_par_md_lines_unwritten``
      - Temporal engine alone. The pair (E, F) fills E's cache line empty,
        and the pair (A, B) on the same line makes E the victim while the
@@ -1734,15 +1734,14 @@ issues.
        bit stays clear. A walk of A's key reports the cache line, pushes
        nothing and must make no read of A before a write of A. A new pair
        (A, D) is walked to D, and when the line is evicted A is written back
-       with D. This test fails today (see the known issues).
+       with D.
    * - ``top_par_md_lines_pending``
      - Temporal engine alone. A is written back holding B, and with read
        responses held a walk of A's key allocates A's line, whose state
        write takes the flip. A second walk of A's key reads the line while
        A's read is outstanding. The rewrite of the pending state must carry
        the report while the read is still held, and once it returns the
-       second walk pushes B. Exactly one read of A follows the flip. This
-       test fails today (see the known issues).
+       second walk pushes B. Exactly one read of A follows the flip.
    * - ``top_par_md_writeback_empty``
      - Temporal engine alone. The pair (A, B) is recorded into a line
        allocated without a read and takes the flip of its pair word. The
@@ -1758,8 +1757,7 @@ issues.
        assertions stay on. The checker's model is detached from the flips,
        and its candidate and line-content checks are off. The flip ledger
        (see Parity checks) checks every report, and no index may be read
-       before it is written since reset. Both tests fail today (see the
-       known issues).
+       before it is written since reset.
    * - ``top_par_upsets`` (seeds 1 and 2)
      - 60,000 random records with all engines under changing backpressure,
        with a flip about every 40 cycles in the stride entries, both sandbox

@@ -701,13 +701,13 @@ the status and inject registers and ``err_irq_o`` are not in this figure.
 Block synthesis
 ~~~~~~~~~~~~~~~
 
-``make synth`` of the block with parity on every table gives 65,522
-standard cells in the flat run, with 67 register file macros, 11,229 flops,
-338 clock gates and 5,425 buffers. This is 478 cells under the limit of
+``make synth`` of the block with parity on every table gives 65,908
+standard cells in the flat run, with 67 register file macros, 11,251 flops,
+338 clock gates and 5,480 buffers. This is 92 cells under the limit of
 66,000 for the block with parity. The worst setup slack at WC before
-placement is +291.4 ps (from ``md_req_ready_i`` to PARITY_ERROR.COUNT) and
-+765.1 ps register to register (from a metadata line macro to
-PARITY_ERROR.COUNT).
+placement, with the macros timed from their WC Liberty copies, is +345.9 ps
+(from ``md_req_ready_i`` to PARITY_ERROR.COUNT) and +687.9 ps register to
+register (from a metadata line state macro to PARITY_ERROR.COUNT).
 
 The first run with parity gave 66,828 standard cells and 306 clock gates,
 with slacks of +489.0 ps and +938.2 ps on the same two paths. Most of the
@@ -749,7 +749,7 @@ netlist lies in exactly one build (``syn/unit_builds.py``).
      - 8,018
      - 10
    * - ``yd_temporal_engine``
-     - 11,644
+     - 11,822
      - 22
    * - ``yd_cand_merge``
      - 3,389
@@ -773,7 +773,7 @@ netlist lies in exactly one build (``syn/unit_builds.py``).
      - 7
      - 0
    * - All builds
-     - 69,765
+     - 69,943
      - 67
 
 The figures of ``yd_alloc_table``, ``yd_stride_engine`` and ``yd_throttle``

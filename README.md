@@ -34,7 +34,7 @@ design specification is built and runs inside `yd_pf`, which holds only the
 unit instances, and no port or unit is tied off. The clock tree has one gate
 level, every output of `yd_pf` comes from a flop, and no combinational path
 joins an input port to an output port (`make elab` checks both). With parity
-the block is 65,522 standard cells after synthesis, within the 66,000 that
+the block is 65,908 standard cells after synthesis, within the 66,000 that
 the requirements allow for the block with parity. Without parity, on the
 tree of the sign-off attempts, it is 58,026, within its budget of 60,000.
 
@@ -177,8 +177,8 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| standard cells after synthesis | at most 60,000, and at most 66,000 with parity | with parity: 65,522 flat, with 67 register file macros, 11,229 flops, 338 clock gates and 5,425 buffers; without parity (tree of the sign-off attempts): 58,026 flat, with 46 register file macros, 10,731 flops, 306 clock gates and 4,528 buffers | `make synth` |
-| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | with parity +291.4 ps (from `md_req_ready_i` to PARITY_ERROR.COUNT), +765.1 ps register to register; without parity +668.2 ps and +1,240.3 ps; before placement; no path from an input port to an output port | `make synth`, `make elab` |
+| standard cells after synthesis | at most 60,000, and at most 66,000 with parity | with parity: 65,908 flat, with 67 register file macros, 11,251 flops, 338 clock gates and 5,480 buffers; without parity (tree of the sign-off attempts): 58,026 flat, with 46 register file macros, 10,731 flops, 306 clock gates and 4,528 buffers | `make synth` |
+| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | with parity +345.9 ps (from `md_req_ready_i` to PARITY_ERROR.COUNT), +687.9 ps register to register, with the macros at their WC copies; without parity +668.2 ps and +1,240.3 ps; before placement; no path from an input port to an output port | `make synth`, `make elab` |
 | place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | open: with the reference-pin port model two runs passed clock tree synthesis and global routing with no setup violation and hold repaired (second run: 1,853 and 1,502 hold buffers, worst hold +17.0 ps and worst setup +304.8 ps at WC after global routing, no overflow); the second run left 23,769 violations after its first detailed routing iteration and was stopped before it finished, so the sign-off report was not run | `make pnr` |
 | clock tree skew of the whole block | about 100 ps at WC | 207.07 ps at WC (158.00 ps at BC), best of eleven clock tree passes | `YD_PNR_TARGET=cts make pnr` with timing repair skipped |
 | place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | third attempt (commit `96bdedc`, with parity and the present constraints): `make budget` leaves 70 port bits of `yd_pf_queue`, `yd_sandbox`, `yd_regs` and `yd_temporal_engine` without room; 4 of the 14 builds laid out pass (`yd_sample_table`, `yd_intake`, `yd_epoch_eval`, `yd_reset_sync`), every one routed with no unrouted net and no router DRC violation, worst misses -610.23 ps setup at WC (`yd_pf_queue`) and -61.02 ps hold at BC (`yd_stream_engine`); `yd_temporal_engine` not laid out. Second attempt (commit `6a7202a`, without parity): 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net and no router DRC violation. First attempt: 3 of 15 passed. `make assemble` ran only in development mode on the builds that pass (see `doc/implementation.rst`) | `make pnr-units` |
@@ -198,7 +198,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 Cells per unit build from the hierarchical run of `make synth` on the tree
 of the sign-off attempts, without parity, which keeps exactly the unit
 builds (the shares are a guide; the flat total binds). With parity the
-hierarchical run gives 69,765 in all, per build in `doc/units/parity.rst`:
+hierarchical run gives 69,943 in all, per build in `doc/units/parity.rst`:
 
 | unit build | standard cells | macros | share |
 |---|---|---|---|
@@ -255,14 +255,10 @@ The figures of `make test` come from seed 1 of each test.
   output load in the small units, the allocation table's through paths, and
   the chain in the queue, the sandbox and the register block.
   `yd_temporal_engine` has not been laid out with parity.
-- `top_par_upsets` (two seeds) and `top_par_upsets_all` fail: under random
-  upsets of the stored words the design's sandbox reports differ from the
-  model's, the scoreboard finds issue errors late in one seed, the queue
-  puts pushes in other slots than the model, and a metadata index never
-  written is read after pair upsets. None of these is traced.
-- `top_par_md_unwritten` fails: a line dropped for a parity error keeps its
-  index's map bit, so a later walk reads an index that was never written
-  to the L2. The specification gives that outcome and has to change.
+- `top_par_upsets` (two seeds) fails: under random upsets of the stored
+  words the design's sandbox reports differ from the model's, the
+  scoreboard finds issue errors late in one seed, and the queue puts pushes
+  in other slots than the model. None of these is traced.
 - `top_sample_lane_stress` fails its own traffic threshold, because two
   stride PCs at one demand a cycle fill the candidate path. The scoreboard
   finds no count error.
