@@ -2231,7 +2231,7 @@ source on the RTL with Verilator (``YD_GATE`` undefined) and on the netlist.
      - 59 prefetches in order at their cycles, ISSUED1 59, CONFIRMED1 53,
        every transfer with its wait states
    * - Netlist of the flat ``make synth`` run of the tree with parity,
-       65,522 standard cells and 67 macros, Icarus Verilog 13
+       65,908 standard cells and 67 macros, Icarus Verilog 13
      - PASS
      - 59 prefetches in order at their cycles, every transfer with its wait
        states, ISSUED1 59, CONFIRMED1 53 (see Gate-level test in the

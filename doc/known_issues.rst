@@ -477,8 +477,7 @@ Verification
   its first write, whose zeroed banks take the flip too.
 - ``make gls`` runs one directed stride test with zero-delay cells (100 ps on
   flop outputs) and no timing checks. No unit netlist is simulated at gate
-  level. It has not been run on the ``make synth`` netlist with parity, so
-  its check that ``err_irq_o`` is known and low out of reset has not run.
+  level.
 - In the netlist run of ``make gls`` the register file test models hold
   random data, not X, in every word that the design has not written (at
   power-on and wherever a write before the first reset is unknown). With X
