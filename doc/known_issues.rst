@@ -78,10 +78,13 @@ Missed targets
    * - Unit-by-unit sign-off: every unit build with its port budget passes
        its ``make pnr`` report, and ``make assemble`` passes
      - Third attempt, on the tree with parity (commit ``96bdedc``): 4 of
-       the 14 builds laid out pass, ``make budget`` finds 70 port bits
+       the 14 builds laid out pass, and ``make budget`` finds 70 port bits
        without room in ``yd_pf_queue``, ``yd_sandbox``, ``yd_regs`` and
-       ``yd_temporal_engine``, and the temporal engine was not laid out
-       (figures in ``doc/implementation.rst``). Second attempt, before
+       ``yd_temporal_engine``. ``yd_temporal_engine``, laid out on the
+       mended commit ``ac818ff``, passes its report (setup +21.33 ps at WC,
+       hold +10.35 ps at BC), while the budget of that commit leaves 64 port
+       bits of six units without room, five of them the engine's (figures
+       in ``doc/implementation.rst``). Second attempt, before
        parity (commit ``6a7202a``): 12 of 15 builds pass.
        ``yd_alloc_table`` misses setup at WC by 81.66 ps and hold at BC by
        0.51 ps, and ``yd_stream_engine`` and ``yd_stride_engine`` miss hold
