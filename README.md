@@ -193,10 +193,10 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | bypass-covered L2 demand misses also covered with allocation | at least 90% | 93.3% (12,554 of the 13,462 misses that bypass covers) | `make test` (`top_trace_quality`) |
 | records accepted, one a cycle for 100,000 cycles, every engine present | none dropped by intake | 100,000 records in 100,000 cycles, none dropped by intake (6,619 repeats suppressed; training drops: stream 473, stride 72 generation jobs, spatial 3, temporal 45,609) | `make test` (`top_throughput`) |
 | first stride prefetch of an aggressive PC | by cycle n+6 | n+6 for isolated, steady-state and back-to-back triggers, with lower-level entries waiting in the queue, and after the stride engine idled for 200 to 2,000 cycles | `make test` (`top_latency`, `top_queue_latency_waiting`, `top_latency_idle`) |
-| line and branch coverage of the shipped RTL | at least 90% | lines 99.2% (3,038 of 3,063), branches 96.3% (861 of 894) without exclusions; 99.8% and 98.2% with `dv/coverage/exclusions.txt`; 252 of 252 cover points hit, among them an error in each parity table | `make coverage` |
+| line and branch coverage of the shipped RTL | at least 90% | lines 99.2% (3,063 of 3,088), branches 96.3% (871 of 904) without exclusions; 99.8% and 98.2% with `dv/coverage/exclusions.txt`; 253 of 253 cover points hit, among them an error in each parity table | `make coverage` |
 | formal properties | proved at small sizes | all eight proofs passed and all seven covers were reached in `.ci/run` on a clean clone, the queue at 8 entries and the queue parity proof at 4 (`queue_token:prove` in 209 s, `ib_release:cover` started first on its own) | `make formal` |
-| mutants | 30 drawn, at most two waived | 91 rows, m85 to m104 drawn from the lines that parity changed: in the last full run 87 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived (reset values that no logic reads); 1,315 s of wall time and 2,325 s of processor time at `JOBS=2` | `make mutants` |
-| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | this tree, eight cores with one unit layout on the same machine: 1,001 s (16.7 min), passed; two cores (`taskset -c 0,1`, `JOBS=2`) on this tree: lint and elab 38 s, test 1,045 s, coverage 5 s and formal 408 s passed, and the run stopped in `make mutants` when the disk of the machine filled, so the two-core total was not measured on this tree (3,115 s on the tree before parity) | `.ci/run` |
+| mutants | 30 drawn, at most two waived | 96 rows, m85 to m104 drawn from the lines that parity changed and m105 to m110 from the lines of the temporal engine's map-bit marks (m106 left out, its line was rewritten): in the last full run (`.ci/run` on this tree) 92 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived (reset values that no logic reads); 410 s of wall time and 2,148 s of processor time at `JOBS=8` | `make mutants` |
+| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | this tree, eight cores with empty HOME on a clean clone: 1,066 s (17.8 min), passed; two cores (`taskset -c 0,1`, `JOBS=2`) on the tree before the map-bit marks: lint and elab 38 s, test 1,045 s, coverage 5 s and formal 408 s passed, and the run stopped in `make mutants` when the disk of the machine filled, so the two-core total was not measured on a tree with parity (3,115 s on the tree before parity) | `.ci/run` |
 
 Cells per unit build from the hierarchical run of `make synth` on the tree
 of the sign-off attempts, without parity, which keeps exactly the unit
