@@ -197,7 +197,7 @@ module yd_temporal_engine
   logic                                  mark_write;
   logic                                  mark_held_q;
   logic                                  map_busy;
-  logic                                  fill_due;
+  logic                                  mark_step;
   logic                                  line_wr_alloc;
   logic                                  alloc;
   yd_tp_index_t                          alloc_index;
@@ -569,11 +569,13 @@ module yd_temporal_engine
 
   // Set the map bit of a dirty victim, whose write-back is on its way. A
   // mark reads the row and holds the map until it writes the row back. Both
-  // steps wait while a fill is due, which keeps the macro enables within the
-  // activity count, and is known early enough to keep the mark off the
-  // paths of the line state reads. A bit already set is not written again.
-  assign mark_read = clk_en_i && mark_pending && !mark_held_q && !rec_in_map && !fill_due;
-  assign mark_write = clk_en_i && mark_held_q && !fill_due;
+  // steps wait for a response fill and hold an empty fill back, which keeps
+  // the macro enables within the activity count. The response fill is known
+  // early, so the mark stays off the paths of the line state reads. A bit
+  // already set is not written again.
+  assign mark_read = clk_en_i && mark_pending && !mark_held_q && !rec_in_map && !rsp_fill;
+  assign mark_write = clk_en_i && mark_held_q && !rsp_fill;
+  assign mark_step = mark_read || mark_write;
   assign map_set = mark_write && !map_bit;
   assign map_busy = rec_map_read || rec_in_map || mark_pending;
 
@@ -830,7 +832,7 @@ module yd_temporal_engine
       .free_slot_o         (free_slot),
       .mark_pending_o      (mark_pending),
       .mark_index_o        (mark_index),
-      .fill_due_o          (fill_due),
+      .mark_step_i         (mark_step),
       .mark_write_i        (mark_write),
       .rec_slot_i          (rec_line_now.slot),
       .rec_mask_ok_o       (rec_mask_ok),
@@ -983,7 +985,7 @@ module yd_temporal_engine
   `YD_ASSERT_NEVER(map_read_in_mark, (rec_map_read || walk_map_read) && (mark_read || mark_held_q))
   `YD_ASSERT_NEVER(mark_in_sweep, mark_pending && sweep_q)
   `YD_ASSERT_NEVER(mark_on_fill, (mark_read || mark_write) && fill)
-  `YD_COVER(cover_mark_waits_fill, mark_held_q && fill_due)
+  `YD_COVER(cover_mark_waits_fill, mark_held_q && rsp_fill)
   `YD_ASSERT_NEVER(start_while_write_held,
                    md_req_valid_o && req_write && !md_req_ready_i && wb_start)
   `YD_ASSERT(activity_fits, activity_sum < ActivityW'(2 ** YD_ACT_W))

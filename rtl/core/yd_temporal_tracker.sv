@@ -27,7 +27,7 @@ module yd_temporal_tracker
 
     output logic                     mark_pending_o,
     output logic [YD_MD_INDEX_W-1:0] mark_index_o,
-    output logic                     fill_due_o,
+    input  logic                     mark_step_i,
     input  logic                     mark_write_i,
 
     input  logic [$clog2(Trackers)-1:0] rec_slot_i,
@@ -182,11 +182,11 @@ module yd_temporal_tracker
   assign rsp_ack = rsp_valid_i && rsp_expected && phase_q[rsp_slot] == SlotWbWait;
   assign md_tag_error_o = rsp_valid_i && !rsp_expected;
 
-  // Fill from the response, or an empty line when the macros are free
+  // Fill from the response, or an empty line when the macros and the mark
+  // are free
   assign empty_any = |is_empty_fill;
-  assign empty_fill = empty_any && !rsp_fill_o && !rec_write_i && !wb_start_o;
+  assign empty_fill = empty_any && !rsp_fill_o && !rec_write_i && !wb_start_o && !mark_step_i;
   assign fill_o = rsp_fill_o || empty_fill;
-  assign fill_due_o = rsp_fill_o || empty_any;
 
   // Select one slot for the fill or the cancellation, which never meet
   assign line_slot = rsp_fill_o ? rsp_slot : empty_fill ? empty_slot : cancel_slot;
@@ -440,6 +440,8 @@ module yd_temporal_tracker
   `YD_COVER(cover_write_back, wb_start_o)
   `YD_COVER(cover_record_waits_write_back, !is_free[rec_slot_i] && phase_q[rec_slot_i] == SlotWbRead)
   `YD_COVER(cover_empty_fill, empty_fill)
+  `YD_COVER(cover_mark_holds_empty_fill,
+            empty_any && mark_step_i && !rsp_fill_o && !rec_write_i && !wb_start_o)
   `YD_COVER(cover_tag_error, md_tag_error_o)
   `YD_COVER(cover_cancel, cancel_o)
   `YD_COVER(cover_all_busy, &(~is_free))
