@@ -822,6 +822,7 @@ module yd_temporal_engine
       .test_en_i           (test_en_i),
       .flush_active_i      (flush_active_i),
       .rec_active_i        (rec_valid_q),
+      .rec_in_map_i        (rec_in_map),
       .port_busy_i         (rec_state_write),
       .alloc_i             (alloc),
       .alloc_index_i       (alloc_index),

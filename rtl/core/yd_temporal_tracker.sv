@@ -15,6 +15,7 @@ module yd_temporal_tracker
     input logic test_en_i,
     input logic flush_active_i,
     input logic rec_active_i,
+    input logic rec_in_map_i,
     input logic port_busy_i,
 
     input  logic                           alloc_i,
@@ -183,9 +184,12 @@ module yd_temporal_tracker
   assign md_tag_error_o = rsp_valid_i && !rsp_expected;
 
   // Fill from the response, or an empty line when the macros and the mark
-  // are free
+  // are free. An empty fill also lets the record stage's allocation go
+  // first, because a fill in that cycle would hold the stage for one more
+  // cycle, which costs a trigger at one dirty miss every four cycles.
   assign empty_any = |is_empty_fill;
-  assign empty_fill = empty_any && !rsp_fill_o && !rec_write_i && !wb_start_o && !mark_step_i;
+  assign empty_fill = empty_any && !rsp_fill_o && !rec_write_i && !wb_start_o && !mark_step_i &&
+      !rec_in_map_i;
   assign fill_o = rsp_fill_o || empty_fill;
 
   // Select one slot for the fill or the cancellation, which never meet
@@ -442,6 +446,8 @@ module yd_temporal_tracker
   `YD_COVER(cover_empty_fill, empty_fill)
   `YD_COVER(cover_mark_holds_empty_fill,
             empty_any && mark_step_i && !rsp_fill_o && !rec_write_i && !wb_start_o)
+  `YD_COVER(cover_map_holds_empty_fill,
+            empty_any && rec_in_map_i && !rsp_fill_o && !rec_write_i && !wb_start_o && !mark_step_i)
   `YD_COVER(cover_tag_error, md_tag_error_o)
   `YD_COVER(cover_cancel, cancel_o)
   `YD_COVER(cover_all_busy, &(~is_free))
