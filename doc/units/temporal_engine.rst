@@ -139,8 +139,8 @@ In state MAP the stage allocates *L* for *P*'s index (see Allocation) unless
 *L* now holds *P*'s index or is pending, ``flush_active_i`` is high (the
 trigger then completes with no pair), no slot is free or a mark is pending.
 It returns to CHECK for the next cycle in every case except two. With
-``flush_active_i`` high the trigger completes, and in a cycle with a fill the
-stage stays in MAP and tries again in the next cycle.
+``flush_active_i`` high the trigger completes, and in a cycle with a read
+response written the stage stays in MAP and tries again in the next cycle.
 
 Metadata cache
 ~~~~~~~~~~~~~~
@@ -211,12 +211,12 @@ cleared, except that a row failing its parity check is rewritten as zeros
 An allocation whose victim is dirty leaves a mark, which keeps the victim's
 index and the allocation's tracker slot. While a mark is pending, no line is
 allocated and neither the record stage nor the walk reads the map, so at
-most one mark is pending. A fill is due in a cycle in which a read response
-is written or an unmarked slot is in EMPTY_FILL. The mark reads the victim's
-row in the first cycle in which no fill is due and the record stage is not
-in state MAP. In the first later cycle in which no fill is due it writes the
-row back with the victim's bit set, or leaves it unwritten if the bit is
-already set, and the mark ends.
+most one mark is pending. The mark reads the victim's row in the first cycle
+in which no read response is written and the record stage is not in state
+MAP. In the first later cycle in which no read response is written it writes
+the row back with the victim's bit set, or leaves it unwritten if the bit is
+already set, and the mark ends. An empty fill waits in the cycles of these
+two steps.
 
 The marked slot does not start its read, fill empty or get cancelled, because
 its line then stops being pending and the victim can be looked up again. A
@@ -326,10 +326,11 @@ slot waits in RD_WAIT or WB_WAIT until its response is used, so
 ``md_rsp_ready_o`` stays high outside reset.
 
 In a cycle with no read response written, no pair written by the record
-stage and no WB_READ started, the lowest-numbered slot in EMPTY_FILL without
-a mark fills
-*L*: the valid bit of every slot outside the mask is cleared, *L* becomes
-valid, dirty and not pending, and the slot is freed. A write-back sends every
+stage, no WB_READ started, no map read or write of a mark and the record
+stage not in state MAP, the lowest-numbered slot in EMPTY_FILL without a
+mark fills *L*: the valid bit
+of every slot outside the mask is cleared, *L* becomes valid, dirty and not
+pending, and the slot is freed. A write-back sends every
 slot whose valid bit is clear as zeros, so the written line meets the
 metadata format.
 
@@ -474,9 +475,10 @@ A trigger holds the record stage for 1 cycle when it records no pair or its
 pair line is cached, 3 cycles when the pair line misses and the victim is
 clean, and 4 cycles when the victim is dirty and the port does not push back.
 Each of these is one cycle longer when the pair line is not the last trigger's
-line. Each miss holds a tracker slot for about *M* + 3 cycles with a clean
-victim and 2\ *M* + 7 with a dirty one, where *M* is the metadata latency in
-cycles. With every pair line missing and every victim dirty, the engine
+line, and a read response written in the cycle of the allocation or of the
+pair write adds one more. Each miss holds a tracker slot for about *M* + 3
+cycles with a clean victim and 2\ *M* + 7 with a dirty one, where *M* is the
+metadata latency in cycles. With every pair line missing and every victim dirty, the engine
 therefore sustains about min(1/4, 8 / (2\ *M* + 7)) triggers a cycle for the
 triggers of one PC, one every 10.9 cycles at *M* = 40. A walk holds at most
 one slot at a time. Triggers beyond this rate are dropped by the rule above
