@@ -12,6 +12,7 @@ module tb_temporal_engine;
   localparam int unsigned Indexes = 4096;
   localparam int unsigned Entries = 64;
   localparam int unsigned MaxOutstanding = 8;
+  localparam int RateLatencies[4] = '{1, 4, 5, 8};
 
   typedef logic [27:0] key_t;
   typedef logic [YD_MD_DATA_W-1:0] md_line_t;
@@ -2044,6 +2045,86 @@ module tb_temporal_engine;
     check_reports($sformatf("%s after", name), '{}, '{});
   endtask
 
+  // Give a random line the metadata index asked for
+  function automatic yd_line_t line_at_index(int unsigned index);
+    yd_line_t line;
+    logic [14:0] fold;
+    line = {$urandom(), $urandom()} & {YD_LINE_W{1'b1}};
+    fold = fold15(line);
+    line[11:0] = line[11:0] ^ fold[11:0] ^ 12'(index);
+    return line;
+  endfunction
+
+  // Train one PC with a demand every four cycles at a fixed metadata
+  // latency. Demand n uses index n alone, so every record misses, and once
+  // the first 64 records have made every cache line dirty, every victim is
+  // written back. The taken rate is counted after a warm-up.
+  task automatic test_rate_dirty(int latency);
+    localparam int unsigned WarmDemands = 200;
+    localparam int unsigned CountedDemands = 500;
+    localparam int unsigned Spacing = 4;
+    yd_pc_t pc;
+    longint takes_before;
+    longint drops_before;
+    longint writes_before;
+    longint cands_before;
+    longint start_cycle;
+    longint takes;
+    longint drops;
+    longint writes;
+    longint cycles;
+    real rate;
+    real target;
+    pc = 64'h8000_0140;
+    do_reset();
+    repeat (80) @(negedge clk_i);
+    min_latency = latency;
+    max_latency = latency;
+    ready_percent = 100;
+    cands_before = cands_total;
+    for (int n = 0; n < int'(WarmDemands + CountedDemands); n++) begin
+      if (n == int'(WarmDemands)) begin
+        takes_before = takes_total;
+        drops_before = drops_total;
+        writes_before = writes_total;
+        start_cycle = cycle;
+      end
+      drive(pc, line_at_index(n), 4);
+      repeat (Spacing - 1) @(negedge clk_i);
+    end
+    takes = takes_total - takes_before;
+    drops = drops_total - drops_before;
+    writes = writes_total - writes_before;
+    cycles = cycle - start_cycle;
+    wait_idle();
+
+    // Compare with the specification's rate for dirty victims
+    rate = real'(takes) / real'(cycles);
+    target = 1.0 / real'(Spacing);
+    if (8.0 / real'(2 * latency + 7) < target) target = 8.0 / real'(2 * latency + 7);
+    target = 0.9 * target;
+    $display("[%0d] rate at M = %0d: %0d taken, %0d dropped, %0d write-backs in %0d cycles",
+             cycle, latency, takes, drops, writes, cycles);
+    $display("[%0d] rate at M = %0d: %0.4f triggers a cycle, %0.4f needed", cycle, latency, rate,
+             target);
+    if (takes + drops != longint'(CountedDemands)) begin
+      error($sformatf("rate at M = %0d: %0d takes and drops for %0d demands", latency,
+                      takes + drops, CountedDemands));
+    end
+    if (writes + longint'(MaxOutstanding) < takes) begin
+      error($sformatf("rate at M = %0d: %0d write-backs for %0d records of dirty victims",
+                      latency, writes, takes));
+    end
+    if (cands_total != cands_before) begin
+      error($sformatf("rate at M = %0d: %0d candidates from walks of unwritten indexes", latency,
+                      cands_total - cands_before));
+    end
+    if (rate < target) begin
+      error($sformatf("rate at M = %0d: %0.4f triggers a cycle, at least %0.4f needed", latency,
+                      rate, target));
+    end
+  endtask
+
   // Drive random demands of a few PCs for a number of cycles
   task automatic drive_random_demands(int cycles_total);
     yd_line_t pool[$];
@@ -2362,6 +2443,12 @@ module tb_temporal_engine;
     test_parity_pending_rewrite();
     end_parity_test();
     if (errors == 0) $display("PASS temporal_parity_pending_rewrite");
+
+    $display("[%0d] sustained training rate with dirty victims", cycle);
+    foreach (RateLatencies[i]) begin
+      test_rate_dirty(RateLatencies[i]);
+    end
+    if (errors == 0) $display("PASS temporal_rate_dirty");
     do_reset();
     repeat (80) @(negedge clk_i);
 
