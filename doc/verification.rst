@@ -336,6 +336,22 @@ cases, and then random traffic.
        response is held. A second walk reads the pending line, which is
        reported once with its line, and the released response completes the
        allocation. Each phase prints its own result line.
+   * - ``temporal_rate_dirty``
+     - ``yd_temporal_engine``, in a phase of the ``temporal_engine``
+       testbench
+     - One PC sends a training demand every 4 cycles (L2 miss, degree 4),
+       each on a line whose metadata index no other demand uses. Every
+       record then misses, and once the 64 cache lines hold pairs every
+       victim is dirty. The L2 model answers every access after a fixed
+       latency *M* without backpressure. After 200 demands of warm-up the
+       phase counts the taken and dropped demands of the next 500 and prints
+       them for each latency. It fails when fewer than 0.9 x min(1/4, 8 /
+       (2\ *M* + 7)) triggers a cycle are taken at *M* = 1, 4, 5 or 8, which
+       is the rate of Sustained training rate in the temporal engine
+       specification with 10% allowed for its "about". It also fails when
+       the takes and drops do not add up to 500, when the write-backs fall
+       more than eight short of the records, or when a walk pushes a
+       candidate, because no index it looks up has been written.
    * - ``cand_merge``
      - ``yd_cand_merge``
      - Model of the line forming, the FIFOs and the arbitration. The merge
