@@ -183,6 +183,16 @@ module yd_md_responder
     req_ready_pct = 100;
   endfunction
 
+  // Answer every access exactly cycles after its transfer, down to one cycle, in order and with
+  // request ready always high. A response is picked at the edge its latency knob ends on and is
+  // transferred in the next cycle, so the knob is one less than the latency at the port.
+  function automatic void set_exact(int unsigned cycles);
+    latency_min = cycles < 1 ? 0 : cycles - 1;
+    latency_max = latency_min;
+    in_order = 1'b1;
+    req_ready_pct = 100;
+  endfunction
+
   function automatic void set_defaults();
     req_ready_pct = 70;
     set_latency(2, 30);

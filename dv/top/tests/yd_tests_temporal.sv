@@ -31,12 +31,18 @@ longint tp_req_cycle[16];
 bit tp_req_read[16];
 longint tp_latency_sum = 0;
 longint tp_latency_count = 0;
+longint tp_latency_min = -1;
+longint tp_latency_max = -1;
 
 always @(posedge clk) begin
   if (!in_reset) begin
     if (md_rsp_valid === 1'b1 && md_rsp_ready === 1'b1 && tp_req_cycle[md_rsp.tag] >= 0) begin
-      tp_latency_sum += cycle - tp_req_cycle[md_rsp.tag];
+      longint latency;
+      latency = cycle - tp_req_cycle[md_rsp.tag];
+      tp_latency_sum += latency;
       tp_latency_count++;
+      if (tp_latency_min < 0 || latency < tp_latency_min) tp_latency_min = latency;
+      if (latency > tp_latency_max) tp_latency_max = latency;
       tp_req_cycle[md_rsp.tag] = -1;
     end
     if (md_req_valid === 1'b1 && md_req_ready === 1'b1) begin
@@ -1594,6 +1600,175 @@ task automatic test_md_eight_in_flight();
   tp_end();
 endtask
 
+// Sustained training rate with dirty victims. Each latency starts from reset, one PC sends a
+// record every 4 cycles, and every record is a miss on a fresh line with a metadata index of its
+// own. The specification gives the rate as about min(1/4, 8/(2M+7)), so a rate at least 0.9
+// times that bound passes.
+localparam int unsigned TpRateWarm = 200;
+localparam int unsigned TpRateMeasured = 500;
+localparam int unsigned TpRateSpacing = 4;
+localparam real TpRateTolerance = 0.9;
+
+// Lines for one latency, each on an index of its own. The cache lines repeat one random order
+// every 64 lines, so from the 65th pair on every pair line evicts the dirty line of the pair
+// recorded 64 triggers before, which has long been filled.
+function automatic void tp_rate_lines(int unsigned count, ref yd_line_t lines[$]);
+  int unsigned order[$];
+  bit used[int unsigned];
+  for (int k = 0; k < 64; k++) order.push_back(k);
+  order.shuffle();
+  lines.delete();
+  for (int i = 0; i < count; i++) begin
+    yd_line_t line;
+    logic [14:0] fold;
+    do begin
+      line = yd_line_t'({$urandom, $urandom});
+      line[20:15] = line[20:15] ^ yd_model_pkg::md_fold(line)[5:0] ^ 6'(order[i%64]);
+      fold = yd_model_pkg::md_fold(line);
+    end while (used.exists(int'(fold[11:0])));
+    used[int'(fold[11:0])] = 1'b1;
+    lines.push_back(line);
+  end
+endfunction
+
+// Read TRAIN_DROP3 with its low half's access phase in cycle at, which counts the drops up to
+// at - 1; call at a falling edge at least two cycles earlier
+task automatic tp_rate_drops(longint at, output longint unsigned value);
+  yd_reg_addr_t address;
+  logic [31:0] low;
+  logic [31:0] high;
+  logic err;
+  longint access;
+  address = yd_reg_addr_t'(YD_REG_COUNTER_FIRST +
+                           YD_COUNTER_STRIDE * (YD_CNT_TRAIN_DROP + YD_ENG_TEMPORAL));
+  tp_wait_until(at - 2);
+  apb_read(address, low, err);
+  access = apb_done_cycle;
+  if (err) fail("TRAIN_DROP3 low half answers PSLVERR");
+  apb_read(yd_reg_addr_t'(address + YD_COUNTER_HI_OFFSET), high, err);
+  if (err) fail("TRAIN_DROP3 high half answers PSLVERR");
+  @(negedge clk);
+  if (access != at) fail($sformatf("TRAIN_DROP3 read in cycle %0d, planned for %0d", access, at));
+  value = {high[15:0], low};
+endtask
+
+// Temporal training drops seen on train_drop_o up to a cycle
+function automatic longint unsigned tp_rate_port_drops(longint last);
+  longint unsigned count;
+  count = 0;
+  foreach (routed_log[i]) begin
+    if (routed_log[i].cycle <= last && routed_log[i].drops[YD_ENG_TEMPORAL]) count++;
+  end
+  return count;
+endfunction
+
+// Measure the taken rate at each latency and fail if any falls below the tolerance
+task automatic tp_rate_dirty(int unsigned latencies[$]);
+  yd_pc_t pc;
+  string below;
+  below = "";
+  tp_begin(longint'(latencies.size()) * 5_000 + 2_000);
+  pc = pc_for_hash(10'h0d3, 5);
+  foreach (latencies[l]) begin
+    yd_line_t lines[$];
+    int unsigned latency;
+    int unsigned records;
+    longint start;
+    longint unsigned warm_drops;
+    longint unsigned all_drops;
+    longint unsigned drops;
+    longint unsigned taken;
+    longint unsigned writes_before;
+    longint unsigned reads_before;
+    real rate;
+    real bound;
+    real ratio;
+
+    // Start from reset with the temporal engine alone and an exact latency
+    latency = latencies[l];
+    records = TpRateWarm + TpRateMeasured;
+    reset_block();
+    tp_only();
+    u_md.set_exact(latency);
+    tp_latency_min = -1;
+    tp_latency_max = -1;
+    writes_before = u_md.writes;
+    reads_before = u_md.reads;
+    tp_rate_lines(records, lines);
+
+    // Queue every record after the clear, one every 4 cycles
+    tp_wait_until(reset_end_cycle() + 70);
+    start = cycle + 4;
+    for (int i = 0; i < int'(records); i++) tp_send_at(pc, lines[i], start + TpRateSpacing * i);
+
+    // A record routed in n+2 is taken or dropped there, so each read falls between the routing
+    // of the last record it counts and the next one
+    tp_rate_drops(start + TpRateSpacing * TpRateWarm + 1, warm_drops);
+    tp_rate_drops(start + TpRateSpacing * records + 1, all_drops);
+    tp_drain();
+
+    // Check the stimulus: every record taken on time, routed to temporal training as a miss
+    if (obs_log.size() != records || routed_log.size() != records) begin
+      fail($sformatf("latency %0d: %0d records and %0d demands, expected %0d", latency,
+                     obs_log.size(), routed_log.size(), records));
+    end
+    foreach (routed_log[i]) begin
+      if (obs_log[i].cycle != start + TpRateSpacing * i) begin
+        fail($sformatf("latency %0d: record %0d taken in cycle %0d, planned for %0d", latency, i,
+                       obs_log[i].cycle, start + TpRateSpacing * i));
+      end
+      if (routed_log[i].cycle != obs_log[i].cycle + 2 ||
+          !routed_log[i].routed.route.eng[YD_ENG_TEMPORAL].train ||
+          routed_log[i].routed.demand.l2_hit || routed_log[i].routed.demand.first_use) begin
+        fail($sformatf("latency %0d: record %0d routed in cycle %0d without a temporal miss training",
+                       latency, i, routed_log[i].cycle));
+      end
+    end
+    if (tp_latency_count == 0 || tp_latency_min != latency || tp_latency_max != latency) begin
+      fail($sformatf("latency %0d: metadata latency from %0d to %0d cycles", latency,
+                     tp_latency_min, tp_latency_max));
+    end
+
+    // The counter must agree with the drops seen at the engine's port
+    if (warm_drops != tp_rate_port_drops(start + TpRateSpacing * TpRateWarm) ||
+        all_drops != tp_rate_port_drops(start + TpRateSpacing * records)) begin
+      fail($sformatf("latency %0d: TRAIN_DROP3 reads %0d and %0d, %0d and %0d seen", latency,
+                     warm_drops, all_drops, tp_rate_port_drops(start + TpRateSpacing * TpRateWarm),
+                     tp_rate_port_drops(start + TpRateSpacing * records)));
+    end
+
+    // Rate over the measured records against the stated bound
+    drops = all_drops - warm_drops;
+    taken = TpRateMeasured - drops;
+    rate = real'(taken) / real'(TpRateMeasured * TpRateSpacing);
+    bound = 8.0 / (2.0 * real'(latency) + 7.0);
+    if (bound > 0.25) bound = 0.25;
+    ratio = rate / bound;
+    note($sformatf({"rate at latency %0d: %0d taken, %0d dropped of %0d (%0d dropped in warm-up), ",
+                    "%0.4f triggers a cycle, bound %0.4f, ratio %0.3f%s; %0d writes, %0d reads"},
+                   latency, taken, drops, TpRateMeasured, warm_drops, rate, bound, ratio,
+                   ratio < TpRateTolerance ? ", below 0.9" : "", u_md.writes - writes_before,
+                   u_md.reads - reads_before));
+    if (ratio < TpRateTolerance) begin
+      below = {below, $sformatf(" M=%0d (ratio %0.3f)", latency, ratio)};
+    end
+  end
+  if (below != "") fail($sformatf("taken rate below 0.9 of min(1/4, 8/(2M+7)) at%s", below));
+  tp_end();
+endtask
+
+task automatic test_tp_rate_dirty();
+  int unsigned latencies[$];
+  latencies = {1, 4, 5, 8};
+  tp_rate_dirty(latencies);
+endtask
+
+task automatic test_tp_rate_dirty_sweep();
+  int unsigned latencies[$];
+  latencies = {1, 2, 3, 4, 5, 6, 8, 10, 14, 20};
+  tp_rate_dirty(latencies);
+endtask
+
 `YD_TOP_TEST("top_tp_chase", test_tp_chase)
 `YD_TOP_TEST("top_tp_ooo", test_tp_ooo)
 `YD_TOP_TEST("top_tp_full", test_tp_full)
@@ -1613,3 +1788,5 @@ endtask
 `YD_TOP_TEST("top_tp_flush_walk_wait", test_tp_flush_walk_wait)
 `YD_TOP_TEST("top_tp_reset_record_map", test_tp_reset_record_map)
 `YD_TOP_TEST("top_md_eight_in_flight", test_md_eight_in_flight)
+`YD_TOP_TEST("top_tp_rate_dirty", test_tp_rate_dirty)
+`YD_TOP_TEST("top_tp_rate_dirty_sweep", test_tp_rate_dirty_sweep)
