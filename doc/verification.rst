@@ -525,7 +525,9 @@ its own cycle budget for the watchdog.
        in order, hold every response or only the read responses, and inject
        a response with a tag that no request holds. In the cycle of an
        injected response it holds request ready low, so that no request
-       taken in that cycle shares its tag. A test can instead ask for
+       taken in that cycle shares its tag. A test can also set an exact
+       latency, from the transfer of a request to the transfer of its
+       response, down to one cycle. A test can instead ask for
        same-cycle responses, which break the latency rule of the L2: a
        request that waits with ready low is taken in the next cycle together
        with a response of its own tag, only while another access is
@@ -1377,6 +1379,20 @@ per cycle.
        demand is taken or counted as dropped, the temporal training drop
        counter agrees, and the rate of taken triggers is at least 75% of
        min(1/4, 8/(2\ *M*\+4)) for the measured latency *M*.
+   * - ``top_tp_rate_dirty``
+     - At metadata latencies *M* of 1, 4, 5 and 8 cycles, each started from
+       reset, every access is answered exactly *M* cycles after its request
+       and request ready stays high. One PC sends a record every 4 cycles,
+       each a miss on a new line with a metadata index of its own. The
+       cache lines repeat one order every 64 records, so every victim from
+       the 65th pair on is dirty. TRAIN_DROP3 is read after 200 records and
+       after 500 more, and must agree with the drops seen at the engine. The
+       taken rate (500 - drops) / 2,000 must be at least 0.9 of
+       min(1/4, 8/(2\ *M*\+7)). The 10% tolerance is there because the
+       design specification gives this rate as approximate.
+   * - ``top_tp_rate_dirty_sweep``
+     - As ``top_tp_rate_dirty``, at latencies of 1, 2, 3, 4, 5, 6, 8, 10, 14
+       and 20 cycles.
    * - ``top_tp_writeback``
      - Two laps that write dirty metadata lines back, then a third lap that
        reads them and finds successors again.

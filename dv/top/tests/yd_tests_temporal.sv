@@ -1602,8 +1602,7 @@ endtask
 
 // Sustained training rate with dirty victims. Each latency starts from reset, one PC sends a
 // record every 4 cycles, and every record is a miss on a fresh line with a metadata index of its
-// own. The specification gives the rate as about min(1/4, 8/(2M+7)), so a rate at least 0.9
-// times that bound passes.
+// own. The rate of min(1/4, 8/(2M+7)) is an approximate figure, so 0.9 of it passes.
 localparam int unsigned TpRateWarm = 200;
 localparam int unsigned TpRateMeasured = 500;
 localparam int unsigned TpRateSpacing = 4;
@@ -1683,6 +1682,7 @@ task automatic tp_rate_dirty(int unsigned latencies[$]);
     real rate;
     real bound;
     real ratio;
+    string verdict;
 
     // Start from reset with the temporal engine alone and an exact latency
     latency = latencies[l];
@@ -1744,11 +1744,12 @@ task automatic tp_rate_dirty(int unsigned latencies[$]);
     bound = 8.0 / (2.0 * real'(latency) + 7.0);
     if (bound > 0.25) bound = 0.25;
     ratio = rate / bound;
+    if (ratio < TpRateTolerance) verdict = "below 0.9";
+    else verdict = "passes";
     note($sformatf({"rate at latency %0d: %0d taken, %0d dropped of %0d (%0d dropped in warm-up), ",
-                    "%0.4f triggers a cycle, bound %0.4f, ratio %0.3f%s; %0d writes, %0d reads"},
-                   latency, taken, drops, TpRateMeasured, warm_drops, rate, bound, ratio,
-                   ratio < TpRateTolerance ? ", below 0.9" : "", u_md.writes - writes_before,
-                   u_md.reads - reads_before));
+                    "%0.4f triggers a cycle, bound %0.4f, ratio %0.3f, %s; %0d writes, %0d reads"},
+                   latency, taken, drops, TpRateMeasured, warm_drops, rate, bound, ratio, verdict,
+                   u_md.writes - writes_before, u_md.reads - reads_before));
     if (ratio < TpRateTolerance) begin
       below = {below, $sformatf(" M=%0d (ratio %0.3f)", latency, ratio)};
     end
