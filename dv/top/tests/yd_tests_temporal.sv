@@ -1630,8 +1630,8 @@ function automatic void tp_rate_lines(int unsigned count, ref yd_line_t lines[$]
   end
 endfunction
 
-// Read TRAIN_DROP3 with its low half's access phase in cycle at, which counts the drops up to
-// at - 1; call at a falling edge at least two cycles earlier
+// Read TRAIN_DROP3 with the low half's access phase in cycle at, so that it counts the drops up
+// to at - 1. Call it at a falling edge two or more cycles before.
 task automatic tp_rate_drops(longint at, output longint unsigned value);
   yd_reg_addr_t address;
   logic [31:0] low;
@@ -1651,7 +1651,7 @@ task automatic tp_rate_drops(longint at, output longint unsigned value);
   value = {high[15:0], low};
 endtask
 
-// Temporal training drops seen on train_drop_o up to a cycle
+// Drops seen at the port up to a cycle
 function automatic longint unsigned tp_rate_port_drops(longint last);
   longint unsigned count;
   count = 0;
@@ -1661,7 +1661,7 @@ function automatic longint unsigned tp_rate_port_drops(longint last);
   return count;
 endfunction
 
-// Measure the taken rate at each latency and fail if any falls below the tolerance
+// Taken rate per latency
 task automatic tp_rate_dirty(int unsigned latencies[$]);
   yd_pc_t pc;
   string below;
@@ -1684,7 +1684,7 @@ task automatic tp_rate_dirty(int unsigned latencies[$]);
     real ratio;
     string verdict;
 
-    // Start from reset with the temporal engine alone and an exact latency
+    // Restart at an exact latency
     latency = latencies[l];
     records = TpRateWarm + TpRateMeasured;
     reset_block();
@@ -1696,7 +1696,7 @@ task automatic tp_rate_dirty(int unsigned latencies[$]);
     reads_before = u_md.reads;
     tp_rate_lines(records, lines);
 
-    // Queue every record after the clear, one every 4 cycles
+    // Queue the records after the clear
     tp_wait_until(reset_end_cycle() + 70);
     start = cycle + 4;
     for (int i = 0; i < int'(records); i++) tp_send_at(pc, lines[i], start + TpRateSpacing * i);
@@ -1707,7 +1707,7 @@ task automatic tp_rate_dirty(int unsigned latencies[$]);
     tp_rate_drops(start + TpRateSpacing * records + 1, all_drops);
     tp_drain();
 
-    // Check the stimulus: every record taken on time, routed to temporal training as a miss
+    // Check the stimulus as planned
     if (obs_log.size() != records || routed_log.size() != records) begin
       fail($sformatf("latency %0d: %0d records and %0d demands, expected %0d", latency,
                      obs_log.size(), routed_log.size(), records));
@@ -1729,7 +1729,7 @@ task automatic tp_rate_dirty(int unsigned latencies[$]);
                      tp_latency_min, tp_latency_max));
     end
 
-    // The counter must agree with the drops seen at the engine's port
+    // Compare the counter with the port
     if (warm_drops != tp_rate_port_drops(start + TpRateSpacing * TpRateWarm) ||
         all_drops != tp_rate_port_drops(start + TpRateSpacing * records)) begin
       fail($sformatf("latency %0d: TRAIN_DROP3 reads %0d and %0d, %0d and %0d seen", latency,
@@ -1737,7 +1737,7 @@ task automatic tp_rate_dirty(int unsigned latencies[$]);
                      tp_rate_port_drops(start + TpRateSpacing * records)));
     end
 
-    // Rate over the measured records against the stated bound
+    // Rate against the bound
     drops = all_drops - warm_drops;
     taken = TpRateMeasured - drops;
     rate = real'(taken) / real'(TpRateMeasured * TpRateSpacing);
