@@ -44,21 +44,6 @@ Failing tests
        than the design. The causes have not been traced. The confirmation
        copy cases may lie in the model's rule that a used way's
        confirmation copy is not held, or in the design.
-   * - ``top_tp_rate_dirty``
-     - One PC sends a record every 4 cycles, each a miss whose pair line
-       evicts a dirty victim. The temporal engine takes 333, 333, 375 and
-       321 of the 500 measured triggers at metadata latencies of 1, 4, 5
-       and 8 cycles (0.666, 0.666, 0.750 and 0.642 of
-       min(1/4, 8/(2\ *M*\+7))), where 450 are needed. Every drop means that
-       a trigger held the record stage for more than the 4 cycles that the
-       temporal engine section gives for a dirty victim.
-   * - ``top_tp_rate_dirty_sweep``
-     - The same stimulus at ten latencies. Latencies 1, 3, 4, 5 and 8 fall
-       short with 333, 286, 333, 375 and 321 triggers taken (0.666, 0.572,
-       0.666, 0.750 and 0.642). Latencies 2, 6, 10 and 14 take all 500,
-       and latency 20 takes 318 (0.934). With commit ``ea3db49`` only
-       latency 3 falls short (375 taken, 0.750), and with ``a0859d3`` on
-       top of it every latency takes all 500.
 
 
 Missed targets
