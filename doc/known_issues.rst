@@ -241,9 +241,11 @@ Design
   never written back is filled empty again on its next miss.
 - Every allocation with a dirty metadata victim leaves a mark that holds
   further allocations, and the map reads of the record stage and the walk,
-  for at least two cycles. The training rates of the temporal engine
-  specification (Sustained training rate) were derived without it and have
-  not been measured again.
+  for at least two cycles. For the triggers of one PC with every victim
+  dirty, ``top_tp_rate_dirty_sweep`` takes every trigger at one record
+  every 4 cycles at each measured latency (1 to 20 cycles). What the marks
+  cost a walk that allocates, or the triggers of several PCs, has not been
+  measured.
 - A temporal victim whose write-back read fails its parity check is written
   to the L2 as an empty line, not left out as the outcome "dropped without
   write-back" reads. The empty write keeps the metadata format's rule that
