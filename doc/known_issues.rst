@@ -447,6 +447,9 @@ Verification
   entry was just made the youngest way of its set. The DEAD_RESET rule for
   that collision is in the reference model and the allocation table's unit
   test, but no top-level test reaches it.
+- ``top_tp_reset_outstanding`` and ``top_md_rsp_every_cycle`` reach eight held
+  accesses through back-to-back records, so they depend on which triggers the
+  engine drops.
 - The temporal checker's rule that a walk cut in its first read cycle writes
   nothing shows only when that walk had resumed (3 of 639 cut walks in
   ``top_tp_flush_random`` seed 1).

@@ -1400,8 +1400,11 @@ per cycle.
      - An ASID switch with accesses outstanding at latencies of 60 to 120
        cycles, and records sent during the flush. The flush drops are the ASID
        record plus the records taken during the flush, and the flush drop
-       counter agrees. After the flush, pairs from before it are found, dirty
-       lines are written back, and eight reads can be outstanding again.
+       counter agrees. After the flush, pairs from before it are found and
+       dirty lines are written back. Ten primed indexes on distinct cache
+       lines are then walked one record every 15 cycles with read responses
+       held, and exactly eight reads must be outstanding with no further
+       request.
    * - ``top_tp_flush_random`` (seeds 1 and 2)
      - With every engine enabled, random traffic in which four of the eight
        streams replay 32-line chains that miss in the L2, with issue
@@ -1500,7 +1503,9 @@ per cycle.
        triggers walked one record a cycle, where training drops must occur
        while the eight reads are held.
    * - ``top_md_reset_midtraffic``
-     - Three resets with eight accesses outstanding. In cycle R an
+     - Three resets with eight accesses outstanding. The eight are the held
+       write-backs of primed indexes walked one record every 15 cycles, and
+       records keep arriving into each reset. In cycle R an
        unexpected response is taken and an APB access begins: a ``STATUS``
        read, a ``COUNTER_LO31`` read or a W1C write of ``STATUS``. The
        access has its wait states and the reads return zero. No response to

@@ -463,12 +463,32 @@ task automatic test_md_reset_midtraffic();
     logic err;
     bit completed;
     longint apb_cycle;
+    yd_line_t held[$];
+    int unsigned ready;
     tp_only();
     u_md.set_fixed(4);
     tp_lap(pc, lines, 2);
+
+    // Fill every tracker slot with a held write-back. Each walk of a primed index evicts a dirty
+    // line on a cache line of its own, and one record every 15 cycles keeps every walker record
+    // a trigger. Records sent back to back would leave the taken triggers to the engine's
+    // timing, and a record whose pair line waits on another index's held access stops the
+    // training short of eight.
+    tp_drain();
+    reg_write(YD_REG_CTRL, 32'h0000_0038);
+    ready = u_md.req_ready_pct;
+    u_md.req_ready_pct = 100;
+    tp_forget_lines();
+    tp_avoid_lines(lines);
+    tp_prime(10, pc_for_hash(10'h1b6, 6), pc_for_hash(10'h2c7, 6), held);
     u_md.hold_responses = 1'b1;
-    for (int i = 0; i < 200; i++) send(pc, lines[i], 0);
+    for (int k = 0; k < 10; k++) send(pc_for_hash(10'h3d8, 6), tp_key_twin(held[k]), 15);
     tp_wait_outstanding(8, 3000);
+    u_md.req_ready_pct = ready;
+
+    // Keep records arriving into the reset
+    for (int i = 0; i < 200; i++) send(pc, lines[i], 0);
+    wait_cycles(10);
     lost_before = u_md.lost_at_reset;
     note($sformatf("round %0d: reset with %0d accesses outstanding", round, u_md.outstanding_count()));
 

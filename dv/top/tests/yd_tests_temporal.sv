@@ -118,8 +118,9 @@ function automatic void tp_chase_lines(int unsigned count, int unsigned sets, in
 endfunction
 
 // Lines as above, each on a metadata cache line that none of the 15 lines before it uses, in
-// the order of a lap and across the end of one lap into the next, so that with read responses
-// held the record stage never waits on another index's pending line
+// the order of a lap and across the end of one lap into the next. With read responses held the
+// record stage then never waits on another index's pending line, but only while no trigger is
+// dropped, because the triggers taken after a drop can lie further apart in the list.
 function automatic void tp_spread_lines(int unsigned count, int unsigned sets, int unsigned first_set,
                                         ref yd_line_t lines[$]);
   lines.delete();
@@ -756,6 +757,7 @@ endtask
 // ASID switch with metadata reads in flight
 task automatic test_tp_flush_inflight();
   yd_line_t lines[$];
+  yd_line_t held[$];
   yd_pc_t pc;
   longint unsigned writes_before;
   longint unsigned cand_before;
@@ -804,12 +806,20 @@ task automatic test_tp_flush_inflight();
   if (u_temporal_checker.candidates == cand_before) fail("no successor found after the flush");
   if (u_md.writes == writes_before) fail("no write-back after the flush");
 
-  // Every tracker slot is free again: eight reads can be outstanding
+  // Every tracker slot is free again: eight reads can be outstanding. Walk primed indexes on
+  // distinct cache lines one record every 15 cycles, so that no trigger is dropped and each walk
+  // needs a read of its own. Records sent back to back leave the taken triggers to the engine's
+  // timing, and a record whose pair line waits on another index's held read stops the training.
+  // Bypass keeps every record a trigger, and a short latency without pushback lets the eighth
+  // write-back finish well inside tp_hold_eight's wait.
   tp_drain();
-  u_md.hold_reads = 1'b1;
-  for (int i = 0; i < 300; i++) send(pc, lines[i], 0);
-  tp_wait_reads(8, 2000);
-  u_obs.clear();
+  reg_write(YD_REG_CTRL, 32'h0000_0038);
+  u_md.set_fixed(4);
+  u_md.req_ready_pct = 100;
+  tp_forget_lines();
+  tp_avoid_lines(lines);
+  tp_prime(10, pc_for_hash(10'h1b6, 8), pc_for_hash(10'h2c7, 8), held);
+  tp_hold_eight(pc_for_hash(10'h3d8, 8), held);
   note("after the flush: eight reads outstanding with read responses held");
   u_md.hold_reads = 1'b0;
   tp_end();
