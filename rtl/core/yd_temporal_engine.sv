@@ -573,9 +573,9 @@ module yd_temporal_engine
   // the macro enables within the activity count. The response fill is known
   // early, so the mark stays off the paths of the line state reads. A bit
   // already set is not written again.
-  assign mark_read = clk_en_i && mark_pending && !mark_held_q && !rec_in_map && !rsp_fill;
-  assign mark_write = clk_en_i && mark_held_q && !rsp_fill;
-  assign mark_step = mark_read || mark_write;
+  assign mark_step = mark_pending && !rsp_fill && (mark_held_q || !rec_in_map);
+  assign mark_read = clk_en_i && mark_step && !mark_held_q;
+  assign mark_write = clk_en_i && mark_step && mark_held_q;
   assign map_set = mark_write && !map_bit;
   assign map_busy = rec_map_read || rec_in_map || mark_pending;
 
@@ -986,6 +986,7 @@ module yd_temporal_engine
   `YD_ASSERT_NEVER(map_read_in_mark, (rec_map_read || walk_map_read) && (mark_read || mark_held_q))
   `YD_ASSERT_NEVER(mark_in_sweep, mark_pending && sweep_q)
   `YD_ASSERT_NEVER(mark_on_fill, (mark_read || mark_write) && fill)
+  `YD_ASSERT_NEVER(mark_held_idle, mark_held_q && !mark_pending)
   `YD_COVER(cover_mark_waits_fill, mark_held_q && rsp_fill)
   `YD_ASSERT_NEVER(start_while_write_held,
                    md_req_valid_o && req_write && !md_req_ready_i && wb_start)
