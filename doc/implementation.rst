@@ -613,10 +613,10 @@ Synthesis with parity
 
 The figures above are those of the tree without parity, on which the unit
 layouts below were run. With parity on every register-file table,
-``make synth`` gives 65,661 standard cells in the flat run, within the limit
+``make synth`` gives 65,535 standard cells in the flat run, within the limit
 of 66,000 for the block with parity, with 67 register file macros, 11,251
-flops, 338 clock gates and 5,552 buffers, and a worst setup slack at WC of
-+339.5 ps before placement (Block synthesis in ``doc/units/parity.rst``).
+flops, 338 clock gates and 5,461 buffers, and a worst setup slack at WC of
++332.5 ps before placement (Block synthesis in ``doc/units/parity.rst``).
 Parity bits go into spare columns where a table leaves them, and the tables
 whose data fill their macros take the added macros below, 22 in all.
 
@@ -2246,7 +2246,7 @@ source on the RTL with Verilator (``YD_GATE`` undefined) and on the netlist.
      - 59 prefetches in order at their cycles, ISSUED1 59, CONFIRMED1 53,
        every transfer with its wait states
    * - Netlist of the flat ``make synth`` run of the tree with parity,
-       65,661 standard cells and 67 macros, Icarus Verilog 13
+       65,535 standard cells and 67 macros, Icarus Verilog 13
      - PASS
      - 59 prefetches in order at their cycles, every transfer with its wait
        states, ISSUED1 59, CONFIRMED1 53 (see Gate-level test in the

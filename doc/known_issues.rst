@@ -135,13 +135,13 @@ Units over their guide shares
 -----------------------------
 
 Without parity the block met its budget of 60,000 standard cells (57,746
-flat in ``make synth``). With parity on every table it gives 65,661 flat in
+flat in ``make synth``). With parity on every table it gives 65,535 flat in
 ``make synth``, under the 66,000 allowed for the block with parity. The
 shares of the architecture are a guide. The table
 below holds the figures of the hierarchical run without parity, whose total
 (61,483) is higher than the flat figure because it optimizes each unit
 build alone. The unit figures with parity are in Register file parity
-(Block synthesis), with a total of 70,103.
+(Block synthesis), with a total of 69,938.
 
 .. list-table::
    :header-rows: 1

@@ -701,12 +701,12 @@ the status and inject registers and ``err_irq_o`` are not in this figure.
 Block synthesis
 ~~~~~~~~~~~~~~~
 
-``make synth`` of the block with parity on every table gives 65,661
+``make synth`` of the block with parity on every table gives 65,535
 standard cells in the flat run, with 67 register file macros, 11,251 flops,
-338 clock gates and 5,552 buffers. This is 339 cells under the limit of
+338 clock gates and 5,461 buffers. This is 465 cells under the limit of
 66,000 for the block with parity. The worst setup slack at WC before
-placement, with the macros timed from their WC Liberty copies, is +339.5 ps
-(from ``md_req_ready_i`` to PARITY_ERROR.COUNT) and +652.4 ps register to
+placement, with the macros timed from their WC Liberty copies, is +332.5 ps
+(from ``md_req_ready_i`` to PARITY_ERROR.COUNT) and +606.6 ps register to
 register (from a metadata line state macro to PARITY_ERROR.COUNT).
 
 The first run with parity gave 66,828 standard cells and 306 clock gates,
@@ -749,7 +749,7 @@ netlist lies in exactly one build (``syn/unit_builds.py``).
      - 8,018
      - 10
    * - ``yd_temporal_engine``
-     - 11,943
+     - 11,778
      - 22
    * - ``yd_cand_merge``
      - 3,389
@@ -773,7 +773,7 @@ netlist lies in exactly one build (``syn/unit_builds.py``).
      - 7
      - 0
    * - All builds
-     - 70,103
+     - 69,938
      - 67
 
 The figures of ``yd_alloc_table``, ``yd_stride_engine`` and ``yd_throttle``

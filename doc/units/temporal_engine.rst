@@ -709,7 +709,7 @@ Cost
 Parity adds ten 64 x 64 macros: one for the prev words, one for the map and
 one for each of the eight pair slots. The walk words and the line states keep
 their parity in spare columns. In the hierarchical ``make synth`` run of the
-block with parity the engine has 11,943 standard cells and 22 macros (see
+block with parity the engine has 11,778 standard cells and 22 macros (see
 Register file parity, Block synthesis). From the wrapper figures the
 generation and check trees of the 713 stored data bits come to about 1,400
 cells, and the line rebuild, the drop register and the map rewrite add an

@@ -34,7 +34,7 @@ design specification is built and runs inside `yd_pf`, which holds only the
 unit instances, and no port or unit is tied off. The clock tree has one gate
 level, every output of `yd_pf` comes from a flop, and no combinational path
 joins an input port to an output port (`make elab` checks both). With parity
-the block is 65,661 standard cells after synthesis, within the 66,000 that
+the block is 65,535 standard cells after synthesis, within the 66,000 that
 the requirements allow for the block with parity. Without parity, on the
 tree of the sign-off attempts, it is 58,026, within its budget of 60,000.
 
@@ -180,13 +180,13 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| standard cells after synthesis | at most 60,000, and at most 66,000 with parity | with parity: 65,661 flat, with 67 register file macros, 11,251 flops, 338 clock gates and 5,552 buffers; without parity (tree of the sign-off attempts): 58,026 flat, with 46 register file macros, 10,731 flops, 306 clock gates and 4,528 buffers | `make synth` |
-| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | with parity +339.5 ps (from `md_req_ready_i` to PARITY_ERROR.COUNT), +652.4 ps register to register, with the macros at their WC copies; without parity +668.2 ps and +1,240.3 ps; before placement; no path from an input port to an output port | `make synth`, `make elab` |
+| standard cells after synthesis | at most 60,000, and at most 66,000 with parity | with parity: 65,535 flat, with 67 register file macros, 11,251 flops, 338 clock gates and 5,461 buffers; without parity (tree of the sign-off attempts): 58,026 flat, with 46 register file macros, 10,731 flops, 306 clock gates and 4,528 buffers | `make synth` |
+| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | with parity +332.5 ps (from `md_req_ready_i` to PARITY_ERROR.COUNT), +606.6 ps register to register, with the macros at their WC copies; without parity +668.2 ps and +1,240.3 ps; before placement; no path from an input port to an output port | `make synth`, `make elab` |
 | place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | open: with the reference-pin port model two runs passed clock tree synthesis and global routing with no setup violation and hold repaired (second run: 1,853 and 1,502 hold buffers, worst hold +17.0 ps and worst setup +304.8 ps at WC after global routing, no overflow); the second run left 23,769 violations after its first detailed routing iteration and was stopped before it finished, so the sign-off report was not run | `make pnr` |
 | clock tree skew of the whole block | about 100 ps at WC | 207.07 ps at WC (158.00 ps at BC), best of eleven clock tree passes | `YD_PNR_TARGET=cts make pnr` with timing repair skipped |
 | place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | third attempt (commit `96bdedc`, with parity and the present constraints): `make budget` leaves 70 port bits of `yd_pf_queue`, `yd_sandbox`, `yd_regs` and `yd_temporal_engine` without room; 4 of the 14 builds laid out pass (`yd_sample_table`, `yd_intake`, `yd_epoch_eval`, `yd_reset_sync`), every one routed with no unrouted net and no router DRC violation, worst misses -610.23 ps setup at WC (`yd_pf_queue`) and -61.02 ps hold at BC (`yd_stream_engine`); `yd_temporal_engine` laid out on commit `ac818ff` (mended map) passes its report, 18,844 cells, +21.33 ps setup at WC, +10.35 ps hold at BC, no unrouted net or router DRC violation, while that commit's `make budget` leaves 64 port bits of six units, five of the engine's, without room. Second attempt (commit `6a7202a`, without parity): 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net and no router DRC violation. First attempt: 3 of 15 passed. `make assemble` ran only in development mode on the builds that pass (see `doc/implementation.rst`) | `make pnr-units` |
 | layout memory of the whole block | within the machine's 24 GB | 2.4 GB through global routing; 22.9 GB in detailed routing with six threads, run with a swap area | `make pnr` |
-| gate-level simulation | control outputs known after reset, one top-level test passes | on the `make synth` netlist with parity (65,661 cells), control outputs X before reset and known, with `err_irq_o` low, from the first cycle after it, no register file enable or address unknown after reset release, and `gls_stride_aggressive` passes (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked); before the first reset the register file test models hold random data where the design has not written | `make gls` |
+| gate-level simulation | control outputs known after reset, one top-level test passes | on the `make synth` netlist with parity (65,535 cells), control outputs X before reset and known, with `err_irq_o` low, from the first cycle after it, no register file enable or address unknown after reset release, and `gls_stride_aggressive` passes (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked); before the first reset the register file test models hold random data where the design has not written | `make gls` |
 | table activity, allocated against bypass, mixed trace set | at least 35% lower | 55.2% lower (5,575.4 against 12,438.2 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
 | table activity per kernel | reported | copy 85.2%, column 82.3%, gather 21.1%, list 1.1%, mixed 55.4% lower | `make test` (`top_trace_activity`) |
 | confirmed over issued, mixed trace set | at least 0.55 | 0.917 allocated (0.481 in bypass) | `make test` (`top_trace_quality`) |
@@ -201,7 +201,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 Cells per unit build from the hierarchical run of `make synth` on the tree
 of the sign-off attempts, without parity, which keeps exactly the unit
 builds (the shares are a guide; the flat total binds). With parity the
-hierarchical run gives 70,103 in all, per build in `doc/units/parity.rst`:
+hierarchical run gives 69,938 in all, per build in `doc/units/parity.rst`:
 
 | unit build | standard cells | macros | share |
 |---|---|---|---|
