@@ -29,20 +29,15 @@ Failing tests
        lines issued ahead, and passes.
    * - ``top_par_upsets``
      - Both seeds run to the end. Every parity report names a word that the
-       testbench flipped, and the stride reports match the model's (198 in
-       seed 1, 173 in seed 2). The sandbox way reports differ from the
-       model's (834 against 817 in seed 1, 827 against 814 in seed 2). In
-       seed 2 the first difference is a flip of the confirmation copy of
-       way 1 in set 56 (cycle 2592), which the design reports in cycle 2691
-       and the model never reports. In seed 1 the design reports sets 9 and
-       6 in the other order than the model, after flips of the confirmation
-       copy of way 3 in cycles 3090 and 3099. Seed 1 also shows a DUP error
-       of the scoreboard in cycle 22520 (line 01304e7c0775d issued again
-       while its sandbox entry lives) and issue-stream errors from cycle
-       34637. Seed 2 has no scoreboard error. The model keeps the entry of
-       151 (seed 1) and 96 (seed 2) flipped payload slots in another slot
-       than the design. The causes have not been traced. The confirmation
-       copy cases may lie in the model's rule that a used way's
+       testbench flipped, and the stride reports match the model's (186 in
+       seed 1, 200 in seed 2). The sandbox way reports differ from the
+       model's (830 against 818 in seed 1, 895 against 877 in seed 2). The
+       scoreboard finds DUP errors (a line issued again while its sandbox
+       entry lives), four in seed 1 and three in seed 2, and in seed 1 a
+       sample count one below the model's in cycle 78016. The model keeps
+       the entry of 107 (seed 1) and 116 (seed 2) flipped payload slots in
+       another slot than the design. The causes have not been traced. The
+       way report cases may lie in the model's rule that a used way's
        confirmation copy is not held, or in the design.
 
 
