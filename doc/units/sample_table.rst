@@ -325,8 +325,9 @@ fails reads as zero and is never used.
    * - Queued counts at the head
      - The head is not offered (``snap_valid_o`` low) and leaves the queue,
        so no verdict is taken from it. If the entry still holds the
-       snapshot's PC, its counts clear and its epoch restarts after the
-       demand of that cycle. An allocation of the entry to another PC since
+       snapshot's PC, its counts clear as at a close, so the reports of that
+       cycle count in the new epoch, and its epoch restarts after the demand
+       of that cycle. An allocation of the entry to another PC since
        the push leaves the entry alone.
 
 An entry in ``state_lost_i`` clears as at a dead reset. Its demand and dead

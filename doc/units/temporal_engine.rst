@@ -678,7 +678,8 @@ for that slot's index, or else not valid and not pending. A pending line
 therefore keeps its reservation, and any other line loses its pairs.
 
 From the cycle after a failure the dropped line counts as not valid for
-both readers, and an allocation of the line makes no write-back. Its state
+both readers, and from the failure cycle on an allocation of the line makes
+no write-back. Its state
 is rewritten with the rebuilt state in the first cycle with no other
 line-state write, no WB_READ start and no write-back capture. A fill, an
 allocation or a cancellation of the line, from the failure cycle on, that
