@@ -861,9 +861,35 @@ PC-keyed tables (intake history, allocation table, sample table, evaluation
 queue, the engines' PC and region tables and the spatial pattern history) in
 one cycle and ends. The
 sandbox, the queue, the merge FIFOs and the temporal metadata cache are kept.
-FLUSH_ACTIVE is still high in the cycle of the clear, and a flush lasts at
-least 5 cycles. Every record whose *n*\+1 lies between the cycle of the
-request and the cycle of the clear, both included, is dropped.
+FLUSH_ACTIVE is still high in the cycle of the clear. The clear comes in
+*n*\+6 at the earliest, and no later than the last of the cycles that the
+table below gives for the request and for the last event of each other kind
+before the clear. A flush requested in the temporal engine's clear after reset
+clears no later than R+69 (see Reset), or at the latest cycle of the table
+if that is later. A parity error found during the flush can delay the
+clear further, and no bound is given for it.
+
+.. list-table:: Latest clear
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Event
+     - Latest clear
+   * - The request, in *n*\+1
+     - *n*\+20
+   * - A metadata response transferred in cycle *t*
+     - *t*\+17
+   * - A candidate of the stream, stride or spatial engine in cycle *c*
+     - *c*\+5
+   * - A candidate of the temporal engine in cycle *c*
+     - *c*\+7
+   * - A snapshot taken by the epoch evaluator in cycle *s*
+     - *s*\+8
+
+Every record whose *n*\+1 lies between the cycle of the request and the
+cycle of the clear, both included, is dropped. A record whose *n*\+1 falls
+after the earliest clear and no later than the latest clear may be dropped
+or taken.
 
 .. list-table:: Requests that meet a running flush
    :header-rows: 1

@@ -445,6 +445,11 @@ Verification
   entry was just made the youngest way of its set. The DEAD_RESET rule for
   that collision is in the reference model and the allocation table's unit
   test, but no top-level test reaches it.
+- The latest cycles of the ASID flush's clear in the interface
+  specification were derived from the RTL and compared with a stress run
+  outside the tree (9,231 flushes, at most *n*\+18 and *t*\+14 against
+  *n*\+20 and *t*\+17). No test in the tree checks them, and no bound is
+  given for a parity error found during a flush.
 - ``top_tp_reset_outstanding`` and ``top_md_rsp_every_cycle`` reach eight held
   accesses through back-to-back records, so they depend on which triggers the
   engine drops.
