@@ -1966,7 +1966,15 @@ changed most, got one control and one data row each. Of the 20 rows, 11
 are in control lines. ``yd_pf.sv``, ``yd_sample_table.sv`` and the packages
 changed only in ports, connections, declarations, constants and an
 assertion, which the draw leaves out or no operator fits, so they have no
-row. The table holds 91 rows, 52 of them in control lines.
+row.
+
+The written-line map's marks changed the temporal engine and its tracker.
+A sixth draw took m105 to m110 from their changed lines, and m106 left
+because its line was rewritten before the draw landed. The mark's step
+request and the holds of an empty fill took m111 to m114 in a seventh draw,
+named after the commit before the change, with ``--control 0`` where the
+changed lines held no control line that an operator fits. The table holds
+100 rows, 56 of them in control lines.
 
 .. list-table:: Mutant table
    :header-rows: 1
@@ -2033,8 +2041,8 @@ row. The table holds 91 rows, 52 of them in control lines.
      - 1
      - ``spatial_engine``
    * - ``yd_temporal_engine.sv``
-     - 3
-     - 2
+     - 4
+     - 5
      - ``temporal_engine``
    * - ``yd_temporal_walk.sv``
      - 1
@@ -2045,8 +2053,8 @@ row. The table holds 91 rows, 52 of them in control lines.
      - 1
      - ``temporal_engine``
    * - ``yd_temporal_tracker.sv``
-     - 1
-     - 1
+     - 4
+     - 3
      - ``temporal_engine``
    * - ``yd_regs.sv``
      - 2
