@@ -905,27 +905,32 @@ routed with no unrouted net and no router DRC violation.
      - 1,839.71, 1,963.89 ps
      - 57.26, 20.86 ps
      - PASS
-   * - ``yd_temporal_engine`` (commit ``ac818ff``)
-     - 18,844
-     - 21.33, 83.97 ps
-     - 16.79, 10.35 ps
-     - PASS, with a budget in which 5 of its port bits have no room
+   * - ``yd_temporal_engine`` (commit ``2a11f93``)
+     - 18,622
+     - 30.01, 87.71 ps
+     - 12.46, 4.56 ps
+     - PASS, with a budget in which 13 of its port bits have no room
 
 Five builds pass. Every other miss is on a path that ends at a port.
 
 ``yd_temporal_engine`` was laid out later in the same attempt, on commit
-``ac818ff``, which mends the engine's written-line map. Its budget came
-from one ``make budget`` on the ``make synth`` netlist of that commit
-(65,908 standard cells flat, 69,943 hierarchical). That run also failed: 64
-port bits of ``yd_pf_queue``, ``yd_sandbox``, ``yd_regs``,
-``yd_temporal_engine``, ``yd_intake`` and ``yd_flush_ctrl`` have no room,
-the worst by 1,110.0 ps at ``u_pf_queue/invalidate_valid_o``. Of the
-engine's own bits these are four of ``par_error_o`` on the chain into
-PARITY_ERROR.COUNT and ``flush_active_i`` (required 132.4 ps, arrival
-158.2 ps from ``yd_flush_ctrl``). The engine's run used four threads, took
-38 minutes, and routed 20,083 nets with none unrouted and no router DRC
-violation. Its report passes, but the nets without room are not closed by
-that pass. The other 14 builds were not laid out again, because their RTL
+``2a11f93``, which holds the engine's written-line map, its marks and the
+marks' and the record stage's holds on empty fills as they are now. Its
+budget came from one ``make budget`` on the ``make synth`` netlist of that
+commit (65,535 standard cells flat, 69,938 hierarchical). That run also
+failed: 78 port bits of ``yd_pf_queue``, ``yd_sandbox``, ``yd_regs`` and
+``yd_temporal_engine`` have no room, the worst by 1,110.0 ps at
+``u_pf_queue/invalidate_valid_o``. The engine's own bits are 13 of
+``par_error_o``, on the chain into PARITY_ERROR.COUNT, the worst with a
+required time of 1,958.2 ps against an arrival of 2,315.6 ps. The engine's
+run used four threads, took 45 minutes, and routed 19,867 nets with none
+unrouted and no router DRC violation. Its report passes, but the nets
+without room are not closed by that pass. A run at 40% utilization on an
+earlier commit (``a0859d3``) stopped in macro placement (MPL-0040), and its
+budget had the engine enable on a path into the tracker's fills, which the
+next commit took out. A second run of ``2a11f93`` at 35% utilization, side
+by side with the first, was killed for memory in detailed routing and is
+not counted. The other 14 builds were not laid out again, because their RTL
 did not change. The
 hold misses of the three engines and the throttle are the double charge of
 the skew that the second attempt found. The setup misses of the builds

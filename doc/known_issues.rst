@@ -75,11 +75,11 @@ Missed targets
      - Third attempt, on the tree with parity (commit ``96bdedc``): 4 of
        the 14 builds laid out pass, and ``make budget`` finds 70 port bits
        without room in ``yd_pf_queue``, ``yd_sandbox``, ``yd_regs`` and
-       ``yd_temporal_engine``. ``yd_temporal_engine``, laid out on the
-       mended commit ``ac818ff``, passes its report (setup +21.33 ps at WC,
-       hold +10.35 ps at BC), while the budget of that commit leaves 64 port
-       bits of six units without room, five of them the engine's (figures
-       in ``doc/implementation.rst``). Second attempt, before
+       ``yd_temporal_engine``. ``yd_temporal_engine``, laid out on
+       commit ``2a11f93`` with the engine as it is now, passes its report
+       (setup +30.01 ps at WC, hold +4.56 ps at BC), while the budget of
+       that commit leaves 78 port bits of four units without room, 13 of
+       them the engine's (figures in ``doc/implementation.rst``). Second attempt, before
        parity (commit ``6a7202a``): 12 of 15 builds pass.
        ``yd_alloc_table`` misses setup at WC by 81.66 ps and hold at BC by
        0.51 ps, and ``yd_stream_engine`` and ``yd_stride_engine`` miss hold
@@ -445,6 +445,14 @@ Verification
   entry was just made the youngest way of its set. The DEAD_RESET rule for
   that collision is in the reference model and the allocation table's unit
   test, but no top-level test reaches it.
+- A stress of the ASID flush kept outside the tree (eight tracker slots
+  filled with dirty-victim misses, latencies of 1 to 80 cycles, held and
+  released responses) makes the temporal checker report 500 to 800 CAND
+  and WRITE errors a seed, on this tree and on the tree before the mark's
+  holds alike. The first CAND error traced is a gap of the checker: for a
+  walk that ends before it pushes anything, it keeps no alternative word
+  for a resume start, so it expects a fresh walk where the design resumes
+  as the specification says. The WRITE errors were not traced.
 - The latest cycles of the ASID flush's clear in the interface
   specification were derived from the RTL and compared with a stress run
   outside the tree (9,231 flushes, at most *n*\+18 and *t*\+14 against

@@ -57,10 +57,11 @@ sandbox, the queue again and the sandbox into the parity error count in
 `yd_regs` crosses four units in one cycle and leaves 70 port bits of four
 units without room. 4 of the 14 builds laid out pass, every one routed with
 no unrouted net and no router DRC violation. `yd_temporal_engine` was laid
-out afterwards on commit `ac818ff`, which mends its written-line map, and
-passes its report (worst setup +21.33 ps at WC, worst hold +10.35 ps at
-BC), but the `make budget` of that commit still leaves 64 port bits of six
-units without room, five of them the engine's own. The second attempt, on the tree before parity (commit
+out afterwards on commit `2a11f93`, with its written-line map and the
+mark's holds as they are now, and passes its report (worst setup +30.01 ps
+at WC, worst hold +4.56 ps at BC), but the `make budget` of that commit
+still leaves 78 port bits of four units without room, 13 of them the
+engine's own `par_error_o` bits on the chain into the parity error count. The second attempt, on the tree before parity (commit
 `6a7202a`), passed 12 of 15 builds. `make assemble` needs every build to
 pass, so it has run only in development mode, and the block is not
 released. The misses are listed under Known issues below and in full in
@@ -184,7 +185,7 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | worst setup slack at 320 MHz, WC corner, after synthesis | not negative | with parity +332.5 ps (from `md_req_ready_i` to PARITY_ERROR.COUNT), +606.6 ps register to register, with the macros at their WC copies; without parity +668.2 ps and +1,240.3 ps; before placement; no path from an input port to an output port | `make synth`, `make elab` |
 | place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | open: with the reference-pin port model two runs passed clock tree synthesis and global routing with no setup violation and hold repaired (second run: 1,853 and 1,502 hold buffers, worst hold +17.0 ps and worst setup +304.8 ps at WC after global routing, no overflow); the second run left 23,769 violations after its first detailed routing iteration and was stopped before it finished, so the sign-off report was not run | `make pnr` |
 | clock tree skew of the whole block | about 100 ps at WC | 207.07 ps at WC (158.00 ps at BC), best of eleven clock tree passes | `YD_PNR_TARGET=cts make pnr` with timing repair skipped |
-| place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | third attempt (commit `96bdedc`, with parity and the present constraints): `make budget` leaves 70 port bits of `yd_pf_queue`, `yd_sandbox`, `yd_regs` and `yd_temporal_engine` without room; 4 of the 14 builds laid out pass (`yd_sample_table`, `yd_intake`, `yd_epoch_eval`, `yd_reset_sync`), every one routed with no unrouted net and no router DRC violation, worst misses -610.23 ps setup at WC (`yd_pf_queue`) and -61.02 ps hold at BC (`yd_stream_engine`); `yd_temporal_engine` laid out on commit `ac818ff` (mended map) passes its report, 18,844 cells, +21.33 ps setup at WC, +10.35 ps hold at BC, no unrouted net or router DRC violation, while that commit's `make budget` leaves 64 port bits of six units, five of the engine's, without room. Second attempt (commit `6a7202a`, without parity): 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net and no router DRC violation. First attempt: 3 of 15 passed. `make assemble` ran only in development mode on the builds that pass (see `doc/implementation.rst`) | `make pnr-units` |
+| place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | third attempt (commit `96bdedc`, with parity and the present constraints): `make budget` leaves 70 port bits of `yd_pf_queue`, `yd_sandbox`, `yd_regs` and `yd_temporal_engine` without room; 4 of the 14 builds laid out pass (`yd_sample_table`, `yd_intake`, `yd_epoch_eval`, `yd_reset_sync`), every one routed with no unrouted net and no router DRC violation, worst misses -610.23 ps setup at WC (`yd_pf_queue`) and -61.02 ps hold at BC (`yd_stream_engine`); `yd_temporal_engine` laid out on commit `2a11f93` (the present engine) passes its report, 18,622 cells, +30.01 ps setup at WC, +4.56 ps hold at BC, no unrouted net or router DRC violation, while that commit's `make budget` leaves 78 port bits of four units, 13 of the engine's, without room. Second attempt (commit `6a7202a`, without parity): 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net and no router DRC violation. First attempt: 3 of 15 passed. `make assemble` ran only in development mode on the builds that pass (see `doc/implementation.rst`) | `make pnr-units` |
 | layout memory of the whole block | within the machine's 24 GB | 2.4 GB through global routing; 22.9 GB in detailed routing with six threads, run with a swap area | `make pnr` |
 | gate-level simulation | control outputs known after reset, one top-level test passes | on the `make synth` netlist with parity (65,535 cells), control outputs X before reset and known, with `err_irq_o` low, from the first cycle after it, no register file enable or address unknown after reset release, and `gls_stride_aggressive` passes (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked); before the first reset the register file test models hold random data where the design has not written | `make gls` |
 | table activity, allocated against bypass, mixed trace set | at least 35% lower | 55.2% lower (5,575.4 against 12,438.2 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
@@ -257,9 +258,8 @@ The figures of `make test` come from seed 1 of each test.
   charge above in the three engines and the throttle, the budget's missing
   output load in the small units, the allocation table's through paths, and
   the chain in the queue, the sandbox and the register block.
-  `yd_temporal_engine`, laid out on the mended tree, passes its report on
-  a budget in which four of its `par_error_o` bits and `flush_active_i`
-  have no room.
+  `yd_temporal_engine`, laid out on the present engine, passes its report
+  on a budget in which 13 of its `par_error_o` bits have no room.
 - `top_par_upsets` (two seeds) fails: under random upsets of the stored
   words the design's sandbox reports differ from the model's, the
   scoreboard finds issue errors late in one seed, and the queue puts pushes
