@@ -201,10 +201,10 @@ Design
   triggers shared a cache line with the last trigger of the round before.
 - The temporal engine's training is port-limited by design. In
   ``top_throughput`` (one record a cycle, every engine training) it drops
-  about 45,600 of 93,400 demands, which the event counters report as its
+  about 43,600 of 93,400 demands, which the event counters report as its
   training drops.
 - In the trace set the list kernel, an index-chasing loop over pages that no
-  engine but the temporal one serves, makes about 1% fewer table accesses
+  engine but the temporal one serves, makes about 0.5% fewer table accesses
   with allocation than in bypass, and the gather kernel about 21% fewer
   (finding O4). The mixed-set target holds.
 - The merge no longer checks that a candidate lies in its trigger's page. A

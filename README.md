@@ -188,16 +188,16 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 | place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | third attempt (commit `96bdedc`, with parity and the present constraints): `make budget` leaves 70 port bits of `yd_pf_queue`, `yd_sandbox`, `yd_regs` and `yd_temporal_engine` without room; 4 of the 14 builds laid out pass (`yd_sample_table`, `yd_intake`, `yd_epoch_eval`, `yd_reset_sync`), every one routed with no unrouted net and no router DRC violation, worst misses -610.23 ps setup at WC (`yd_pf_queue`) and -61.02 ps hold at BC (`yd_stream_engine`); `yd_temporal_engine` laid out on commit `2a11f93` (the present engine) passes its report, 18,622 cells, +30.01 ps setup at WC, +4.56 ps hold at BC, no unrouted net or router DRC violation, while that commit's `make budget` leaves 78 port bits of four units, 13 of the engine's, without room. Second attempt (commit `6a7202a`, without parity): 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net and no router DRC violation. First attempt: 3 of 15 passed. `make assemble` ran only in development mode on the builds that pass (see `doc/implementation.rst`) | `make pnr-units` |
 | layout memory of the whole block | within the machine's 24 GB | 2.4 GB through global routing; 22.9 GB in detailed routing with six threads, run with a swap area | `make pnr` |
 | gate-level simulation | control outputs known after reset, one top-level test passes | on the `make synth` netlist with parity (65,535 cells), control outputs X before reset and known, with `err_irq_o` low, from the first cycle after it, no register file enable or address unknown after reset release, and `gls_stride_aggressive` passes (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked); before the first reset the register file test models hold random data where the design has not written | `make gls` |
-| table activity, allocated against bypass, mixed trace set | at least 35% lower | 55.2% lower (5,575.4 against 12,438.2 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
-| table activity per kernel | reported | copy 85.2%, column 82.3%, gather 21.1%, list 1.1%, mixed 55.4% lower | `make test` (`top_trace_activity`) |
+| table activity, allocated against bypass, mixed trace set | at least 35% lower | 54.4% lower (5,749.2 against 12,618.5 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
+| table activity per kernel | reported | copy 85.6%, column 82.8%, gather 20.7%, list 0.5%, mixed 52.0% lower | `make test` (`top_trace_activity`) |
 | confirmed over issued, mixed trace set | at least 0.55 | 0.917 allocated (0.481 in bypass) | `make test` (`top_trace_quality`) |
-| bypass-covered L2 demand misses also covered with allocation | at least 90% | 93.3% (12,554 of the 13,462 misses that bypass covers) | `make test` (`top_trace_quality`) |
-| records accepted, one a cycle for 100,000 cycles, every engine present | none dropped by intake | 100,000 records in 100,000 cycles, none dropped by intake (6,619 repeats suppressed; training drops: stream 473, stride 72 generation jobs, spatial 3, temporal 45,609) | `make test` (`top_throughput`) |
+| bypass-covered L2 demand misses also covered with allocation | at least 90% | 93.3% (12,554 of the 13,461 misses that bypass covers) | `make test` (`top_trace_quality`) |
+| records accepted, one a cycle for 100,000 cycles, every engine present | none dropped by intake | 100,000 records in 100,000 cycles, none dropped by intake (6,632 repeats suppressed; training drops: stream 344, stride 49 generation jobs, spatial 1, temporal 43,555) | `make test` (`top_throughput`) |
 | first stride prefetch of an aggressive PC | by cycle n+6 | n+6 for isolated, steady-state and back-to-back triggers, with lower-level entries waiting in the queue, and after the stride engine idled for 200 to 2,000 cycles | `make test` (`top_latency`, `top_queue_latency_waiting`, `top_latency_idle`) |
-| line and branch coverage of the shipped RTL | at least 90% | lines 99.2% (3,063 of 3,088), branches 96.3% (871 of 904) without exclusions; 99.8% and 98.2% with `dv/coverage/exclusions.txt`; 253 of 253 cover points hit, among them an error in each parity table | `make coverage` |
+| line and branch coverage of the shipped RTL | at least 90% | lines 99.2% (3,063 of 3,088), branches 96.3% (871 of 904) without exclusions; 99.8% and 98.2% with `dv/coverage/exclusions.txt`; 255 of 255 cover points hit, among them an error in each parity table | `make coverage` |
 | formal properties | proved at small sizes | all eight proofs passed and all seven covers were reached in `.ci/run` on a clean clone, the queue at 8 entries and the queue parity proof at 4 (`queue_token:prove` in 209 s, `ib_release:cover` started first on its own) | `make formal` |
-| mutants | 30 drawn, at most two waived | 96 rows, m85 to m104 drawn from the lines that parity changed and m105 to m110 from the lines of the temporal engine's map-bit marks (m106 left out, its line was rewritten): in the last full run (`.ci/run` on this tree) 92 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived (reset values that no logic reads); 410 s of wall time and 2,148 s of processor time at `JOBS=8` | `make mutants` |
-| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | this tree, eight cores with empty HOME on a clean clone: 1,066 s (17.8 min), passed; two cores (`taskset -c 0,1`, `JOBS=2`) on the tree before the map-bit marks: lint and elab 38 s, test 1,045 s, coverage 5 s and formal 408 s passed, and the run stopped in `make mutants` when the disk of the machine filled, so the two-core total was not measured on a tree with parity (3,115 s on the tree before parity) | `.ci/run` |
+| mutants | 30 drawn, at most two waived | 100 rows, m85 to m104 drawn from the lines that parity changed and m105 to m114 from the lines of the temporal engine's map-bit marks and their holds of empty fills (m106 left out, its line was rewritten): in the last full run (`.ci/run` on this tree) 96 killed, m70 and m74 proved equivalent with eqy, m50 and m58 waived (reset values that no logic reads); 374 s of wall time and 1,974 s of processor time at `JOBS=8` | `make mutants` |
+| `.ci/run` time on a clean clone with an empty HOME | half an hour on eight cores, 60 minutes on two, 120 minutes at most | this tree, eight cores with empty HOME on a clean clone: 876 s (14.6 min), passed; two cores (`taskset -c 0,1`, `JOBS=2`) on the tree before the map-bit marks: lint and elab 38 s, test 1,045 s, coverage 5 s and formal 408 s passed, and the run stopped in `make mutants` when the disk of the machine filled, so the two-core total was not measured on a tree with parity (3,115 s on the tree before parity) | `.ci/run` |
 
 Cells per unit build from the hierarchical run of `make synth` on the tree
 of the sign-off attempts, without parity, which keeps exactly the unit
