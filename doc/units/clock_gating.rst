@@ -29,8 +29,9 @@ these holds:
   written back;
 * a flush is active or clearing;
 * ``cfg.clock_force`` (CTRL.CLOCK_FORCE) is set;
-* the block is in reset, so that every engine leaves reset on the same edge
-  as the rest of the block.
+* the block is in reset or in the first cycle after it (a flop that the
+  reset sets), so that every engine leaves reset on the same edge as the
+  rest of the block.
 
 Every term is a flop or a shallow decode of flops. The lookup's train bit in
 *n*\+1 is the result of the tag compare, so it drives only the read enable of
@@ -47,7 +48,8 @@ engine gets no new training. Work already inside it keeps its busy flag
 high, and the gate stays open until that work drains. A disabled engine
 therefore never loses a metadata response or blocks a flush. Once its work
 has drained, the gate of a disabled engine stays closed under traffic and
-opens only for a flush, for CTRL.CLOCK_FORCE and in reset.
+opens only for a flush, for CTRL.CLOCK_FORCE, in reset and in the first
+cycle after it.
 
 Assertions in ``yd_pf`` check that an engine whose enable is low pushes no
 candidate, reports no table access, drops no training and reports no page

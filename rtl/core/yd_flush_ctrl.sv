@@ -46,6 +46,7 @@ module yd_flush_ctrl
   logic         [QuietW-1:0] quiet_q;
   logic                      eval_busy;
   logic                      all_idle;
+  logic                      in_reset_q;
 
   // A snapshot waits for the evaluator or is inside it
   assign eval_busy = snap_valid_i || !snap_ready_i;
@@ -92,11 +93,21 @@ module yd_flush_ctrl
     end
   end
 
+  // Mark the reset and the first cycle after it. The gates take this flop
+  // rather than the reset net, so that the reset input reaches no output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_reset_q <= 1'b1;
+    end else begin
+      in_reset_q <= 1'b0;
+    end
+  end
+
   assign flush_active_o = (state_q != FlushIdle);
   assign flush_clear_o  = (state_q == FlushClear);
 
   // Enable each engine for a routed demand, for pending work, during a flush,
-  // when forced and in reset. Every term is a flop or a shallow decode of
+  // when forced, in reset and in the cycle after it. Every term is a flop or a shallow decode of
   // flops. The stream, stride and spatial engines read their tables in the
   // routing cycle, so they are also enabled for every registered record while
   // their CTRL.ENGINE_EN bit is set. The lookup's train bit, which needs the
@@ -104,7 +115,7 @@ module yd_flush_ctrl
   always_comb begin
     for (int e = 0; e < YD_NUM_ENGINES; e++) begin
       engine_clk_en_o[e] = (routed_i.demand.valid && routed_i.route.eng[e].train) ||
-          engine_busy_i[e] || flush_active_o || flush_clear_o || cfg_i.clock_force || !rst_ni;
+          engine_busy_i[e] || flush_active_o || flush_clear_o || cfg_i.clock_force || in_reset_q;
     end
     engine_clk_en_o[YD_ENG_STREAM] = engine_clk_en_o[YD_ENG_STREAM] ||
         (record_valid_i && cfg_i.engine_en[YD_ENG_STREAM]);
@@ -126,6 +137,7 @@ module yd_flush_ctrl
                               (all_idle, 3) && $past(all_idle, 4))
   `YD_ASSERT(clear_after_request, flush_clear_o |-> $past(flush_active_o, QuietCycles))
   `YD_ASSERT(active_until_clear, flush_active_o && !flush_clear_o |=> flush_active_o)
+  `YD_ASSERT(gates_open_after_reset, $rose(rst_ni) |-> engine_clk_en_o == '1)
   `YD_COVER(cover_busy_during_drain, state_q == FlushDrain && !all_idle)
   `YD_COVER(cover_clear, flush_clear_o)
 

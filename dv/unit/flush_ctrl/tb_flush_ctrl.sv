@@ -36,6 +36,7 @@ module tb_flush_ctrl;
 
   // Reference state: whether a flush runs, and the idle flags of its cycles
   logic                             model_active;
+  logic                             model_after_reset;
   logic                             model_clear_next;
   int                               model_idle_run;
   int                               model_length;
@@ -150,9 +151,9 @@ module tb_flush_ctrl;
   endfunction
 
   // Expected engine enables. An engine is enabled for its routed training,
-  // its busy input, a running flush, CLOCK_FORCE and reset, and the stream,
-  // stride and spatial engines also for a record while CTRL.ENGINE_EN
-  // enables them.
+  // its busy input, a running flush, CLOCK_FORCE, reset and the first cycle
+  // after it, and the stream, stride and spatial engines also for a record
+  // while CTRL.ENGINE_EN enables them.
   function automatic logic [YD_NUM_ENGINES-1:0] model_enables(logic in_reset);
     logic [YD_NUM_ENGINES-1:0] enables;
     for (int e = 0; e < YD_NUM_ENGINES; e++) begin
@@ -162,6 +163,15 @@ module tb_flush_ctrl;
     end
     return enables;
   endfunction
+
+  // Mark reset and the first cycle after it, in which the gates stay open
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_after_reset <= 1'b1;
+    end else begin
+      model_after_reset <= 1'b0;
+    end
+  end
 
   // Check the outputs of the cycle, then step the model over its edge. The
   // clear comes in the first cycle of a flush that follows QuietCycles cycles
@@ -184,8 +194,8 @@ module tb_flush_ctrl;
             "flush_active %b, expected %b", flush_active, model_active));
       check(flush_clear === model_clear_next, $sformatf(
             "flush_clear %b, expected %b", flush_clear, model_clear_next));
-      check(engine_clk_en === model_enables(1'b0), $sformatf(
-            "engine enables %b, expected %b", engine_clk_en, model_enables(1'b0)));
+      check(engine_clk_en === model_enables(model_after_reset), $sformatf(
+            "engine enables %b, expected %b", engine_clk_en, model_enables(model_after_reset)));
       checked_enables++;
       for (int e = 0; e < YD_NUM_ENGINES; e++) begin
         if (e != int'(YD_ENG_TEMPORAL) && record_valid && !cfg.engine_en[e] &&
