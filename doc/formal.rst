@@ -141,7 +141,7 @@ shows the property's trigger can be reached, with the depth given below.
        invalidates its location and counts its engine.
      - ``yd_pf_queue`` (8 entries)
      - 3
-     - yices, 600 s
+     - bitwuzla, 600 s
    * - ``queue_parity:prove``
      - A pick whose stored payload word fails its parity is never presented
        on ``pf_o`` in the cycle after it leaves the queue.
@@ -268,7 +268,10 @@ carries, and checks that pushes of the token equal its copies held plus its
 issues plus its drops. It also keeps a count of every entry pushed and not
 issued or dropped, and checks it against the occupancy. An entry whose
 payload failed counts as held in the cycle between its take and its
-release, where it is found by its location in the output register.
+release. The wrapper keeps its engine and location from the take, because
+the output register does not load on a failed pick, and
+``failed_released`` checks that the invalidate of the next cycle names that
+location and that ``failed_release_o`` marks it.
 
 ``issue_once`` and ``queue_token`` drive the parity flips of their units
 (``par_inject_i``) freely, so a way, tree or payload word written with a
@@ -359,6 +362,21 @@ Each of these holds by itself from one cycle to the next, because only a
 write makes a word held and every write stores good parity. Outcomes on other
 sets do not reach the two PC properties.
 
+The queue proofs read the immediate assertions of ``yd_pf_queue``, which
+also run in simulation. The register files hold each entry's engine and
+location beside its line, and the release rows hold a second copy, written a
+cycle after the push. An induction may start from a state where the two
+copies differ, so the queue asserts that they agree for every held entry
+(``word_rows_match``), that a pending row write belongs to the youngest
+entry (``row_write_youngest``), that the armed drop reads the oldest entry's
+row (``armed_release_oldest``), and that the release of a failed pick reads
+the row as its take saw it (``failed_release_taken``). ``issue_once`` also
+counts a failed entry in the cycle of its release among the held entries
+whose ways must be pinned and distinct. With these helpers Yices still ran
+``queue_token:prove`` into its 600 s time-out, and Bitwuzla proves it in
+under a minute, so that task now runs on Bitwuzla. Its cover task keeps
+Yices.
+
 Each wrapper also asserts invariants that make the induction close. They are
 proved like the property. The wrappers read signals inside the units, mostly
 for these helpers, so a change inside a unit can break a helper while the
@@ -386,10 +404,32 @@ property still holds. Update the helper in that case.
      - ``valid_q``, ``way_pinned``, the ``mem_q`` of each filter RAM, and
        ``filter_valid_q``, ``filter_q`` and ``filter_hit`` for a cover
    * - ``yd_pf_queue``
-     - ``occupied_q``, ``entry_q``
+     - ``occupied_q``, ``entry_q``, ``select``, and for ``queue_parity``
+       ``select_slot``, ``staged_push_q`` and the ``mem_q`` of both payload
+       files
 
 Results
 -------
+
+After the engine and location of each queue entry moved into the payload
+files, the six tasks of the queue proofs were run with
+``FORMAL_JOBS=3 dv/formal/run_formal.sh queue_token:prove issue_once:prove
+queue_parity:prove issue_once:cover queue_token:cover queue_parity:cover``
+and passed: ``queue_token:prove`` in 43 s (41 s of processor time),
+``issue_once:prove`` in 103 s (102 s), ``queue_parity:prove`` in 5 s (4 s),
+``issue_once:cover`` in 76 s (74 s), ``queue_token:cover`` in 3 s (2 s) and
+``queue_parity:cover`` in 1 s (1 s). The other tasks were not run again.
+
+Two faults were planted in a copy of ``yd_pf_queue``. A pick that takes the
+staged push when it should take the read word, and the read word otherwise,
+made ``queue_parity:prove`` fail in its base case on
+``pick_release_ready``. A failed pick released from the oldest entry's row
+instead of its own made ``queue_token:prove`` and ``issue_once:prove`` end
+``UNKNOWN`` on ``failed_release_taken``, because the fault lies deeper than
+the base case. A bounded check of depth 12 on the same copy failed from reset
+on ``failed_release_taken`` in both wrappers, and with that assertion removed
+on ``failed_released`` (``queue_token``) and ``queue_locs_distinct``
+(``issue_once``).
 
 The table gives one ``make formal`` with six tasks at a time, on a machine
 shared with layouts and simulations, so the wall times are longer than on an

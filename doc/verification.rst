@@ -377,7 +377,8 @@ cases, and then random traffic.
        the line then passes as new). Parity flips are armed on
        ``par_inject_i`` as the register block arms them, and the model
        follows each flipped way copy and tree, so the outcomes, reports and
-       taken flips are checked in every cycle. Directed cases for a failing
+       taken flips are checked in every cycle, each report in the cycle after
+       the model's outcome. Directed cases for a failing
        way while pinned and after its unpin, a failing confirmation copy,
        and a failing tree of a set with two pinned ways. Random traffic with
        resets and a flip armed in about one cycle in 200 (``+CYCLES`` sets
@@ -698,9 +699,9 @@ is an error, and TRAIN_DROP1 counts both kinds of drop.
        reported. A pinned one stays valid and unreported on this port, and a
        queue drop of its line invalidates it without a report. On the
        confirmation compare a failing fresh way is a miss, pinned or not. It
-       is marked used and reported in that compare, and it stays valid and
-       pinned, unless the filter reported in the same cycle, which leaves it
-       for a later compare. A compare that takes the way from the insert
+       is marked used in that compare and reported in the next cycle, and it
+       stays valid and pinned, unless the filter invalidated a failing way
+       in the same cycle, which leaves it for a later compare. A compare that takes the way from the insert
        register sees no error (bank x 32 + set).
    * - Replacement trees
      - Every insert
@@ -837,9 +838,11 @@ keep a flip ledger, which follows the register-file ports of the line-state
 file and the eight pair files. A write that takes the flip leaves its word
 flipped until the next write of that address. A line-state report must
 name a line whose flipped state was read in a cycle that did not write the
-line, and it must come with a write of that line's state. A pair report
-must name a line that holds a flipped pair word not yet reported. A take
-without a write of its table fails the test. The ledger does not require a
+line, and it must come in the cycle after a write of that line's state.
+A pair report must name a line that held a flipped pair word not yet
+reported at the end of the cycle before. The engine registers its reports,
+so the ledger applies the ports of each cycle in the next one, after that
+cycle's reports. A take without a write of its table fails the test. The ledger does not require a
 report for every read of a flipped state (see the known issues), so the
 directed tests check their reports by hand.
 
@@ -1631,7 +1634,8 @@ issues.
    * - ``top_par_sandbox_ways`` (``+ENGINES=2``)
      - Degree 1. Behind a closed port one insert takes the flip. The demand
        of the line meets the failing confirmation copy while the way is
-       pinned, and must report the set in its compare (*n*\+2), with
+       pinned, and must report the set in the cycle after its compare
+       (*n*\+3), with
        PARITY_STATUS, PARITY_ERROR (bank and set, count 1) and
        ``err_irq_o`` set. A candidate of the same line and one of another
        line of its set are then dropped as hits, with no further report.
@@ -1776,8 +1780,8 @@ issues.
      - Temporal engine alone. A is written back holding B, and with read
        responses held a walk of A's key allocates A's line, whose state
        write takes the flip. A second walk of A's key reads the line while
-       A's read is outstanding. The rewrite of the pending state must carry
-       the report while the read is still held, and once it returns the
+       A's read is outstanding. The rewrite of the pending state and its
+       report must come while the read is still held, and once it returns the
        second walk pushes B. Exactly one read of A follows the flip.
    * - ``top_par_md_writeback_empty``
      - Temporal engine alone. The pair (A, B) is recorded into a line

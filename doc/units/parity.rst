@@ -258,14 +258,14 @@ the queue had a 32 x 46 register file of its own and is now held in flops.
      - 1
      - Spare columns, ``WIDTH`` narrowed to 61 (parity enabled)
    * - ``yd_pf_queue`` ``u_payload_low``
-     - Queue payload, bits 44:0 of line and PC hash
+     - Queue payload, bits 44:0 of engine, location, line and PC hash
      - 32 x 45
      - 1
      - 1
      - Spare column of the 32x46 macro (parity enabled)
    * - ``yd_pf_queue`` ``u_payload_high``
-     - Queue payload, bits 59:45 of line and PC hash
-     - 32 x 15
+     - Queue payload, bits 69:45 of engine, location, line and PC hash
+     - 32 x 25
      - 1
      - 1
      - Spare columns (parity enabled)
@@ -516,8 +516,12 @@ table value it owns, in the order of the values.
        cycle are all reported. An entry is valid for one cycle per failing
        word that the unit acts on, with ``table_id`` set to its own table
        and the word address in ``index``. A unit must report a failure once,
-       in the cycle in which it rewrites the word through the outcome of the
-       table, so a word read several times before its rewrite counts once.
+       either in the cycle in which it rewrites the word through the outcome
+       of the table or in the cycle after it, so a word read several times
+       before its rewrite counts once. A unit reports all of its tables with
+       the same delay. ``yd_sandbox`` and ``yd_temporal_engine`` report in
+       the cycle after the rewrite, from flops, and the other units in the
+       cycle of the rewrite.
    * - ``par_inject_i``
      - in
      - One bit per table. High while a flip of that table is armed. The unit
@@ -644,6 +648,14 @@ that fails only on prediction reads is not reported until its next update
 reads it, and a row that is never updated again is never reported. The unit
 pages give the report cycle of every engine table.
 
+The sandbox and the temporal engine register their reports, because the
+error count in ``yd_regs`` would otherwise end the sandbox's paths from the
+queue's drop and the engine's paths from the metadata port in the same
+cycle. PARITY_STATUS, PARITY_ERROR and ``err_irq_o`` therefore react to an
+error of tables 4, 5 and 11 to 15 one cycle later than to an error of the
+other tables. The rule of the register block is unchanged, and its cycle
+*c* is the cycle in which the report reaches ``yd_regs``.
+
 Cost
 ~~~~
 
@@ -713,9 +725,16 @@ The first run with parity gave 66,828 standard cells and 306 clock gates,
 with slacks of +489.0 ps and +938.2 ps on the same two paths. Most of the
 cells taken out since then were in the queue's release copy. Its 32 rows
 kept a hold multiplexer each, and the pick and the oldest entry each had a
-10-bit read over the 32 rows. The rows now sit behind a clock gate each and
-share one read (Prefetch queue, Queue storage). Neither change moves a
-cycle at the block's ports or changes a parity outcome.
+10-bit read over the 32 rows. The rows were put behind a clock gate each
+and given one shared read, and the figures above come from that tree.
+Neither change moves a cycle at the block's ports or changes a parity
+outcome.
+
+Since then the engine and location of each slot have been added to the
+queue's payload word, so that the release copy is read only for drops and
+failed picks (Prefetch queue, Queue storage), and the sandbox and the
+temporal engine register their parity reports. The block has not been
+synthesized with these changes.
 
 The hierarchical run gives the unit builds below, and every cell of its
 netlist lies in exactly one build (``syn/unit_builds.py``).

@@ -8,21 +8,28 @@ always run from 0 upwards, and a slot mask marks the slots in use. An entry
 that leaves closes the gap by shifting the younger positions down by one, and
 a push is appended after the youngest.
 
-The line and PC hash of a slot (60 bits) are held in two ``yd_ram_1r1w`` of
-32 x 45 and 32 x 15 with parity, each in one 32x46 macro with its parity bit
-in a spare column. The engine and sandbox location of each slot (10 bits) are
-held in flops. A drop must report the oldest entry in the cycle of the push
-while the two files are busy reading the next pick, and every entry that
-leaves must release its sandbox way even when its payload word fails, so
-these fields never go through a register file.
+The payload of a slot (line, PC hash, engine and sandbox location, 70 bits)
+is held in two ``yd_ram_1r1w`` of 32 x 45 and 32 x 25 with parity, each in
+one 32x46 macro with its parity bit in a spare column. The pick's engine and
+location come from that word, like its line. The engine and location of each
+slot (10 bits) are also held in flops, the release copy. A drop must report
+the oldest entry in the cycle of the push while the two files are busy reading
+the next pick, and every entry that leaves must release its sandbox way even
+when its payload word fails, so drops and failed picks take these fields from
+the release copy.
 
 The push's engine, location and slot are registered, and the slot's release
 row is written from that register in the next cycle, behind a clock gate of
-its own. A read of the slot in that cycle takes the registered push instead
-of the row. One read of the release rows serves the whole queue. It names
-the pick's slot in a cycle with a ``take`` and the oldest entry's slot in
-every other cycle, which is enough because a drop never falls in the cycle of
-a take.
+its own. One read of the release rows serves the whole queue. It names the
+failed entry's slot in the cycle after a failed pick and the oldest entry's
+slot in every other cycle. Its address comes from flops, so that
+``pf_ready_i``, which decides the ``take``, does not reach the drop's location
+and through it the sandbox. No drop falls in the cycle after a failed pick.
+The oldest entry of a full queue was pushed at least two cycles earlier, so
+its row is written, which an assertion checks (``oldest_row_unwritten``), and
+a push into the failed entry's slot in the cycle of the failure reaches the
+row only at the end of the next cycle, so the row still holds the failed
+entry.
 
 .. list-table:: Queue state
    :header-rows: 1
@@ -39,7 +46,7 @@ a take.
      - Positions and slots that hold an entry, cleared at reset
    * - Payload
      - Two register files
-     - Line and PC hash of each slot
+     - Line, PC hash, engine and location of each slot
    * - Release copy
      - 32 x 10 flops
      - Engine and sandbox location of each slot, written in the cycle after
@@ -48,11 +55,12 @@ a take.
      - 16 flops, the valid flop cleared at reset
      - Engine, location and slot of the last cycle's push
    * - Staging register
-     - 60 flops
-     - Line and PC hash of the cycle's push
+     - 70 flops
+     - Payload of the cycle's push
    * - Failed release
-     - 1 flop, cleared at reset
-     - A pick whose payload failed left in the last cycle
+     - 6 flops, cleared at reset
+     - A pick whose payload failed left in the last cycle, and the pick's
+       slot of the last cycle
    * - Output register
      - 71 flops
      - Payload and fill level of the request on the issue port
@@ -71,9 +79,8 @@ The push of the cycle becomes the next pick when the queue holds no entry that
 stays, or when the push has a higher level than the next pick found above. Its
 payload is then taken straight into the staging register. In every other case
 the next pick's word is read from the payload register files. In the following
-cycle the output register loads the line and PC hash from the staging
-register or from the read data, whichever the previous cycle chose, and the
-engine and location from the release read of the pick's slot.
+cycle the output register loads the payload from the staging register or
+from the read data, whichever the previous cycle chose.
 
 .. list-table:: Survivor that outranks every waiting entry, record in cycle *n*
    :header-rows: 1
@@ -104,8 +111,7 @@ that leaves in the same cycle, either the slot of the pick that moves to the
 output register or the slot of the oldest entry that is dropped. The read of
 the next pick always names an entry that stays, so a slot is never read and
 written in one cycle. The drop report takes the oldest entry's engine and
-location from the release read, which names the oldest entry's slot in every
-cycle without a take.
+location from the release read.
 
 Drop report
 ~~~~~~~~~~~
@@ -117,9 +123,9 @@ the same cycle, and that compare must know the drop beforehand to order it
 first for a candidate of the dropped line. The queue therefore drives
 ``drop_armed_o`` in every cycle, high when the last position is occupied and
 no entry moves to the output register, and keeps ``invalidate_loc_o`` on the
-oldest entry's location whatever the push while ``drop_armed_o`` is high. In
-a cycle with a take, ``invalidate_loc_o`` shows the pick's location, which no
-reader uses, because neither a drop nor an armed drop can fall in that cycle.
+oldest entry's location whatever the push while ``drop_armed_o`` is high.
+Outside the cycle after a failing pick, ``invalidate_loc_o`` shows the oldest
+entry's location in every cycle, and it does not depend on ``pf_ready_i``.
 An immediate assertion checks the armed location against the oldest entry
 (``armed_loc_oldest``). ``invalidate_valid_o`` equals
 ``push_valid_i`` and ``drop_armed_o``, which an assertion checks
@@ -169,13 +175,14 @@ frees its slot, but the output register stays empty, so ``pf_valid_o`` is low
 in the next cycle and the entry is never issued. The failure is reported in
 the cycle of that take, which happens only once per entry. A pick that fails
 while the output register waits on a stalled port stays the pick until the
-register empties. The output register loads only the engine and location of
-a failed pick and keeps its line and PC hash, so the failing word never
-reaches ``pf_o``.
+register empties. The output register keeps its content on a failed pick, so
+the failing word never reaches ``pf_o``.
 
 In the next cycle the queue invalidates the failed entry's sandbox way
-(``invalidate_valid_o`` with ``invalidate_loc_o`` from the output register)
-and counts it in ``evt_queue_drop_o`` for its engine. The output register is
+(``invalidate_valid_o`` with ``invalidate_loc_o`` from the release read of
+the failed entry's slot) and counts it in ``evt_queue_drop_o`` for its
+engine. ``failed_release_o``, driven from the flop that marks the failure,
+tells the sandbox that this invalidate is not a drop. The output register is
 empty in that cycle, so the take of that cycle leaves the queue short of
 full and no drop or handshake can meet the release. ``drop_armed_o`` is low
 in that cycle for the same reason. A failing pick costs one cycle of the
@@ -243,4 +250,6 @@ oldest entry each had a read of their own. With the rows behind their gates,
 written in the cycle after the push, and one shared read, it gave 5,608
 standard cells, 790 flops, 33 clock gates and two register files of 32 x 46,
 with a worst register to register slack of 1,627.2 ps at the slow corner
-before placement.
+before placement. With the engine and location in the payload word and the
+release read addressed from flops, the unit build in the hierarchical
+``make synth`` netlist holds 5,816 standard cells and two register files.

@@ -41,6 +41,9 @@ unpin and an invalidate.
    * - Probe, candidate and insert registers
      - 172
      - Loaded every cycle and qualified by their valid flops
+   * - Parity reports
+     - 18
+     - Loaded every cycle, the two valid flops cleared at reset
 
 A way is pinned while its pin and valid bits are both set, so an invalidate
 clears only the valid bit. A way is fresh while it is valid and has not been
@@ -82,6 +85,16 @@ dropped line passes and takes an invalid way (``reuse_passes``,
 ``reuse_takes_invalid_way``), that a hit on a way unpinned in the cycle
 counts (``unpinned_hit_counts``), and that a dropped way is hit only as the
 new word of an insert (``dropped_way_missed``).
+
+The sandbox does not wait for the queue's invalidate. While a drop is armed,
+the queue drops exactly when a survivor leaves the filter, so the way state
+and the confirmation take the drop from ``drop_armed_i`` and the sandbox's own
+survivor, and the release of a failed pick from ``failed_release_i``, which
+the queue drives from a flop in the cycle of that release. The invalidate
+would otherwise come back from the queue late in the cycle, after the push
+that causes it, and the confirmation and the way state would wait on it. An
+assertion checks that the invalidate taken this way equals
+``invalidate_valid_i`` in every cycle (``invalidate_taken_locally``).
 
 ``drop_armed_i`` depends on ``pf_ready_i``, a block input, and reaches the
 hit, the victim and so the queue push within the same cycle. By the
@@ -138,7 +151,9 @@ read has no error.
    * - ``par_error_o[1:0]``
      - out
      - Reports of ``YD_PAR_SANDBOX_WAYS`` (entry 0) and
-       ``YD_PAR_SANDBOX_PLRU`` (entry 1), with ``{bank, set}`` as the index.
+       ``YD_PAR_SANDBOX_PLRU`` (entry 1), with ``{bank, set}`` as the index,
+       from flops, in the cycle after the state change or insert that
+       retires the failing word.
 
 The filter compare acts on a failing word of a valid way. Such a way has no
 tag to compare, so it counts as a hit and the candidate is dropped as a
@@ -153,10 +168,10 @@ ordered first.
 The confirmation compare acts on a failing word of a fresh way. The way is
 a miss, counts nothing and is marked used, which ends its confirmation
 life, and the failure is reported. In a cycle in which the filter also
-reports, the confirmation failure changes nothing and is left for the next
-read of that way, so that each report names one word. The filter and
-confirmation copies are separate words, so one way flip can give two
-reports, one from each port.
+invalidates a failing way, the confirmation failure changes nothing and is
+left for the next read of that way, so that each report names one word. The
+filter and confirmation copies are separate words, so one way flip can give
+two reports, one from each port.
 
 A tree fails only where all four ways of its set are valid. A failing tree
 is read as all zero, which makes the victim the first unpinned way, and a
@@ -169,7 +184,14 @@ Assertions check that a failing way never lets a candidate pass
 that an unpinned failing way is invalid in the next cycle and a pinned one
 stays valid (``failing_way_invalidated``, ``failing_pinned_way_kept``), that
 a failing tree gives the first unpinned way (``failing_tree_victim``), and
-that every report comes with its state change or insert.
+that every report follows its state change or insert by one cycle.
+
+The reports are registered. A failing word is reported in the cycle after
+the invalidate, the marking as used or the insert that retires it, so
+``yd_regs`` counts it one cycle later than a report of the other units. The
+registers take the error count in ``yd_regs`` off the end of the path that
+runs from ``pf_ready_i`` through the filter compare and the drop that its
+survivor causes into the confirmation compare.
 
 Clock gates
 ~~~~~~~~~~~

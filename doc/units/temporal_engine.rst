@@ -525,7 +525,8 @@ walk runs, a candidate is on ``cand_valid_o``, a tracker slot is in use, the
 request register holds a request, the response register holds a response,
 a failing line or map row waits for its rewrite or ``activity_o`` is not
 zero. It is formed from flops with a few gates. With
-``busy_o`` low and ``clk_en_i`` low, nothing in the engine changes. An
+``busy_o`` low and ``clk_en_i`` low, nothing in the engine changes but the
+parity report registers, which clear after the last report (see Parity). An
 assertion checks that, with ``busy_o`` low and no trigger taken in the cycle
 or the one before, the engine shows no candidate, enables no macro and has no
 request on the metadata port. The flush controller's quiet cycles rely on
@@ -542,8 +543,8 @@ per module, enabled by ``clk_en_i`` alone. A group gate is enabled by
 ``clk_en_i`` and the group's own enable, which is formed from flops with a few
 gates. The twelve register files take ``clk_i`` directly and have their
 enables asserted only in cycles in which ``clk_en_i`` is high. The response
-register, and the request tag registered beside it, load on ``clk_i``
-without a gate.
+register, the request tag registered beside it and the parity report
+registers load on ``clk_i`` without a gate.
 
 ``u_flush_ctrl`` opens the engine for a routed temporal demand in *n*\+2, for
 ``busy_o``, during a flush and its clear, for CTRL.CLOCK_FORCE and in reset.
@@ -634,7 +635,8 @@ reported after reset until a flip or an upset is read.
    * - ``par_error_o``
      - out
      - ``yd_tp_par_errors_t``, one report per table in the same order, with
-       the entry, line or row in ``index``.
+       the entry, line or row in ``index``, from flops, in the cycle after
+       the rewrite or capture that the table below names.
 
 The write that takes a flip is the prev-word write, the walk-word write
 (the zero word of an entry taken over included), the line-state write (the
@@ -654,25 +656,33 @@ the map write (the sweep's clear included).
        writer
      - The entry counts as a miss. It records no pair, its walk starts
        fresh, and its prev word and walk word are rewritten in *n*\+3.
-     - In *n*\+3, with the entry
+     - In *n*\+4, with the entry
    * - Line states
      - In the cycle after the read, for a line the sweep has written and
        that the read cycle did not write
      - The reader gets the rebuilt state, and the line is dropped.
-     - When the line's state is rewritten, with the line
+     - In the cycle after the line's state is rewritten, with the line
    * - Pairs, walk read
      - In the cycle the walk uses the pair
      - The pair does not match, so no candidate and no pred come from it,
        and the line is dropped.
-     - When the line's state is rewritten, with the line
+     - In the cycle after the line's state is rewritten, with the line
    * - Pairs, write-back read
      - In the capture cycle, all eight words of the victim
      - The victim is sent as an empty line.
-     - In the capture cycle, with the line
+     - In the cycle after the capture, with the line
    * - Map rows
      - In the cycle after the read
      - The row reads as zero while it is held, and is rewritten.
-     - When the row is rewritten, with the row
+     - In the cycle after the row is rewritten, with the row
+
+The reports are registered at the end of the cycle of their rewrite or
+capture, so ``yd_regs`` counts them one cycle later than a report of a unit
+that reports with its rewrite. The registers keep the error count in
+``yd_regs`` off the end of the engine's paths from the metadata port. They
+load on ``clk_i`` without a gate, so a report lasts exactly one cycle also
+when ``clk_en_i`` is low in the cycle that shows it, which can be the first
+cycle with ``busy_o`` low.
 
 The rebuilt state of a line comes from the tracker. A line is pending
 exactly while a busy slot holds its index, so the rebuilt state is pending

@@ -566,7 +566,7 @@ bind yd_pf yd_pf_props u_props (
     .queue_occupied_i   (u_pf_queue.occupied_q),
     .queue_head_engine_i(u_pf_queue.entry_q[0].engine),
     .queue_failed_i       (u_pf_queue.failed_q),
-    .queue_failed_engine_i(u_pf_queue.out_q.engine),
+    .queue_failed_engine_i(u_pf_queue.failed_view_q.engine),
     .sandbox_scrub_i      (u_sandbox.filter_scrub),
     .sandbox_scrub_bank_i (u_sandbox.filter_bank),
     .sandbox_scrub_set_i  (u_sandbox.filter_set)

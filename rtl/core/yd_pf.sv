@@ -109,6 +109,7 @@ module yd_pf
   logic                                                            unpin_valid;
   yd_sb_loc_t                                                      unpin_loc;
   logic                                                            invalidate_valid;
+  logic                                                            failed_release;
   yd_sb_loc_t                                                      invalidate_loc;
   logic                                                            drop_armed;
   logic                                                            md_tag_error;
@@ -430,6 +431,7 @@ module yd_pf
       .unpin_valid_i      (unpin_valid),
       .unpin_loc_i        (unpin_loc),
       .invalidate_valid_i (invalidate_valid),
+      .failed_release_i   (failed_release),
       .invalidate_loc_i   (invalidate_loc),
       .drop_armed_i       (drop_armed),
       .confirm_o          (confirm_report),
@@ -458,6 +460,7 @@ module yd_pf
       .unpin_valid_o     (unpin_valid),
       .unpin_loc_o       (unpin_loc),
       .invalidate_valid_o(invalidate_valid),
+      .failed_release_o  (failed_release),
       .invalidate_loc_o  (invalidate_loc),
       .drop_armed_o      (drop_armed),
       .issue_report_o    (issue_report),

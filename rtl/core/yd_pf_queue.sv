@@ -29,6 +29,7 @@ module yd_pf_queue
     output logic                                      unpin_valid_o,
     output yd_sb_loc_t                                unpin_loc_o,
     output logic                                      invalidate_valid_o,
+    output logic                                      failed_release_o,
     output yd_sb_loc_t                                invalidate_loc_o,
     output logic                                      drop_armed_o,
     output yd_pc_engine_report_t                      issue_report_o,
@@ -49,7 +50,8 @@ module yd_pf_queue
   localparam int unsigned NumLevels = 2 ** YD_LEVEL_W;
   localparam int unsigned SlotW = $clog2(DEPTH);
   localparam int unsigned RamDepth = 2 ** SlotW;
-  localparam int unsigned WordW = $bits(yd_line_t) + $bits(yd_pc_hash_t);
+  localparam int unsigned WordW = $bits(yd_engine_e) + $bits(yd_sb_loc_t) + $bits(yd_line_t) +
+      $bits(yd_pc_hash_t);
   // The low file keeps one column of its 46 for its parity bit
   localparam int unsigned LowW = YD_SB_DATA_W - 1;
   localparam int unsigned HighW = WordW - LowW;
@@ -65,8 +67,11 @@ module yd_pf_queue
     yd_sb_loc_t  loc;
   } payload_t;
 
-  // Part of the payload held in the register files, one word per slot
+  // Payload held in the register files, one word per slot. The engine and
+  // location land in the high file, whose columns are otherwise unused.
   typedef struct packed {
+    yd_engine_e  engine;
+    yd_sb_loc_t  loc;
     yd_line_t    line;
     yd_pc_hash_t pc_hash;
   } word_t;
@@ -77,8 +82,8 @@ module yd_pf_queue
     slot_t     slot;
   } order_t;
 
-  // Part of the payload held in flops, so that every entry that leaves
-  // releases its sandbox way whatever its word holds
+  // Engine and location of each slot, also held in flops, so that a dropped
+  // or failed entry releases its sandbox way whatever its word holds
   typedef struct packed {
     yd_engine_e engine;
     yd_sb_loc_t loc;
@@ -126,6 +131,7 @@ module yd_pf_queue
   release_t                   release_write_data_q;
   slot_t                      release_slot;
   release_t                   slot_release;
+  slot_t                      failed_slot_q;
   word_t                      ram_word;
   word_t                      pick_word;
   payload_t                   pick_payload;
@@ -314,18 +320,25 @@ module yd_pf_queue
       used_q        <= '0;
       staged_push_q <= 1'b0;
       failed_q      <= 1'b0;
+      failed_slot_q <= '0;
     end else begin
       order_q       <= order_d;
       occupied_q    <= occupied_d;
       used_q        <= used_d;
       staged_push_q <= push_next;
       failed_q      <= take && pick_fail;
+      failed_slot_q <= select_slot;
     end
   end
 
   // Stage the push every cycle. It is used only when it is the next pick.
   always_ff @(posedge clk_i) begin
-    staged_q <= '{line: push_i.line, pc_hash: push_i.pc_hash};
+    staged_q <= '{
+        engine: push_i.engine,
+        loc: push_i.loc,
+        line: push_i.line,
+        pc_hash: push_i.pc_hash
+    };
   end
 
   // Hold the push's engine, location and slot for a cycle. A gate enable
@@ -380,16 +393,24 @@ module yd_pf_queue
 `endif
   end
 
-  // Read one slot's release a cycle, the pick's for a take and the oldest
-  // entry's otherwise. A drop never falls in the cycle of a take, so both
-  // share the read. A slot pushed in the last cycle is taken from the
-  // held push.
-  assign release_slot = take ? select_slot : order_q[0].slot;
-  assign slot_release = (release_write_q && (release_write_slot_q == release_slot)) ?
-      release_write_data_q : release_q[release_slot];
+  // Read one slot's release a cycle, for the release of a failed entry in
+  // the cycle after its take and of the oldest entry otherwise. The address
+  // comes from flops, so that pf_ready_i does not reach the drop's location
+  // on its way through the sandbox and back. A failed pick empties the output
+  // register, so no drop falls in the next cycle. A push is written into its
+  // row at the end of the cycle after it, so the failed entry's row still
+  // holds it, and the oldest entry of a full queue was pushed two cycles ago
+  // at least.
+  assign release_slot = failed_q ? failed_slot_q : order_q[0].slot;
+  assign slot_release = release_q[release_slot];
 
-  // Keep the line and PC hash in two register files with parity
-  assign {ram_wr_high, ram_wr_low} = {push_i.line, push_i.pc_hash};
+  // Keep the payload in two register files with parity
+  assign {ram_wr_high, ram_wr_low} = word_t'{
+          engine: push_i.engine,
+          loc: push_i.loc,
+          line: push_i.line,
+          pc_hash: push_i.pc_hash
+      };
   assign ram_inject = push_valid_i && par_inject_i[ParPayload];
 
   yd_ram_1r1w #(
@@ -432,16 +453,15 @@ module yd_pf_queue
   assign pick_payload = '{
           line: pick_word.line,
           pc_hash: pick_word.pc_hash,
-          engine: slot_release.engine,
-          loc: slot_release.loc
+          engine: pick_word.engine,
+          loc: pick_word.loc
       };
 
   // Load the output register and fix its fill level
   assign fill = (congestion_i >= cfg_i.llc_threshold) ? YD_FILL_LLC : YD_FILL_L2;
 
   // A failing pick leaves the queue like a take, but the output register
-  // stays empty and only its location and engine load, for the release in
-  // the next cycle
+  // stays empty, and its entry is released in the next cycle from the flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
@@ -461,14 +481,9 @@ module yd_pf_queue
   );
 
   always_ff @(posedge out_clk) begin
-    if (take) begin
-      out_q.engine <= pick_payload.engine;
-      out_q.loc    <= pick_payload.loc;
-    end
     if (take && !pick_fail) begin
-      out_q.line    <= pick_payload.line;
-      out_q.pc_hash <= pick_payload.pc_hash;
-      out_fill_q    <= fill;
+      out_q      <= pick_payload;
+      out_fill_q <= fill;
     end
   end
 
@@ -482,15 +497,16 @@ module yd_pf_queue
   assign unpin_valid_o = handshake;
   assign unpin_loc_o = out_q.loc;
   assign invalidate_valid_o = drop || failed_q;
-  assign invalidate_loc_o = failed_q ? out_q.loc : slot_release.loc;
+  assign failed_release_o = failed_q;
+  assign invalidate_loc_o = slot_release.loc;
   assign drop_armed_o = occupied_q[DEPTH-1] && !take;
   assign issue_report_o = '{valid: handshake, pc_hash: out_q.pc_hash, engine: out_q.engine};
 
   always_comb begin
     for (int unsigned engine = 0; engine < YD_NUM_ENGINES; engine++) begin
       evt_issued_o[engine] = handshake && (out_q.engine == yd_engine_e'(engine));
-      evt_queue_drop_o[engine] = (drop && (slot_release.engine == yd_engine_e'(engine)))
-                                 || (failed_q && (out_q.engine == yd_engine_e'(engine)));
+      evt_queue_drop_o[engine] = (drop || failed_q) &&
+          (slot_release.engine == yd_engine_e'(engine));
     end
   end
 
@@ -555,6 +571,8 @@ module yd_pf_queue
   `YD_ASSERT(payload_inject_on_push, par_inject_taken_o[ParPayload] |-> par_inject_i[ParPayload])
   `YD_ASSERT_KNOWN(par_report_known, {par_error_o[ParPayload].valid, par_inject_taken_o})
   `YD_ASSERT(armed_loc_known, drop_armed_o |-> !$isunknown(invalidate_loc_o))
+  `YD_ASSERT_NEVER(oldest_row_unwritten, occupied_q[DEPTH-1] && release_write_q &&
+                   (release_write_slot_q == order_q[0].slot))
   `YD_ASSERT_ONEHOT0(issued_onehot, evt_issued_o)
   `YD_ASSERT_ONEHOT0(drop_onehot, evt_queue_drop_o)
 
@@ -588,6 +606,9 @@ module yd_pf_queue
   logic            slots_unique;
   logic            pick_matches;
   logic            select_checked;
+  logic            rows_match;
+  slot_t           youngest_slot;
+  release_t        failed_view_q;
 
   // Give each slot's release as it stands, with the write held from the
   // last cycle's push
@@ -641,14 +662,45 @@ module yd_pf_queue
     end
   end
 
-  // These are immediate assertions so that the proofs read them as well
+  // Compare each held word's engine and location with its row, and find the
+  // youngest entry's slot
+  always_comb begin
+    rows_match = 1'b1;
+    youngest_slot = order_q[0].slot;
+    for (int unsigned p = 0; p < DEPTH; p++) begin
+      if (occupied_q[p]) begin
+        youngest_slot = order_q[p].slot;
+        if ({slot_word[p].engine, slot_word[p].loc} != slot_view[order_q[p].slot]) begin
+          rows_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Keep the row of a failed pick as the take saw it
+  always_ff @(posedge clk_i) begin
+    if (take && pick_fail) begin
+      failed_view_q <= slot_view[select_slot];
+    end
+  end
+
+  // These are immediate assertions so that the proofs read them as well. The
+  // row checks let the induction start only from states where the register
+  // files and the release rows agree, and where a pending row write belongs
+  // to the youngest entry, so never to the oldest of a full queue.
   always_comb begin
     if (rst_ni) begin
       slots_consistent : assert (slots_unique && (used_by_order == used_q));
       pick_payload_ready : assert (pick_matches);
       armed_loc_oldest :
       assert (!drop_armed_o || (invalidate_loc_o == slot_view[order_q[0].slot].loc));
-      pick_release_ready : assert (!take || (slot_release == slot_view[select_slot]));
+      pick_release_ready :
+      assert (!take || pick_fail || ({pick_word.engine, pick_word.loc} == slot_view[select_slot]));
+      word_rows_match : assert (rows_match);
+      row_write_youngest :
+      assert (!release_write_q || (occupied_q[0] && (release_write_slot_q == youngest_slot)));
+      armed_release_oldest : assert (!drop_armed_o || (slot_release == slot_view[order_q[0].slot]));
+      failed_release_taken : assert (!failed_q || (slot_release == failed_view_q));
     end
   end
 

@@ -20,6 +20,8 @@ module yd_sandbox
     input logic           unpin_valid_i,
     input yd_sb_loc_t     unpin_loc_i,
     input logic           invalidate_valid_i,
+    // The invalidate of this cycle releases a failed pick, not a drop
+    input logic           failed_release_i,
     input yd_sb_loc_t     invalidate_loc_i,
     // A survivor of this cycle makes the queue drop its oldest entry, which
     // invalidate_loc_i names
@@ -40,6 +42,7 @@ module yd_sandbox
 
   localparam int unsigned ParWays = 0;
   localparam int unsigned ParPlru = 1;
+  localparam int unsigned ParTables = 2;
 
   typedef logic [YD_SB_TAG_W-1:0] tag_t;
   typedef logic [YD_SB_SET_W-1:0] set_t;
@@ -138,6 +141,7 @@ module yd_sandbox
   // Requests decoded to their set and way
   logic [YD_SB_BANKS-1:0][YD_SB_SETS-1:0] unpin_set;
   logic [YD_SB_BANKS-1:0][YD_SB_SETS-1:0] invalidate_set;
+  logic                                   invalidate_now;
   logic [YD_SB_BANKS-1:0][YD_SB_SETS-1:0] insert_set;
   logic [YD_SB_BANKS-1:0][YD_SB_SETS-1:0] confirm_set;
   way_mask_t unpin_way;
@@ -152,6 +156,11 @@ module yd_sandbox
   plru_t plru_next;
   logic  plru_rd_error;
   logic  plru_fail;
+
+  // Parity reports, registered
+  yd_par_error_t [     ParTables-1:0] par_report;
+  logic          [     ParTables-1:0] par_valid_q;
+  logic          [YD_PAR_INDEX_W-1:0] par_index_q [ParTables];
 
   // Pipeline registers
   logic           confirm_valid_q;
@@ -383,6 +392,11 @@ module yd_sandbox
     };
   end
 
+  // Take a queue drop from the armed flag and this cycle's survivor, which
+  // is exactly when the queue drops. Its invalidate would reach the
+  // confirmation and the way state only after a round trip through the queue.
+  assign invalidate_now = (drop_armed_i && insert_valid) || failed_release_i;
+
   // Apply the unpin of an issue handshake and the invalidate of a queue drop
   // ahead of the confirmation, so that the prefetch leaving in this cycle is
   // confirmed and the dropped entry is missed
@@ -390,7 +404,7 @@ module yd_sandbox
     for (int unsigned way = 0; way < YD_SB_WAYS; way++) begin
       confirm_unpin[way] = unpin_valid_i && (unpin_loc_i.bank == confirm_q.bank)
                            && (unpin_loc_i.set == confirm_q.set) && unpin_way[way];
-      confirm_drop[way] = invalidate_valid_i && (invalidate_loc_i.bank == confirm_q.bank)
+      confirm_drop[way] = invalidate_now && (invalidate_loc_i.bank == confirm_q.bank)
                           && (invalidate_loc_i.set == confirm_q.set) && invalidate_way[way];
     end
   end
@@ -473,7 +487,7 @@ module yd_sandbox
       for (int unsigned set = 0; set < YD_SB_SETS; set++) begin
         unpin_set[bank][set] = unpin_valid_i && (unpin_loc_i.bank == 1'(bank))
                                && (unpin_loc_i.set == set_t'(set));
-        invalidate_set[bank][set] = invalidate_valid_i && (invalidate_loc_i.bank == 1'(bank))
+        invalidate_set[bank][set] = invalidate_now && (invalidate_loc_i.bank == 1'(bank))
                                     && (invalidate_loc_i.set == set_t'(set));
         filter_set_decoded[bank][set] = filter_valid_q && (filter_bank == 1'(bank))
                                         && (filter_set == set_t'(set));
@@ -546,18 +560,44 @@ module yd_sandbox
   // Report each failing way word with the state change that retires it, and
   // a failing tree with the insert that rewrites it
   always_comb begin
-    par_error_o = '0;
-    par_error_o[ParWays].table_id = YD_PAR_SANDBOX_WAYS;
-    par_error_o[ParPlru].table_id = YD_PAR_SANDBOX_PLRU;
+    par_report = '0;
+    par_report[ParWays].table_id = YD_PAR_SANDBOX_WAYS;
+    par_report[ParPlru].table_id = YD_PAR_SANDBOX_PLRU;
     if (|filter_scrub) begin
-      par_error_o[ParWays].valid = 1'b1;
-      par_error_o[ParWays].index = YD_PAR_INDEX_W'({filter_bank, filter_set});
+      par_report[ParWays].valid = 1'b1;
+      par_report[ParWays].index = YD_PAR_INDEX_W'({filter_bank, filter_set});
     end else if (|confirm_scrub) begin
-      par_error_o[ParWays].valid = 1'b1;
-      par_error_o[ParWays].index = YD_PAR_INDEX_W'({confirm_q.bank, confirm_q.set});
+      par_report[ParWays].valid = 1'b1;
+      par_report[ParWays].index = YD_PAR_INDEX_W'({confirm_q.bank, confirm_q.set});
     end
-    par_error_o[ParPlru].valid = insert_valid && plru_fail;
-    par_error_o[ParPlru].index = YD_PAR_INDEX_W'({filter_bank, filter_set});
+    par_report[ParPlru].valid = insert_valid && plru_fail;
+    par_report[ParPlru].index = YD_PAR_INDEX_W'({filter_bank, filter_set});
+  end
+
+  // Register the reports. The queue's drop reaches the confirmation's
+  // report late in the cycle, and the count in yd_regs lies beyond it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_valid_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < ParTables; t++) begin
+        par_valid_q[t] <= par_report[t].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < ParTables; t++) begin
+      par_index_q[t] <= par_report[t].index;
+    end
+  end
+
+  always_comb begin
+    par_error_o = par_report;
+    for (int unsigned t = 0; t < ParTables; t++) begin
+      par_error_o[t].valid = par_valid_q[t];
+      par_error_o[t].index = par_index_q[t];
+    end
   end
 
   assign par_inject_taken_o[ParWays] = insert_valid && par_inject_i[ParWays];
@@ -597,6 +637,8 @@ module yd_sandbox
   // armed location is a pinned entry. An invalidate without an armed drop
   // releases a queue entry whose payload failed.
   `YD_ASSERT(invalidate_follows_survivor, drop_armed_i |-> (invalidate_valid_i == insert_valid))
+  `YD_ASSERT(invalidate_taken_locally, invalidate_now == invalidate_valid_i)
+  `YD_ASSERT_NEVER(failed_release_when_armed, failed_release_i && drop_armed_i)
   `YD_ASSERT(
       armed_names_pinned,
       drop_armed_i |-> way_pinned[invalidate_loc_i.bank][invalidate_loc_i.set][invalidate_loc_i.way])
@@ -634,8 +676,10 @@ module yd_sandbox
                                   |-> victim == first_unpinned(filter_set_pinned))
 
   // Reports and injections come with their own writes and state changes
-  `YD_ASSERT(way_report_retires, par_error_o[ParWays].valid |-> (|filter_scrub) || (|confirm_scrub))
-  `YD_ASSERT(plru_report_rewrites, par_error_o[ParPlru].valid |-> insert_valid)
+  `YD_ASSERT(way_report_retires, par_report[ParWays].valid |-> (|filter_scrub) || (|confirm_scrub))
+  `YD_ASSERT(plru_report_rewrites, par_report[ParPlru].valid |-> insert_valid)
+  `YD_ASSERT(reports_registered, {par_error_o[ParWays].valid, par_error_o[ParPlru].valid} ==
+                                 $past({par_report[ParWays].valid, par_report[ParPlru].valid}))
   `YD_ASSERT(inject_taken_when_armed, (par_inject_taken_o & ~par_inject_i) == '0)
   `YD_ASSERT_KNOWN(par_report_known,
                    {par_error_o[ParWays].valid, par_error_o[ParPlru].valid, par_inject_taken_o})

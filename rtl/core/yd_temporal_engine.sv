@@ -184,6 +184,9 @@ module yd_temporal_engine
   yd_tp_map_row_t                        map_error_row;
   logic                                  map_fix;
   yd_tp_line_t                           slot_error_line;
+  yd_tp_par_errors_t                     par_report;
+  logic              [YD_TP_PAR_TABLES-1:0] par_valid_q;
+  logic              [  YD_PAR_INDEX_W-1:0] par_index_q      [YD_TP_PAR_TABLES];
 
   // Cache, map and tracker
   yd_tp_word_t                           cache_rd_data    [YD_TP_SLOTS];
@@ -733,24 +736,50 @@ module yd_temporal_engine
       (fix_done && fix_pair_q) ? fix_line_q : new_line;
 
   always_comb begin
-    par_error_o = '0;
-    par_error_o[YD_TP_PAR_PREV].table_id = YD_PAR_TEMPORAL_PREV;
-    par_error_o[YD_TP_PAR_PREV].valid = prev_fail;
-    par_error_o[YD_TP_PAR_PREV].index = YD_PAR_INDEX_W'(rec_entry_q);
-    par_error_o[YD_TP_PAR_WALK].table_id = YD_PAR_TEMPORAL_WALK;
-    par_error_o[YD_TP_PAR_WALK].valid = walk_fail;
-    par_error_o[YD_TP_PAR_WALK].index = YD_PAR_INDEX_W'(rec_entry_q);
-    par_error_o[YD_TP_PAR_LINES].table_id = YD_PAR_MD_LINES;
-    par_error_o[YD_TP_PAR_LINES].valid = (fix_done && !fix_pair_q) || (new_now && !new_pair);
-    par_error_o[YD_TP_PAR_LINES].index = YD_PAR_INDEX_W'((fix_done && !fix_pair_q) ? fix_line_q :
+    par_report = '0;
+    par_report[YD_TP_PAR_PREV].table_id = YD_PAR_TEMPORAL_PREV;
+    par_report[YD_TP_PAR_PREV].valid = prev_fail;
+    par_report[YD_TP_PAR_PREV].index = YD_PAR_INDEX_W'(rec_entry_q);
+    par_report[YD_TP_PAR_WALK].table_id = YD_PAR_TEMPORAL_WALK;
+    par_report[YD_TP_PAR_WALK].valid = walk_fail;
+    par_report[YD_TP_PAR_WALK].index = YD_PAR_INDEX_W'(rec_entry_q);
+    par_report[YD_TP_PAR_LINES].table_id = YD_PAR_MD_LINES;
+    par_report[YD_TP_PAR_LINES].valid = (fix_done && !fix_pair_q) || (new_now && !new_pair);
+    par_report[YD_TP_PAR_LINES].index = YD_PAR_INDEX_W'((fix_done && !fix_pair_q) ? fix_line_q :
                                                          new_line);
-    par_error_o[YD_TP_PAR_SLOTS].table_id = YD_PAR_MD_SLOTS;
-    par_error_o[YD_TP_PAR_SLOTS].valid = wb_fail || (fix_done && fix_pair_q) ||
+    par_report[YD_TP_PAR_SLOTS].table_id = YD_PAR_MD_SLOTS;
+    par_report[YD_TP_PAR_SLOTS].valid = wb_fail || (fix_done && fix_pair_q) ||
         (new_now && new_pair);
-    par_error_o[YD_TP_PAR_SLOTS].index = YD_PAR_INDEX_W'(slot_error_line);
-    par_error_o[YD_TP_PAR_MAP].table_id = YD_PAR_MD_MAP;
-    par_error_o[YD_TP_PAR_MAP].valid = map_error;
-    par_error_o[YD_TP_PAR_MAP].index = YD_PAR_INDEX_W'(map_error_row);
+    par_report[YD_TP_PAR_SLOTS].index = YD_PAR_INDEX_W'(slot_error_line);
+    par_report[YD_TP_PAR_MAP].table_id = YD_PAR_MD_MAP;
+    par_report[YD_TP_PAR_MAP].valid = map_error;
+    par_report[YD_TP_PAR_MAP].index = YD_PAR_INDEX_W'(map_error_row);
+  end
+
+  // Register the reports. The count in yd_regs would otherwise sit at the
+  // end of the engine's paths from the metadata port, past the cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_valid_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < YD_TP_PAR_TABLES; t++) begin
+        par_valid_q[t] <= par_report[t].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < YD_TP_PAR_TABLES; t++) begin
+      par_index_q[t] <= par_report[t].index;
+    end
+  end
+
+  always_comb begin
+    par_error_o = par_report;
+    for (int unsigned t = 0; t < YD_TP_PAR_TABLES; t++) begin
+      par_error_o[t].valid = par_valid_q[t];
+      par_error_o[t].index = par_index_q[t];
+    end
   end
 
   // Give the walk the state a record write replaces, for a probe that reads
@@ -1069,15 +1098,16 @@ module yd_temporal_engine
   // Reports name their own table, come with the clock and take a flip only
   // while it is armed
   for (genvar t = 0; t < YD_TP_PAR_TABLES; t++) begin : g_par
-    `YD_ASSERT(report_table, par_error_o[t].valid |->
-               par_error_o[t].table_id == yd_par_table_e'(int'(YD_PAR_TEMPORAL_PREV) + t))
-    `YD_ASSERT(report_clocked, par_error_o[t].valid |-> clk_en_i)
+    `YD_ASSERT(report_table, par_report[t].valid |->
+               par_report[t].table_id == yd_par_table_e'(int'(YD_PAR_TEMPORAL_PREV) + t))
+    `YD_ASSERT(report_clocked, par_report[t].valid |-> clk_en_i)
+    `YD_ASSERT(report_registered, par_error_o[t].valid == $past(par_report[t].valid))
     `YD_ASSERT(taken_when_armed, par_inject_taken_o[t] |-> par_inject_i[t])
   end
-  `YD_ASSERT_KNOWN(reports_known, {par_error_o[0].valid, par_error_o[1].valid,
-                                   par_error_o[2].valid, par_error_o[3].valid,
-                                   par_error_o[4].valid, par_inject_taken_o})
-  `YD_ASSERT(line_report_on_write, par_error_o[YD_TP_PAR_LINES].valid |-> line_rewrite)
+  `YD_ASSERT_KNOWN(reports_known, {par_report[0].valid, par_report[1].valid,
+                                   par_report[2].valid, par_report[3].valid,
+                                   par_report[4].valid, par_inject_taken_o})
+  `YD_ASSERT(line_report_on_write, par_report[YD_TP_PAR_LINES].valid |-> line_rewrite)
 
   `YD_COVER(cover_entry_fail, entry_fail)
   `YD_COVER(cover_line_fail, line_fail)

@@ -50,6 +50,7 @@ module fv_issue_once
   logic                                                               unpin_valid;
   yd_sb_loc_t                                                         unpin_loc;
   logic                                                               invalidate_valid;
+  logic                                                               failed_release;
   yd_sb_loc_t                                                         invalidate_loc;
   logic                                                               drop_armed;
 
@@ -74,8 +75,8 @@ module fv_issue_once
   logic                                                               other_at_loc;
   logic                                                               entry_holds_line;
   logic                                                               held_once;
-  yd_sb_loc_t      [        Depth:0]                                  held_loc;
-  logic            [        Depth:0]                                  held_valid;
+  yd_sb_loc_t      [      Depth+1:0]                                  held_loc;
+  logic            [      Depth+1:0]                                  held_valid;
   logic                                                               held_pinned;
   logic                                                               held_locs_distinct;
 
@@ -104,6 +105,7 @@ module fv_issue_once
       .unpin_valid_i      (unpin_valid),
       .unpin_loc_i        (unpin_loc),
       .invalidate_valid_i (invalidate_valid),
+      .failed_release_i   (failed_release),
       .invalidate_loc_i   (invalidate_loc),
       .drop_armed_i       (drop_armed),
       .confirm_o          (),
@@ -133,6 +135,7 @@ module fv_issue_once
       .unpin_valid_o     (unpin_valid),
       .unpin_loc_o       (unpin_loc),
       .invalidate_valid_o(invalidate_valid),
+      .failed_release_o  (failed_release),
       .invalidate_loc_o  (invalidate_loc),
       .drop_armed_o      (drop_armed),
       .issue_report_o    (),
@@ -216,26 +219,29 @@ module fv_issue_once
     end
   end
 
-  // Gather the location of every entry held in the queue and the output register
+  // Gather the location of every entry held in the queue and the output
+  // register, and of a failed entry in the cycle of its release
   always_comb begin
     for (int slot = 0; slot < Depth; slot++) begin
       held_valid[slot] = u_pf_queue.occupied_q[slot];
       held_loc[slot]   = u_pf_queue.entry_q[slot].loc;
     end
-    held_valid[Depth] = pf_valid;
-    held_loc[Depth]   = unpin_loc;
+    held_valid[Depth]   = pf_valid;
+    held_loc[Depth]     = unpin_loc;
+    held_valid[Depth+1] = failed_release;
+    held_loc[Depth+1]   = invalidate_loc;
   end
 
   // Check that every held entry keeps its own pinned way
   always_comb begin
     held_pinned        = 1'b1;
     held_locs_distinct = 1'b1;
-    for (int a = 0; a <= Depth; a++) begin
+    for (int a = 0; a <= Depth + 1; a++) begin
       if (held_valid[a]) begin
         if (!u_sandbox.way_pinned[held_loc[a].bank][held_loc[a].set][held_loc[a].way]) begin
           held_pinned = 1'b0;
         end
-        for (int b = a + 1; b <= Depth; b++) begin
+        for (int b = a + 1; b <= Depth + 1; b++) begin
           if (held_valid[b] && (held_loc[a] == held_loc[b])) begin
             held_locs_distinct = 1'b0;
           end

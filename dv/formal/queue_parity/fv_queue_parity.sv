@@ -45,6 +45,7 @@ module fv_queue_parity
       .unpin_valid_o     (),
       .unpin_loc_o       (),
       .invalidate_valid_o(),
+      .failed_release_o  (),
       .invalidate_loc_o  (),
       .drop_armed_o      (),
       .issue_report_o    (),

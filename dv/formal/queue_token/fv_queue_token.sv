@@ -22,34 +22,43 @@ module fv_queue_token
 `endif
   localparam int unsigned CountW = $clog2(Depth + 2);
 
-  logic                            rst_ni;
-  logic                            started_q;
+  logic                               rst_ni;
+  logic                               started_q;
 
-  logic                            pf_valid;
-  yd_pf_req_t                      pf;
-  yd_sb_loc_t                      unpin_loc;
-  logic                            invalidate_valid;
-  yd_sb_loc_t                      invalidate_loc;
-  logic       [YD_NUM_ENGINES-1:0] evt_queue_drop;
+  logic                               pf_valid;
+  yd_pf_req_t                         pf;
+  yd_sb_loc_t                         unpin_loc;
+  logic                               invalidate_valid;
+  logic                               failed_release;
+  yd_sb_loc_t                         invalidate_loc;
+  logic          [YD_NUM_ENGINES-1:0] evt_queue_drop;
+  yd_par_error_t [               1:0] par_error;
+
+  // Entry whose payload failed, from its take to its release
+  logic                               failed_pending_q;
+  yd_engine_e                         failed_engine_q;
+  yd_sb_loc_t                         failed_loc_q;
+  yd_engine_e                         taken_engine;
+  yd_sb_loc_t                         taken_loc;
 
   // Token pushed once, with a line and a location of its own
-  yd_line_t                        token_line_q;
-  yd_sb_loc_t                      token_loc_q;
-  logic                            token_push;
-  logic                            token_pushed_q;
-  yd_engine_e                      token_engine_q;
-  logic                            token_issue;
-  logic                            token_drop;
-  logic       [               1:0] token_issued_q;
-  logic       [               1:0] token_dropped_q;
-  logic       [        CountW-1:0] token_inside;
-  logic                            token_tagged;
+  yd_line_t                           token_line_q;
+  yd_sb_loc_t                         token_loc_q;
+  logic                               token_push;
+  logic                               token_pushed_q;
+  yd_engine_e                         token_engine_q;
+  logic                               token_issue;
+  logic                               token_drop;
+  logic          [               1:0] token_issued_q;
+  logic          [               1:0] token_dropped_q;
+  logic          [        CountW-1:0] token_inside;
+  logic                               token_tagged;
 
   // Shadow occupancy
-  logic                            handshake;
-  logic       [        CountW-1:0] shadow_q;
-  logic       [        CountW-1:0] held;
-  logic                            drop_reported;
+  logic                               handshake;
+  logic          [        CountW-1:0] shadow_q;
+  logic          [        CountW-1:0] held;
+  logic                               drop_reported;
 
   // Hold reset in the first cycle only
   initial started_q = 1'b0;
@@ -72,6 +81,7 @@ module fv_queue_token
       .unpin_valid_o     (),
       .unpin_loc_o       (unpin_loc),
       .invalidate_valid_o(invalidate_valid),
+      .failed_release_o  (failed_release),
       .invalidate_loc_o  (invalidate_loc),
       .drop_armed_o      (),
       .issue_report_o    (),
@@ -79,7 +89,7 @@ module fv_queue_token
       .evt_issued_o      (),
       .par_inject_i      (inject_i),
       .par_inject_taken_o(),
-      .par_error_o       ()
+      .par_error_o       (par_error)
   );
 
   // Pick the token's line and location once, as free constants
@@ -96,6 +106,31 @@ module fv_queue_token
       assume (!(token_pushed_q && token_push));
       assume (!(push_valid_i && !token_push && (push_i.loc == token_loc_q)));
       assume (!(token_push && (push_i.loc != token_loc_q)));
+    end
+  end
+
+  // Find the engine and location of the entry that leaves by a take
+  always_comb begin
+    taken_engine = u_dut.entry_q[0].engine;
+    taken_loc    = u_dut.entry_q[0].loc;
+    for (int position = 0; position < Depth; position++) begin
+      if (u_dut.select[position]) begin
+        taken_engine = u_dut.entry_q[position].engine;
+        taken_loc    = u_dut.entry_q[position].loc;
+      end
+    end
+  end
+
+  // Hold a failed entry until the cycle of its release
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      failed_pending_q <= 1'b0;
+    end else begin
+      failed_pending_q <= par_error[0].valid;
+    end
+    if (par_error[0].valid) begin
+      failed_engine_q <= taken_engine;
+      failed_loc_q    <= taken_loc;
     end
   end
 
@@ -148,9 +183,9 @@ module fv_queue_token
       end
     end
     // An entry whose payload failed is held until its release, by location
-    if (u_dut.failed_q && (u_dut.out_q.loc == token_loc_q)) begin
+    if (failed_pending_q && (failed_loc_q == token_loc_q)) begin
       token_inside = token_inside + 1'b1;
-      if (u_dut.out_q.engine != token_engine_q) begin
+      if (failed_engine_q != token_engine_q) begin
         token_tagged = 1'b0;
       end
     end
@@ -162,7 +197,7 @@ module fv_queue_token
     for (int slot = 0; slot < Depth; slot++) begin
       held = held + CountW'(u_dut.occupied_q[slot]);
     end
-    held = held + CountW'(pf_valid) + CountW'(u_dut.failed_q);
+    held = held + CountW'(pf_valid) + CountW'(failed_pending_q);
   end
 
   always_ff @(posedge clk_i) begin
@@ -175,7 +210,7 @@ module fv_queue_token
 
   // Count each drop once, for the engine of the entry dropped or released
   assign drop_reported = invalidate_valid ? (evt_queue_drop == (YD_NUM_ENGINES'(1) << (
-      u_dut.failed_q ? u_dut.out_q.engine : u_dut.entry_q[0].engine))) : (evt_queue_drop == '0);
+      failed_pending_q ? failed_engine_q : u_dut.entry_q[0].engine))) : (evt_queue_drop == '0);
 
   // Check that the token's pushes equal its copies held, issued and dropped
   token_conserved :
@@ -191,6 +226,13 @@ module fv_queue_token
   assert property (@(posedge clk_i) disable iff (!rst_ni) held == shadow_q);
   drop_count_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_reported);
+
+  // Check that a failed entry is released in the cycle after its take, at
+  // its own location
+  failed_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (failed_release == failed_pending_q)
+    && (!failed_pending_q || (invalidate_valid && (invalidate_loc == failed_loc_q))));
 
   // Helpers for the induction
   token_fields_tagged :

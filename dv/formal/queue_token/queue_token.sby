@@ -16,7 +16,8 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc yices
+~cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 ~prove32: read_slang --no-synthesis-define --single-unit -I . yd_formal_defs.svh yd_pkg.sv yd_ram_1r1w.sv yd_clock_gate.sv yd_pf_queue.sv fv_queue_token.sv --top fv_queue_token

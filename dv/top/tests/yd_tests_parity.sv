@@ -696,9 +696,9 @@ endfunction
 
 // A queued line's way fails under backpressure. The demand of the line meets
 // the failing confirmation copy while the way is pinned, which is a miss and
-// reports at once. Every candidate of the set is then dropped as a hit while
-// the way is pinned, the line issues once, and after its issue the next filter
-// read of the set invalidates the way and reports the filter copy.
+// reports in the next cycle. Every candidate of the set is then dropped as a
+// hit while the way is pinned, the line issues once, and after its issue the
+// next filter read of the set invalidates the way and reports the filter copy.
 task automatic test_par_sandbox_ways();
   yd_line_t target;
   longint armed;
@@ -726,9 +726,10 @@ task automatic test_par_sandbox_ways();
                   report);
   demand_cycle = par_record_cycle(target);
   if (demand_cycle < taken) fail("no record of the target after the take");
-  if (report.cycle != demand_cycle + 2) begin
-    fail($sformatf("confirmation report in cycle %0d, expected the compare of the demand in %0d",
-                   report.cycle, demand_cycle + 2));
+  // The sandbox registers its reports, so the compare of n+2 reports in n+3
+  if (report.cycle != demand_cycle + 3) begin
+    fail($sformatf("confirmation report in cycle %0d, expected the cycle after the compare of the demand, %0d",
+                   report.cycle, demand_cycle + 3));
   end
   if (report.index != index) begin
     fail($sformatf("confirmation report index %0d, expected bank and set %0d", report.index,

@@ -419,10 +419,13 @@ localparam int unsigned ParMdSlots = 8;
 // A word of the line states or the pairs holds a flip from the write that
 // took it to its next write. A line-state read of a flipped word in a cycle
 // that does not write the line fails, and a line-state report must name a
-// line that failed so and come with a write of its state. A pair report must
-// name a line that holds a flipped pair word not yet reported. The ledger
-// does not require a report for every failing read, because a read whose
-// reader is ended before its use may go unchecked.
+// line that failed so and come in the cycle after a write of its state. A
+// pair report must name a line that held a flipped pair word not yet
+// reported at the end of the cycle before. The engine registers its reports,
+// so the ledger keeps the register-file ports of each cycle and applies them
+// in the next one, after the report of that cycle. The ledger does not
+// require a report for every failing read, because a read whose reader is
+// ended before its use may go unchecked.
 bit pml_on;
 bit pml_state_flipped[ParMdLines];
 bit pml_state_failed[ParMdLines];
@@ -432,6 +435,22 @@ int unsigned pml_takes[YD_PAR_TABLES];
 int unsigned pml_reports[YD_PAR_TABLES];
 int unsigned pml_failing_reads;
 
+// Register-file ports of the last cycle, applied in this one
+typedef struct {
+  bit          valid;
+  longint      cycle;
+  bit          read;
+  int unsigned read_line;
+  bit          write;
+  int unsigned write_line;
+  bit          taken;
+  int unsigned taken_table;
+  bit          slot_written[ParMdSlots];
+  int unsigned slot_line[ParMdSlots];
+  bit          any_slot;
+} pml_ports_t;
+pml_ports_t pml_last;
+
 // Plusarg +PML_TRACE=<from>:<to> prints the ledger's inputs per cycle
 longint pml_trace_from = -1;
 longint pml_trace_to = -1;
@@ -439,6 +458,7 @@ longint pml_trace_to = -1;
 initial begin
   string text;
   pml_on = 1'b0;
+  pml_last.valid = 1'b0;
   if ($value$plusargs("PML_TRACE=%s", text)) void'($sscanf(text, "%d:%d", pml_trace_from, pml_trace_to));
 end
 
@@ -456,6 +476,7 @@ function automatic void pml_start();
     pml_reports[t] = 0;
   end
   pml_failing_reads = 0;
+  pml_last.valid = 1'b0;
   pml_on = 1'b1;
 endfunction
 
@@ -483,96 +504,113 @@ function automatic bit pml_slot_write(int unsigned k, output int unsigned addres
   return enable === 1'b1;
 endfunction
 
+// Check the reports of this cycle against the ports of the last one, then
+// apply that cycle's reads, writes and take
+function automatic void pml_apply(pml_ports_t ports, yd_par_error_t line_report,
+                                  yd_par_error_t slot_report);
+  // Line-state report: a line that failed a read, after a write of its state
+  if (line_report.valid === 1'b1) begin
+    pml_reports[YD_PAR_MD_LINES]++;
+    if (!pml_state_failed[line_report.index]) begin
+      fail($sformatf("line state of line %0d reported in cycle %0d, but the line failed no state read",
+                     line_report.index, cycle));
+    end
+    if (!(ports.write && ports.write_line == int'(line_report.index))) begin
+      fail($sformatf("line state of line %0d reported in cycle %0d without a write of its state in the cycle before",
+                     line_report.index, cycle));
+    end
+    pml_state_failed[line_report.index] = 1'b0;
+  end
+
+  // Pair report: a line holding a flipped pair word not reported yet
+  if (slot_report.valid === 1'b1) begin
+    bit found;
+    pml_reports[YD_PAR_MD_SLOTS]++;
+    found = 1'b0;
+    for (int k = 0; k < ParMdSlots; k++) begin
+      if (pml_slot_flipped[k][slot_report.index] && !pml_slot_reported[k][slot_report.index]) begin
+        found = 1'b1;
+        pml_slot_reported[k][slot_report.index] = 1'b1;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("pair of line %0d reported in cycle %0d, but no word of the line holds an unreported flip",
+                     slot_report.index, cycle));
+    end
+  end
+
+  // Line-state read of a flipped word
+  if (ports.read && !(ports.write && ports.write_line == ports.read_line) &&
+      pml_state_flipped[ports.read_line]) begin
+    pml_failing_reads++;
+    pml_state_failed[ports.read_line] = 1'b1;
+    note($sformatf("ledger: flipped state of line %0d read in cycle %0d", ports.read_line,
+                   ports.cycle));
+  end
+
+  // Writes, and the take of an armed flip
+  if (ports.write) begin
+    pml_state_flipped[ports.write_line] = ports.taken && ports.taken_table == YD_PAR_MD_LINES;
+  end
+  for (int k = 0; k < ParMdSlots; k++) begin
+    if (ports.slot_written[k]) begin
+      pml_slot_flipped[k][ports.slot_line[k]] = ports.taken && ports.taken_table == YD_PAR_MD_SLOTS;
+      pml_slot_reported[k][ports.slot_line[k]] = 1'b0;
+    end
+  end
+  if (ports.taken) begin
+    pml_takes[ports.taken_table]++;
+    if (ports.taken_table == YD_PAR_MD_LINES && !ports.write) begin
+      fail($sformatf("line-state flip taken in cycle %0d without a line-state write", ports.cycle));
+    end
+    if (ports.taken_table == YD_PAR_MD_SLOTS && !ports.any_slot) begin
+      fail($sformatf("pair flip taken in cycle %0d without a pair write", ports.cycle));
+    end
+  end
+endfunction
+
 always @(posedge clk) begin
-  if (pml_on && !in_reset) begin
-    logic read;
-    logic write;
-    int unsigned read_line;
-    int unsigned write_line;
-    bit taken;
+  if (!pml_on || in_reset) begin
+    pml_last.valid = 1'b0;
+  end else begin
+    pml_ports_t now;
     yd_par_error_t line_report;
     yd_par_error_t slot_report;
-    bit slot_written[ParMdSlots];
-    int unsigned slot_line[ParMdSlots];
-    bit any_slot;
-    read = u_dut.u_temporal_engine.u_cache.u_lines.rd_en_i === 1'b1;
-    read_line = u_dut.u_temporal_engine.u_cache.u_lines.rd_addr_i;
-    write = u_dut.u_temporal_engine.u_cache.u_lines.wr_en_i === 1'b1;
-    write_line = u_dut.u_temporal_engine.u_cache.u_lines.wr_addr_i;
-    taken = par_arm_table < YD_PAR_TABLES && par_taken_now(par_arm_table) === 1'b1;
+
+    // Sample the ports of this cycle and the reports on the engine's port
+    now.valid = 1'b1;
+    now.cycle = cycle;
+    now.read = u_dut.u_temporal_engine.u_cache.u_lines.rd_en_i === 1'b1;
+    now.read_line = u_dut.u_temporal_engine.u_cache.u_lines.rd_addr_i;
+    now.write = u_dut.u_temporal_engine.u_cache.u_lines.wr_en_i === 1'b1;
+    now.write_line = u_dut.u_temporal_engine.u_cache.u_lines.wr_addr_i;
+    now.taken = par_arm_table < YD_PAR_TABLES && par_taken_now(par_arm_table) === 1'b1;
+    now.taken_table = par_arm_table;
+    now.any_slot = 1'b0;
+    for (int k = 0; k < ParMdSlots; k++) begin
+      now.slot_written[k] = pml_slot_write(k, now.slot_line[k]);
+      now.any_slot |= now.slot_written[k];
+    end
     line_report = u_dut.u_temporal_engine.par_error_o[yd_temporal_pkg::YD_TP_PAR_LINES];
     slot_report = u_dut.u_temporal_engine.par_error_o[yd_temporal_pkg::YD_TP_PAR_SLOTS];
-    any_slot = 1'b0;
-    for (int k = 0; k < ParMdSlots; k++) begin
-      slot_written[k] = pml_slot_write(k, slot_line[k]);
-      any_slot |= slot_written[k];
-    end
     if (cycle >= pml_trace_from && cycle <= pml_trace_to) begin
       string slots;
       slots = "";
       for (int k = 0; k < ParMdSlots; k++) begin
-        if (slot_written[k]) slots = {slots, $sformatf(" %0d@%0d", k, slot_line[k])};
+        if (now.slot_written[k]) slots = {slots, $sformatf(" %0d@%0d", k, now.slot_line[k])};
       end
       $display("[%0d] ledger rd %b %0d wr %b %0d | slots%s | take %b | reports %b %0d, %b %0d",
-               cycle, read, read_line, write, write_line, slots, taken, line_report.valid,
-               line_report.index, slot_report.valid, slot_report.index);
+               cycle, now.read, now.read_line, now.write, now.write_line, slots, now.taken,
+               line_report.valid, line_report.index, slot_report.valid, slot_report.index);
     end
 
-    // Line-state report: a line that failed a read, at a write of its state
-    if (line_report.valid === 1'b1) begin
-      pml_reports[YD_PAR_MD_LINES]++;
-      if (!pml_state_failed[line_report.index]) begin
-        fail($sformatf("line state of line %0d reported in cycle %0d, but the line failed no state read",
-                       line_report.index, cycle));
-      end
-      if (!(write && write_line == int'(line_report.index))) begin
-        fail($sformatf("line state of line %0d reported in cycle %0d without a write of its state",
-                       line_report.index, cycle));
-      end
-      pml_state_failed[line_report.index] = 1'b0;
+    // Apply the last cycle, whose reports show in this one
+    if (pml_last.valid) begin
+      pml_apply(pml_last, line_report, slot_report);
+    end else if (line_report.valid === 1'b1 || slot_report.valid === 1'b1) begin
+      fail($sformatf("metadata report in cycle %0d before the ledger saw a cycle", cycle));
     end
-
-    // Pair report: a line holding a flipped pair word not reported yet
-    if (slot_report.valid === 1'b1) begin
-      bit found;
-      pml_reports[YD_PAR_MD_SLOTS]++;
-      found = 1'b0;
-      for (int k = 0; k < ParMdSlots; k++) begin
-        if (pml_slot_flipped[k][slot_report.index] && !pml_slot_reported[k][slot_report.index]) begin
-          found = 1'b1;
-          pml_slot_reported[k][slot_report.index] = 1'b1;
-        end
-      end
-      if (!found) begin
-        fail($sformatf("pair of line %0d reported in cycle %0d, but no word of the line holds an unreported flip",
-                       slot_report.index, cycle));
-      end
-    end
-
-    // Line-state read of a flipped word
-    if (read && !(write && write_line == read_line) && pml_state_flipped[read_line]) begin
-      pml_failing_reads++;
-      pml_state_failed[read_line] = 1'b1;
-      note($sformatf("ledger: flipped state of line %0d read", read_line));
-    end
-
-    // Writes, and the take of an armed flip
-    if (write) pml_state_flipped[write_line] = taken && par_arm_table == YD_PAR_MD_LINES;
-    for (int k = 0; k < ParMdSlots; k++) begin
-      if (slot_written[k]) begin
-        pml_slot_flipped[k][slot_line[k]] = taken && par_arm_table == YD_PAR_MD_SLOTS;
-        pml_slot_reported[k][slot_line[k]] = 1'b0;
-      end
-    end
-    if (taken) begin
-      pml_takes[par_arm_table]++;
-      if (par_arm_table == YD_PAR_MD_LINES && !write) begin
-        fail($sformatf("line-state flip taken in cycle %0d without a line-state write", cycle));
-      end
-      if (par_arm_table == YD_PAR_MD_SLOTS && !any_slot) begin
-        fail($sformatf("pair flip taken in cycle %0d without a pair write", cycle));
-      end
-    end
+    pml_last = now;
   end
 end
 

@@ -50,6 +50,7 @@ module tb_pf_queue;
       .unpin_valid_o     (unpin_valid),
       .unpin_loc_o       (unpin_loc),
       .invalidate_valid_o(invalidate_valid),
+      .failed_release_o  (),
       .invalidate_loc_o  (invalidate_loc),
       .drop_armed_o      (drop_armed),
       .issue_report_o    (issue_report),

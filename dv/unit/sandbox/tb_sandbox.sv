@@ -43,6 +43,7 @@ module tb_sandbox;
       .unpin_valid_i      (unpin_valid),
       .unpin_loc_i        (unpin_loc),
       .invalidate_valid_i (invalidate_valid),
+      .failed_release_i   (1'b0),
       .invalidate_loc_i   (invalidate_loc),
       .drop_armed_i       (drop_armed),
       .confirm_o          (confirm),
@@ -145,20 +146,20 @@ module tb_sandbox;
       fail("pinned-set event differs");
     if (invalidate_valid !== sandbox.dropped) fail("drop differs from the model");
 
-    // Parity reports and taken flips
+    // Parity reports, one cycle after their outcomes, and taken flips
     if (par_inject_taken !== {sandbox.taken_tree, sandbox.taken_ways})
       fail($sformatf("inject taken %b, model %b", par_inject_taken,
                      {sandbox.taken_tree, sandbox.taken_ways}));
-    if (par_error[0].valid !== sandbox.ways_report) fail("way parity report differs");
+    if (par_error[0].valid !== sandbox.ways_port_report) fail("way parity report differs");
     if (par_error[0].valid && ((par_error[0].table_id !== YD_PAR_SANDBOX_WAYS)
-                               || (int'(par_error[0].index) != sandbox.ways_report_index)))
+                               || (int'(par_error[0].index) != sandbox.ways_port_index)))
       fail($sformatf("way parity report %p, model index %0d", par_error[0],
-                     sandbox.ways_report_index));
-    if (par_error[1].valid !== sandbox.tree_report) fail("tree parity report differs");
+                     sandbox.ways_port_index));
+    if (par_error[1].valid !== sandbox.tree_port_report) fail("tree parity report differs");
     if (par_error[1].valid && ((par_error[1].table_id !== YD_PAR_SANDBOX_PLRU)
-                               || (int'(par_error[1].index) != sandbox.tree_report_index)))
+                               || (int'(par_error[1].index) != sandbox.tree_port_index)))
       fail($sformatf("tree parity report %p, model index %0d", par_error[1],
-                     sandbox.tree_report_index));
+                     sandbox.tree_port_index));
     if (par_error[0].valid) way_reports++;
     if (par_error[1].valid) tree_reports++;
 
@@ -403,17 +404,22 @@ module tb_sandbox;
     put_candidate(other, 10'h0b2);
     step();
     #1;
-    expect_true(evt_filter_dup && !survivor_valid && !par_error[0].valid,
+    expect_true(evt_filter_dup && !survivor_valid,
                 "a pinned failing way drops the candidate and is kept");
     step();
+    #1;
+    expect_true(!par_error[0].valid, "the kept way is not reported");
     release_held(0);
     step();
     put_candidate(other, 10'h0b2);
     step();
     #1;
-    expect_true(evt_filter_dup && par_error[0].valid && (par_error[0].index == 8'd11),
-                "an unpinned failing way drops the candidate and is reported");
+    expect_true(evt_filter_dup && !par_error[0].valid,
+                "an unpinned failing way drops the candidate");
     step();
+    #1;
+    expect_true(par_error[0].valid && (par_error[0].index == 8'd11),
+                "the invalidated way is reported in the next cycle");
     put_candidate(line, 10'h0b1);
     step();
     #1;
@@ -433,9 +439,11 @@ module tb_sandbox;
     put_demand(line, 10'h2c4);
     step();
     #1;
-    expect_true(par_error[0].valid && (par_error[0].index == 8'd52),
-                "the failing confirmation copy is reported");
+    expect_true(!par_error[0].valid, "no report in the cycle of the confirmation compare");
     step();
+    #1;
+    expect_true(par_error[0].valid && (par_error[0].index == 8'd52),
+                "the failing confirmation copy is reported after its compare");
     step();
     expect_true(confirms.size() == 0, "a failing confirmation copy confirms nothing");
     put_demand(line, 10'h2c4);
@@ -461,14 +469,17 @@ module tb_sandbox;
     put_candidate(make_line(1, 7, 64'h3f0), 10'h3f0);
     step();
     #1;
-    expect_true(survivor_valid && (survivor.loc.way == 2'd2) && par_error[1].valid
-                && (par_error[1].index == 8'd39),
-                "the first unpinned way is the victim and the tree is reported");
+    expect_true(survivor_valid && (survivor.loc.way == 2'd2) && !par_error[1].valid,
+                "the first unpinned way is the victim");
     step();
+    #1;
+    expect_true(par_error[1].valid && (par_error[1].index == 8'd39),
+                "the tree is reported in the cycle after its insert");
     put_candidate(make_line(1, 7, 64'h3f1), 10'h3f1);
     step();
     #1;
     expect_true(survivor_valid && !par_error[1].valid, "the rewritten tree passes");
+    step();
     step();
     expect_true(tree_reports == 1, "one report for the failing tree");
   endtask

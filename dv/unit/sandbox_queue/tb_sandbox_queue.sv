@@ -36,6 +36,7 @@ module tb_sandbox_queue;
   logic                                       unpin_valid;
   yd_sb_loc_t                                 unpin_loc;
   logic                                       invalidate_valid;
+  logic                                       failed_release;
   yd_sb_loc_t                                 invalidate_loc;
   logic                                       drop_armed;
   yd_pc_engine_report_t                       issue_report;
@@ -59,6 +60,7 @@ module tb_sandbox_queue;
       .unpin_valid_i      (unpin_valid),
       .unpin_loc_i        (unpin_loc),
       .invalidate_valid_i (invalidate_valid),
+      .failed_release_i   (failed_release),
       .invalidate_loc_i   (invalidate_loc),
       .drop_armed_i       (drop_armed),
       .confirm_o          (confirm),
@@ -86,6 +88,7 @@ module tb_sandbox_queue;
       .unpin_valid_o     (unpin_valid),
       .unpin_loc_o       (unpin_loc),
       .invalidate_valid_o(invalidate_valid),
+      .failed_release_o  (failed_release),
       .invalidate_loc_o  (invalidate_loc),
       .drop_armed_o      (drop_armed),
       .issue_report_o    (issue_report),
@@ -322,11 +325,12 @@ module tb_sandbox_queue;
     if (sandbox_inject_taken !== {sandbox.taken_tree, sandbox.taken_ways})
       fail("sandbox inject taken differs");
     if (queue_inject_taken !== {1'b0, queue.inject_taken}) fail("queue inject taken differs");
-    if ((sandbox_par_error[0].valid !== sandbox.ways_report) || (sandbox_par_error[0].valid
-        && (int'(sandbox_par_error[0].index) != sandbox.ways_report_index)))
+    // The sandbox registers its reports, so they follow their outcomes by a cycle
+    if ((sandbox_par_error[0].valid !== sandbox.ways_port_report) || (sandbox_par_error[0].valid
+        && (int'(sandbox_par_error[0].index) != sandbox.ways_port_index)))
       fail("way parity report differs");
-    if ((sandbox_par_error[1].valid !== sandbox.tree_report) || (sandbox_par_error[1].valid
-        && (int'(sandbox_par_error[1].index) != sandbox.tree_report_index)))
+    if ((sandbox_par_error[1].valid !== sandbox.tree_port_report) || (sandbox_par_error[1].valid
+        && (int'(sandbox_par_error[1].index) != sandbox.tree_port_index)))
       fail("tree parity report differs");
     if ((queue_par_error[0].valid !== queue.payload_report) || (queue_par_error[0].valid
         && (int'(queue_par_error[0].index) != queue.payload_report_index)))

@@ -68,6 +68,12 @@ package yd_sbq_model_pkg;
     bit tree_report;
     int tree_report_index;
     bit filter_scrubbed;
+    // The unit registers its reports, so the port shows those of the
+    // previous cycle
+    bit ways_port_report;
+    int ways_port_index;
+    bit tree_port_report;
+    int tree_port_index;
     bit scrubbed_way[Ways];
 
     // Requests registered at the end of the previous cycle
@@ -131,6 +137,8 @@ package yd_sbq_model_pkg;
       taken_tree = 0;
       ways_report = 0;
       tree_report = 0;
+      ways_port_report = 0;
+      tree_port_report = 0;
       demand_valid = 0;
       filter_valid = 0;
       confirm_report = '0;
@@ -387,6 +395,10 @@ package yd_sbq_model_pkg;
 
     // Register this cycle's requests and results
     function void advance(yd_demand_t demand, bit filter_valid_in, yd_filter_req_t filter_in);
+      ways_port_report = ways_report;
+      ways_port_index = ways_report_index;
+      tree_port_report = tree_report;
+      tree_port_index = tree_report_index;
       prev_evicted_valid = inserted && evicted.valid;
       prev_evicted = evicted;
       prev_bank = insert_bank;

@@ -1569,7 +1569,8 @@ module tb_temporal_engine;
 
   // Flip a prev word and then a walk word of one entry. The next trigger of
   // the entry counts it as a miss: it records no pair, walks fresh and
-  // reports the word in its n+3.
+  // rewrites the word in its n+3. The report is registered, so it comes in
+  // n+4.
   task automatic test_parity_training();
     yd_line_t chain[6];
     yd_line_t fresh_prev;
@@ -1606,8 +1607,8 @@ module tb_temporal_engine;
     end
     model_table[entry].valid = 1'b0;
     exact_trigger(pc, fresh_prev, 4, "prev failing", pushed);
-    if (par_reports.size() != 0 && par_reports[0].cycle != take_cycle + 1) begin
-      error("prev failing: the report is not in n+3 of the trigger that read the word");
+    if (par_reports.size() != 0 && par_reports[0].cycle != take_cycle + 2) begin
+      error("prev failing: the report is not in n+4 of the trigger that read the word");
     end
     check_reports("prev failing", '{ParPrev}, '{entry});
 
@@ -1621,8 +1622,8 @@ module tb_temporal_engine;
     end
     model_table[entry].valid = 1'b0;
     exact_trigger(pc, fresh_walk, 4, "walk failing", pushed);
-    if (par_reports.size() != 0 && par_reports[0].cycle != take_cycle + 1) begin
-      error("walk failing: the report is not in n+3 of the trigger that read the word");
+    if (par_reports.size() != 0 && par_reports[0].cycle != take_cycle + 2) begin
+      error("walk failing: the report is not in n+4 of the trigger that read the word");
     end
     check_reports("walk failing", '{ParWalk}, '{entry});
 
