@@ -9,7 +9,7 @@ ROUND_PS = 0.2
 
 FIELDS = ["instance", "module", "port", "direction", "kind", "driver", "far",
           "arrival_max", "arrival_min", "required_driver", "required_loads", "hold_slack",
-          "arrival_min_internal"]
+          "crossings_before", "crossings_after", "fraction", "arrival_min_internal"]
 KEEP_KINDS = {"block_port", "constant", "unloaded", "reset"}
 
 
@@ -37,6 +37,9 @@ def main():
     wc_path, bc_path, out_dir, units = sys.argv[1], sys.argv[2], Path(sys.argv[3]), sys.argv[4:]
     wc_header, wc = read_raw(wc_path, "WC")
     bc_header, bc = read_raw(bc_path, "BC")
+    for name in ("period", "setup_uncertainty", "hold_uncertainty", "skew", "wire", "reserve"):
+        if name not in wc_header:
+            sys.exit(f"budget: {wc_path} gives no {name}")
     period = float(wc_header["period"])
     setup_margin = float(wc_header["setup_uncertainty"])
     hold_margin = float(wc_header["hold_uncertainty"])
@@ -56,8 +59,10 @@ def main():
         if len(modules[module]) > 1:
             sys.exit(f"budget: {module} has several instances, which one budget cannot serve")
 
-    # Place the boundary time of every net between units halfway between
-    # its arrival and required time at the driver
+    # Place the boundary time of every net between units at its driver. The
+    # driving side takes the share (kb + 1) / (kb + 1 + ka) of the slack,
+    # where kb counts the crossings before the driver and ka those from the
+    # driver on, its own included.
     failures = []
     no_room = []
     no_room_instances = set()
@@ -81,7 +86,25 @@ def main():
             continue
         arrival = float(bit["arrival_max"])
         required = float(bit["required_driver"])
-        boundary = (arrival + required) / 2
+        try:
+            before = int(bit["crossings_before"])
+            after = int(bit["crossings_after"])
+            fraction = float(bit["fraction"])
+        except ValueError:
+            failures.append(f"{name}: no crossing counts at {bit['driver']}")
+            continue
+        if before < 0 or after < 1 or abs(fraction - (before + 1) / (before + 1 + after)) > 1e-4:
+            failures.append(f"{name}: {before} crossings before and {after} after"
+                            f" {bit['driver']} do not give the fraction {fraction}")
+            continue
+        fraction = (before + 1) / (before + 1 + after)
+
+        # Split a net without room halfway, so that both of its units fail
+        if required >= arrival:
+            boundary = arrival + (required - arrival) * fraction
+        else:
+            boundary = (arrival + required) / 2
+
         # The earliest arrival that the driving unit promises at its pin. A path
         # that enters the driving unit through a port has had the skew taken
         # off at that port, so the unit can promise no more than its block
@@ -95,7 +118,8 @@ def main():
         # that start in the driving unit. Where every path enters the driving
         # unit through a port, the skew is already off at that port.
         received = promise if internal == "-" else promise - skew
-        budget = {"kind": kind, "arrival": arrival, "required": required, "boundary": boundary,
+        budget = {"kind": kind, "arrival": arrival, "required": required, "before": before,
+                  "after": after, "fraction": fraction, "boundary": boundary,
                   "earliest": earliest, "promise": promise, "received": received,
                   "through": "only" if internal == "-" else ("first" if through_first else "-"),
                   "hold_spare": float(corner_bit["hold_slack"]) - (earliest - received)}
@@ -148,7 +172,7 @@ def main():
         sys.exit(f"budget: {len(failures)} port bits fail")
 
     # A net whose required time lies before its arrival cannot be shared
-    # between its units. Its boundary time still lies halfway, so both units
+    # between its units. Its boundary time lies halfway, so both units
     # get their budgets and fail their sign-off on that net, and the step
     # fails once every file is written.
     for failure in no_room:
@@ -166,8 +190,9 @@ def main():
                  f" {hold_margin:.0f} ps"]
         table = [f"# Nets of {module} (ps; WC figures at the driver, earliest from BC)",
                  "\t".join(["port", "direction", "kind", "far_pins", "arrival_wc", "required_wc",
-                            "boundary", "allowance", "margin", "earliest_bc", "promise_bc",
-                            "received_bc", "through", "hold_spare_bc"])]
+                            "crossings_before", "crossings_after", "fraction", "boundary",
+                            "allowance", "margin", "earliest_bc", "promise_bc", "received_bc",
+                            "through", "hold_spare_bc"])]
         for key in keys:
             bit = wc[key]
             budget = budgets[key]
@@ -177,7 +202,7 @@ def main():
             if kind != "timed":
                 lines.append(f"# {bit['direction']} {port}: {kind}, keeps the delays of the"
                              f" block's ports")
-                table.append("\t".join([port, bit["direction"], kind, bit["far"]] + ["-"] * 10))
+                table.append("\t".join([port, bit["direction"], kind, bit["far"]] + ["-"] * 13))
                 continue
             if bit["direction"] == "input":
                 command = "set_input_delay"
@@ -190,10 +215,12 @@ def main():
             for bound, value in (("max", maximum), ("min", minimum)):
                 lines.append(f"{command} -clock clk -reference_pin $reference_pin -{bound} "
                              f"{value:.1f} [get_ports {{{port}}}]")
-            table.append("\t".join([port, bit["direction"], kind, bit["far"]] + [
-                f"{budget[name]:.1f}" for name in ("arrival", "required", "boundary",
-                                                   "allowance", "margin", "earliest",
-                                                   "promise", "received")]
+            table.append("\t".join(
+                [port, bit["direction"], kind, bit["far"], f"{budget['arrival']:.1f}",
+                 f"{budget['required']:.1f}", str(budget["before"]), str(budget["after"]),
+                 f"{budget['fraction']:.4f}"]
+                + [f"{budget[name]:.1f}" for name in ("boundary", "allowance", "margin",
+                                                      "earliest", "promise", "received")]
                 + [budget["through"], f"{budget['hold_spare']:.1f}"]))
         summary = ", ".join(f"{kind} {count}" for kind, count in sorted(counts.items()))
         lines.append(f"# Port bits: {summary}")
@@ -206,12 +233,14 @@ def main():
         print(f"budget: {module}, {summary}, written to {out_dir / (module + '.sdc')}")
 
     # Write the pairs of the block
-    pair_lines = ["\t".join(["driver_pin", "receiver_pin", "boundary", "driver_allowance",
+    pair_lines = ["\t".join(["driver_pin", "receiver_pin", "crossings_before",
+                             "crossings_after", "fraction", "boundary", "driver_allowance",
                              "receiver_allowance", "total", "earliest_bc", "promise_bc",
                              "received_bc", "through"])]
     for driver_pin, receiver_pin, driver, receiver in pairs:
         total = driver["allowance"] + receiver["allowance"] + skew + wire
-        pair_lines.append("\t".join([driver_pin, receiver_pin] + [
+        pair_lines.append("\t".join([driver_pin, receiver_pin, str(driver["before"]),
+                                     str(driver["after"]), f"{driver['fraction']:.4f}"] + [
             f"{value:.1f}" for value in (driver["boundary"], driver["allowance"],
                                          receiver["allowance"], total, driver["earliest"],
                                          driver["promise"], receiver["received"])]
@@ -222,6 +251,9 @@ def main():
     timed = {key: budget for key, budget in budgets.items() if budget["kind"] == "timed"}
     print(f"budget: {len(timed)} timed port bits, {len(pairs)} unit-to-unit pairs, reserve"
           f" {reserve:.0f} ps per crossing")
+    longest = max(((budget["before"] + budget["after"], f"{key[0]}/{key[1]}")
+                   for key, budget in timed.items()), default=(0, "-"))
+    print(f"budget: up to {longest[0]} crossings on one path, through {longest[1]}")
     tightest = sorted((budget["required"] - budget["arrival"], f"{key[0]}/{key[1]}")
                       for key, budget in timed.items())
     for slack, name in tightest[:10]:

@@ -171,6 +171,14 @@ if {[llength $crossings] == 0} {
   exit 1
 }
 
+# Set the delay of every net arc between units
+proc charge_crossings {delay} {
+  foreach crossing $::crossings {
+    lassign $crossing driver load
+    set_assigned_delay -net -rise -fall -from $driver -to $load $delay
+  }
+}
+
 # Charge every crossing at WC with the clock uncertainty between units, the
 # wire and the reserve that a unit's layout may add to a segment. Start at
 # 80 ps and lower the reserve in steps of 10 ps until no crossing driver has
@@ -198,10 +206,7 @@ set reserve [expr {$corner eq "WC" ? 80.0 : 0.0}]
 if {$corner eq "WC"} {
   while {1} {
     set charge [expr {$skew + $wire + $reserve}]
-    foreach crossing $crossings {
-      lassign $crossing driver load
-      set_assigned_delay -net -rise -fall -from $driver -to $load $charge
-    }
+    charge_crossings $charge
     report_worst_slack -max -digits 1
     set tightest [worst_crossings 10]
     set worst [lindex $tightest 0 1]
@@ -219,14 +224,41 @@ if {$corner eq "WC"} {
       puts "budget: even no reserve leaves negative slack between units, keeping 80 ps"
       set reserve 80.0
       set charge [expr {$skew + $wire + $reserve}]
-      foreach crossing $crossings {
-        lassign $crossing driver load
-        set_assigned_delay -net -rise -fall -from $driver -to $load $charge
-      }
+      charge_crossings $charge
       break
     }
     set reserve [expr {$reserve - 10.0}]
   }
+}
+
+# Count the crossings on the paths into and out of every crossing driver.
+# A delay far above the cycle on every crossing adds that delay once per
+# crossing of the path with the most, so the arrival grows by it times the
+# crossings before the pin and the required time falls by it times the
+# crossings from the pin on, its own included. Every figure written is then
+# read again with the charge alone.
+set count_delay 100000.0
+set counted [dict create]
+if {$corner eq "WC"} {
+  puts "budget: counting the crossings with $count_delay ps more on every crossing"
+  charge_crossings [expr {$charge + $count_delay}]
+  report_worst_slack -max -digits 1
+  dict for {name pin} $crossing_drivers {
+    dict set counted $name [list [pin_figure $pin arrival_max] [pin_figure $pin required_max]]
+  }
+  charge_crossings $charge
+  report_worst_slack -max -digits 1
+}
+
+# Turn a figure of the counting run into a whole number of crossings, and
+# stop where it is not close to one
+proc crossing_count {difference pin} {
+  set count [expr {$difference / $::count_delay}]
+  if {abs($count - round($count)) > 0.25} {
+    puts [format "budget: %.3f crossings counted at %s, not a whole number" $count $pin]
+    exit 1
+  }
+  return [expr {round($count)}]
 }
 
 # Write one line for every port bit of every unit
@@ -304,9 +336,26 @@ dict for {instance module} $units {
         $required_loads $hold_slack]} {
       set kind [expr {$base in {rst_ni rst_no} ? "reset" : "untimed"}]
     }
+
+    # Count the crossings before and after the driver, and take the share of
+    # the slack that the driving side gets
+    set before "-"
+    set after "-"
+    set fraction "-"
+    if {$corner eq "WC" && $kind eq "timed" && [dict exists $counted $driver]} {
+      lassign [dict get $counted $driver] arrival_counted required_counted
+      if {"-" ni [list $arrival_counted $required_counted]} {
+        set before [crossing_count [expr {$arrival_counted - $arrival_max}] $driver]
+        set after [crossing_count [expr {$required_driver - $required_counted}] $driver]
+        if {$before >= 0 && $after >= 1} {
+          set fraction [format %.4f [expr {($before + 1.0) / ($before + 1 + $after)}]]
+        }
+      }
+    }
     lappend rows [list [list $instance $module $port $direction $kind $driver \
       [expr {[llength $far] > 0 ? [join [lsort -unique $far] ,] : "-"}] \
-      $arrival_max $arrival_min $required_driver $required_loads $hold_slack] $drivers]
+      $arrival_max $arrival_min $required_driver $required_loads $hold_slack \
+      $before $after $fraction] $drivers]
   }
 }
 
@@ -316,10 +365,7 @@ dict for {instance module} $units {
 # "-" means every path to the driver enters its unit through a port.
 set internal_delay 100000.0
 if {$corner eq "BC"} {
-  foreach crossing $crossings {
-    lassign $crossing driver load
-    set_assigned_delay -net -rise -fall -from $driver -to $load $internal_delay
-  }
+  charge_crossings $internal_delay
   report_worst_slack -min -digits 1
 }
 foreach row $rows {
