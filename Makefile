@@ -59,12 +59,14 @@ synth:
 budget:
 	bash syn/run_budget.sh
 
-# Place and route for ASAP7 (YD_TOP=<unit> builds one unit alone with the
-# budget of make budget)
+# Sign off the layout for ASAP7 unit by unit: make budget, every unit build
+# (YD_PNR_PARALLEL at a time) and the assembled timing check. YD_TOP=<unit>
+# builds one unit alone with the budget of make budget, and YD_TOP=yd_pf the
+# whole block, and neither is the sign-off.
 pnr:
 	bash syn/run_pnr.sh
 
-# Budget every unit once, then lay out every unit build (YD_PNR_PARALLEL at a time)
+# Another name for the sign-off of make pnr, whatever YD_TOP says
 pnr-units:
 	bash syn/run_units.sh
 

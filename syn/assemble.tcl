@@ -128,10 +128,19 @@ foreach unit $units {
   dict set references $instance $figures
 }
 
-# Line up the reference pins. Each unit's clock input gets the latency that
-# brings its reference pin to the latest insertion delay of all units, early
-# and late apart, at each corner.
-set clock_pin [sta::get_port_pin [get_ports clk_i]]
+# Read the clock arrival at every reference pin before any latency
+foreach corner $corners {
+  foreach instance [dict keys $references] {
+    dict set before $instance $corner \
+      [clock_arrival [dict get $references $instance object] $corner]
+  }
+}
+
+# Line up the reference pins on the latest insertion delay of the unit
+# reports, early and late apart, at each corner. Each latency is taken from
+# the arrival here and not from the unit's report. Without a top-level SPEF
+# the clk_i net is only partly annotated, and a unit's clock arrives here up
+# to about 20 ps earlier than in its report.
 foreach corner $corners {
   set target_early 0.0
   set target_late 0.0
@@ -141,11 +150,9 @@ foreach corner $corners {
     set target_late [expr {max($target_late, $late)}]
   }
   foreach instance [dict keys $references] {
-    lassign [dict get $references $instance $corner] early late
+    lassign [dict get $before $instance $corner] early late
     dict set latency $instance $corner min [expr {$target_early - $early}]
     dict set latency $instance $corner max [expr {$target_late - $late}]
-    dict set before $instance $corner \
-      [clock_arrival [dict get $references $instance object] $corner]
   }
   puts $report [format "target %s %.3f %.3f" $corner $target_early $target_late]
 }
@@ -154,6 +161,7 @@ foreach corner $corners {
 # assigned delay replaces the arc delay, so every arc's own delay from the
 # routed parasitics is read first and the latency added to it.
 sta::find_delays
+set clock_pin [sta::get_port_pin [get_ports clk_i]]
 set clock_arcs 0
 set assignments [list]
 set edges [list]

@@ -7,13 +7,10 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
-# A reference pin must move by its latency to within SHIFT_TOLERANCE. Its
-# arrival here may be up to CONTEXT_TOLERANCE earlier or later than in its
-# unit's report, because without a top-level SPEF OpenSTA leaves the unit's
-# part of the clk_i net unannotated, so the wire from the unit's clock pin to
-# its first buffer has no delay here.
+# A reference pin must move by exactly its latency, to the rounding of the
+# report, and then sit on the target to within ALIGN_TOLERANCE
 SHIFT_TOLERANCE = 0.05
-CONTEXT_TOLERANCE = 2.0
+ALIGN_TOLERANCE = 0.5
 
 LINES = {
     "units": r"units (\d+)",
@@ -99,6 +96,7 @@ def main():
         print(f"report_assemble: {'target insertion ' + corner:<28} "
               f"{targets[corner][0]:.2f} ps early, {targets[corner][1]:.2f} ps late")
     seen = set()
+    lost = {corner: [] for corner in CORNERS}
     for (instance, corner, unit_early, unit_late, add_early, add_late,
          before_early, before_late, after_early, after_late) in lines["reference"]:
         seen.add((instance, corner))
@@ -106,23 +104,29 @@ def main():
                   (unit_early, unit_late, add_early, add_late, before_early, before_late,
                    after_early, after_late)]
         unit_e, unit_l, add_e, add_l, before_e, before_l, after_e, after_l = values
+        # The clk_i wire that no SPEF covers, as the unit report less the arrival here
+        lost_e, lost_l = unit_e - before_e, unit_l - before_l
+        lost[corner].append((max(lost_e, lost_l, key=abs), instance))
         print(f"report_assemble: reference {instance:<18} {corner} unit {unit_e:.2f}/{unit_l:.2f}, "
-              f"here {before_e:.2f}/{before_l:.2f}, latency +{add_e:.2f}/+{add_l:.2f}, "
-              f"after {after_e:.2f}/{after_l:.2f} ps")
+              f"here {before_e:.2f}/{before_l:.2f} (lost wire {lost_e:.2f}/{lost_l:.2f}), "
+              f"latency {add_e:+.2f}/{add_l:+.2f}, after {after_e:.2f}/{after_l:.2f} ps")
         if abs(after_e - before_e - add_e) > SHIFT_TOLERANCE or \
                 abs(after_l - before_l - add_l) > SHIFT_TOLERANCE:
             problems.append(f"the latency of {instance} did not move its reference pin at {corner}")
-        if corner in targets:
-            # The latency comes from the unit's report, so the assembled
-            # arrival must match it for the pins to line up
-            if abs(before_e - unit_e) > CONTEXT_TOLERANCE or \
-                    abs(before_l - unit_l) > CONTEXT_TOLERANCE:
-                problems.append(f"reference of {instance} at {corner} arrives at "
-                                f"{before_e}/{before_l} ps here and {unit_e}/{unit_l} ps in "
-                                f"its report")
-            elif abs(after_e - targets[corner][0]) > CONTEXT_TOLERANCE or \
-                    abs(after_l - targets[corner][1]) > CONTEXT_TOLERANCE:
-                problems.append(f"reference of {instance} at {corner} does not line up")
+        if min(add_e, add_l) < -SHIFT_TOLERANCE:
+            problems.append(f"the latency of {instance} at {corner} is below zero "
+                            f"({add_e:.2f}/{add_l:.2f} ps), so the target is earlier than its "
+                            f"arrival here")
+        if corner in targets and (abs(after_e - targets[corner][0]) > ALIGN_TOLERANCE or
+                                  abs(after_l - targets[corner][1]) > ALIGN_TOLERANCE):
+            problems.append(f"reference of {instance} at {corner} arrives at "
+                            f"{after_e:.2f}/{after_l:.2f} ps, off the target "
+                            f"{targets[corner][0]:.2f}/{targets[corner][1]:.2f} ps")
+    for corner in CORNERS:
+        if lost[corner]:
+            figure, instance = max(lost[corner], key=lambda item: abs(item[0]))
+            print(f"report_assemble: {'lost clk_i wire ' + corner:<28} up to {figure:.2f} ps "
+                  f"({instance}), taken up by its latency")
     for instance in instances:
         for corner in CORNERS:
             if (instance, corner) not in seen:

@@ -1,11 +1,17 @@
 #!/usr/bin/env bash
-# Place and route yd_pf, or one unit, for ASAP7
+# Place and route for ASAP7
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-# YD_TOP builds one unit alone, YD_PNR_TARGET stops at another flow target and
-# YD_PNR_WORK moves the work folder
-top=${YD_TOP:-yd_pf}
+
+# Without YD_TOP the run is the sign-off, unit by unit
+if [[ -z ${YD_TOP:-} ]]; then
+  exec bash "$root/syn/run_units.sh"
+fi
+
+# YD_TOP builds one unit alone, or yd_pf whole, YD_PNR_TARGET stops at another
+# flow target and YD_PNR_WORK moves the work folder
+top=$YD_TOP
 work=${YD_PNR_WORK:-$root/build/pnr/$top}
 target=${YD_PNR_TARGET:-finish}
 flow=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}
@@ -29,6 +35,16 @@ exec 9>"$work/.yd_pnr.lock"
 if ! flock -n 9; then
   echo "pnr: another run is using $work; set YD_PNR_WORK to a new folder" >&2
   exit 1
+fi
+
+# Drop the sign-off's record of this folder, which the run below may change.
+# YD_PNR_CLEAN=1 starts the flow from an empty folder. The flow reruns a step
+# only when a file that it knows of has changed, and the port budget is not
+# one of them.
+rm -f "$work/yd_signoff.txt"
+if [[ ${YD_PNR_CLEAN:-0} == 1 ]]; then
+  echo "pnr: clearing the flow's folders in $work"
+  rm -rf "$work/results" "$work/logs" "$work/reports" "$work/objects"
 fi
 
 # Take the port budget of a unit from make budget and keep a copy beside
@@ -65,6 +81,9 @@ export YD_PORT_BUDGET=$budget
   fi
 } >"$work/yd_run.txt"
 
+if [[ $top == yd_pf ]]; then
+  echo "pnr: whole block, which is not the sign-off (make pnr without YD_TOP)"
+fi
 echo "pnr: running the flow's $target target on $top in $work"
 start=$(date +%s)
 make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" YD_TOP="$top" "$target"
