@@ -296,9 +296,11 @@ interface specification says so.
        states.
    * - ``u_intake.demand_o``, ``flush_req_o``, ``flush_asid_o``
      - *n*\+1, combinational
-   * - ``u_alloc_table.lookup_route_o``
-     - *n*\+1, combinational. It enables the table reads of the stream,
-       stride and spatial engines.
+   * - ``u_alloc_table.lookup_train_o``
+     - *n*\+1, combinational. The train bit of each engine from the lookup,
+       which enables the table reads of the stream, stride and spatial
+       engines. Degree and level reach the engines with the routed demand in
+       *n*\+2.
    * - ``u_stride_engine.activity_o``
      - *n*\+1 for the table read, *n*\+3 for the table write
    * - ``u_alloc_table.routed_o``, ``sample_demand_o``, ``sample_alloc_o``,
@@ -742,7 +744,7 @@ Generation buffer and drop rule) still trains. With *L* the demand's line:
   * last = *L*\[15:0] on every hit.
 
 The table read is launched in *n*\+1 for every demand whose stride train bit
-is set in ``lookup_route_o``. The entry is written in *n*\+3 on every miss and
+is set in ``lookup_train_o``. The entry is written in *n*\+3 on every miss and
 every hit with a nonzero delta, including a demand whose job is dropped. A
 read in a later cycle gets the written entry by forwarding (see Stride
 storage), so demands of one PC one or two cycles apart train exactly as if

@@ -98,7 +98,7 @@ shows the property's trigger can be reached, with the depth given below.
      - Solver, time-out
    * - ``alloc_route:prove``
      - A demand outside bypass whose entry holds engine *e* in IB gets train
-       bit *e* clear, both on ``lookup_route_o`` and on ``routed_o``.
+       bit *e* clear, both on ``lookup_train_o`` and on ``routed_o``.
      - ``yd_alloc_table``
      - 4
      - bitwuzla, RAMs as flops, 600 s

@@ -196,5 +196,12 @@ enables need, cost 135 cells over the table with compare-driven enables.
 Parity took the table from 6,752 to 7,363 standard cells in a unit synthesis
 of this tree before and after the change, with no added macro. The worst
 register-to-register slack went from 2,144.3 ps to 1,946.1 ps, and the worst
-path overall, from ``demand_i`` to ``lookup_route_o``, from 210.7 ps to
-145.1 ps, both at the slow corner.
+path overall, from ``demand_i`` to the lookup's route output, from 210.7 ps
+to 145.1 ps, both at the slow corner.
+
+The lookup gives the engines only its train bits (``lookup_train_o``). The
+unit once put out the whole route, degree and level included, which no unit
+read in that cycle. Its unit build still had to time those bits, with the
+block's port model and no budget, and the degree table read behind them
+missed setup by 449.6 ps at WC after global routing. The degree and level
+reach the engines with the routed demand one cycle later.

@@ -13,7 +13,7 @@ module yd_pf_props
 
     // Allocation table
     input yd_demand_t demand_i,
-    input yd_route_t lookup_route_i,
+    input logic [YD_NUM_ENGINES-1:0] lookup_train_i,
     input yd_routed_t routed_i,
     input yd_sample_demand_t sample_demand_i,
     input logic sample_alloc_i,
@@ -124,7 +124,7 @@ module yd_pf_props
   end
 
   for (genvar e = 0; e < Engines; e++) begin : g_route
-    `YD_ASSERT_NEVER(blocked_lookup_trains, lookup_blocked[e] && lookup_route_i.eng[e].train)
+    `YD_ASSERT_NEVER(blocked_lookup_trains, lookup_blocked[e] && lookup_train_i[e])
     `YD_ASSERT_NEVER(blocked_routed_trains,
                      routed_i.demand.valid && routed_blocked_q[e] && routed_i.route.eng[e].train)
   end
@@ -541,7 +541,7 @@ bind yd_pf yd_pf_props u_props (
     .rst_ni             (rst_n),
     .cfg_i              (cfg),
     .demand_i           (demand),
-    .lookup_route_i     (lookup_route),
+    .lookup_train_i     (lookup_train),
     .routed_i           (routed),
     .sample_demand_i    (sample_demand),
     .sample_alloc_i     (sample_alloc),

@@ -30,7 +30,7 @@ module yd_alloc_table
     input yd_dead_reset_t                       dead_reset_i,
     input logic                                 flush_i,
 
-    output yd_route_t                                                        lookup_route_o,
+    output logic              [      YD_NUM_ENGINES-1:0]                     lookup_train_o,
     output yd_alloc_idx_t                                                    lookup_entry_o,
     output yd_routed_t                                                       routed_o,
     output yd_sample_demand_t                                                sample_demand_o,
@@ -471,7 +471,11 @@ module yd_alloc_table
     end
   end
 
-  assign lookup_route_o = lookup_route;
+  // Give the engines only the train bits of the lookup. Degree and level
+  // reach them with the routed demand.
+  for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_lookup_train
+    assign lookup_train_o[e] = lookup_route.eng[e].train;
+  end
 
   // Check the evaluation result and the dead reset against the stored PC hash
   assign eval_set = eval_result_i.entry[YD_ALLOC_IDX_W-1:YD_ALLOC_WAY_W];
@@ -887,15 +891,15 @@ module yd_alloc_table
   // Routing rules per engine
   for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : gen_route_checks
     `YD_ASSERT_NEVER(blocked_trains, demand_i.valid && !cfg_i.bypass && state_is_ib(lookup_state[e]
-                     ) && lookup_route_o.eng[e].train)
-    `YD_ASSERT_NEVER(disabled_trains, !cfg_i.engine_en[e] && lookup_route_o.eng[e].train)
+                     ) && lookup_route.eng[e].train)
+    `YD_ASSERT_NEVER(disabled_trains, !cfg_i.engine_en[e] && lookup_route.eng[e].train)
     // Without a demand the lookup copy's word belongs to no set in use
     `YD_ASSERT(degree_in_range,
-               demand_i.valid |-> (lookup_route_o.eng[e].train
-               ? (lookup_route_o.eng[e].degree >= YD_DEGREE_W'(1))
-                 && (lookup_route_o.eng[e].degree <= YD_DEGREE_W'(YD_MAX_DEGREE))
-                 && (lookup_route_o.eng[e].level <= YD_LEVEL_W'(YD_MAX_IA_LEVEL + 1))
-               : (lookup_route_o.eng[e].degree == '0) && (lookup_route_o.eng[e].level == '0)))
+               demand_i.valid |-> (lookup_route.eng[e].train
+               ? (lookup_route.eng[e].degree >= YD_DEGREE_W'(1))
+                 && (lookup_route.eng[e].degree <= YD_DEGREE_W'(YD_MAX_DEGREE))
+                 && (lookup_route.eng[e].level <= YD_LEVEL_W'(YD_MAX_IA_LEVEL + 1))
+               : (lookup_route.eng[e].degree == '0) && (lookup_route.eng[e].level == '0)))
     `YD_ASSERT(routed_degree_in_range,
                routed_o.demand.valid && routed_o.route.eng[e].train
                |-> (routed_o.route.eng[e].degree >= YD_DEGREE_W'(1))
@@ -920,7 +924,7 @@ module yd_alloc_table
     `YD_ASSERT(tag_known, tag_valid_o[i] |-> !$isunknown(tag_o[i]))
   end
   `YD_ASSERT_KNOWN(update_valid_known, {allocate, eval_apply, dead_apply})
-  `YD_ASSERT(lookup_route_known, demand_i.valid |-> !$isunknown(lookup_route_o))
+  `YD_ASSERT(lookup_train_known, demand_i.valid |-> !$isunknown(lookup_train_o))
   `YD_ASSERT(routed_known, routed_o.demand.valid |-> !$isunknown(routed_o))
   `YD_ASSERT(sample_demand_known, sample_demand_o.valid |-> !$isunknown(sample_demand_o))
   `YD_ASSERT(sample_alloc_with_demand, sample_alloc_o |-> sample_demand_o.valid)

@@ -74,7 +74,11 @@ module yd_pf
   logic                                                            flush_req;
   logic                                                            flush_active;
   logic                                                            flush_clear;
-  yd_route_t                                                       lookup_route;
+  // The temporal engine reads no table in the routing cycle and takes no
+  // lookup train bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [                   YD_NUM_ENGINES-1:0]           lookup_train;
+  /* verilator lint_on UNUSEDSIGNAL */
   yd_alloc_idx_t                                                   lookup_entry;
   yd_routed_t                                                      routed;
   yd_sample_demand_t                                               sample_demand;
@@ -254,7 +258,7 @@ module yd_pf
       .eval_result_i     (eval_result),
       .dead_reset_i      (dead_reset),
       .flush_i           (flush_clear),
-      .lookup_route_o    (lookup_route),
+      .lookup_train_o    (lookup_train),
       .lookup_entry_o    (lookup_entry),
       .routed_o          (routed),
       .sample_demand_o   (sample_demand),
@@ -320,7 +324,7 @@ module yd_pf
       .rst_ni            (rst_n),
       .test_en_i         (test_en_i),
       .demand_i          (demand),
-      .lookup_train_i    (lookup_route.eng[YD_ENG_STREAM].train),
+      .lookup_train_i    (lookup_train[YD_ENG_STREAM]),
       .routed_i          (routed),
       .flush_i           (flush_clear),
       .cand_valid_o      (cand_valid[YD_ENG_STREAM]),
@@ -341,7 +345,7 @@ module yd_pf
       .rst_ni            (rst_n),
       .test_en_i         (test_en_i),
       .demand_i          (demand),
-      .lookup_train_i    (lookup_route.eng[YD_ENG_STRIDE].train),
+      .lookup_train_i    (lookup_train[YD_ENG_STRIDE]),
       .routed_i          (routed),
       .flush_i           (flush_clear),
       .cand_valid_o      (cand_valid[YD_ENG_STRIDE]),
@@ -362,7 +366,7 @@ module yd_pf
       .rst_ni            (rst_n),
       .test_en_i         (test_en_i),
       .demand_i          (demand),
-      .lookup_train_i    (lookup_route.eng[YD_ENG_SPATIAL].train),
+      .lookup_train_i    (lookup_train[YD_ENG_SPATIAL]),
       .routed_i          (routed),
       .flush_i           (flush_clear),
       .cand_valid_o      (cand_valid[YD_ENG_SPATIAL]),
@@ -515,7 +519,7 @@ module yd_pf
   for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_lookup_checks
     if (e != int'(YD_ENG_TEMPORAL)) begin : g_read_in_routing
       `YD_ASSERT_NEVER(gated_engine_lookup,
-                       !engine_clk_en[e] && demand.valid && lookup_route.eng[e].train, clk_i, rst_n)
+                       !engine_clk_en[e] && demand.valid && lookup_train[e], clk_i, rst_n)
     end
   end
   // A disabled engine's gate closes once its work drains

@@ -159,7 +159,7 @@ bind yd_alloc_table yd_alloc_table_cover u_cover (
     .demand_i      (demand_i),
     .hit_i         (hit),
     .lookup_state_i(lookup_state),
-    .lookup_route_i(lookup_route_o),
+    .lookup_route_i(lookup_route),
     .eval_result_i (eval_result_i),
     .dead_reset_i  (dead_reset_i),
     .allocate_i    (allocate),

@@ -15,7 +15,7 @@ module fv_alloc_route
 
   logic                                                  rst_ni;
   logic                                                  started_q;
-  yd_route_t                                             lookup_route;
+  logic       [                     YD_NUM_ENGINES-1:0] lookup_train;
   yd_routed_t                                            routed;
   logic       [YD_ALLOC_ENTRIES-1:0]                     tag_valid;
   logic       [YD_ALLOC_ENTRIES-1:0][YD_ALLOC_TAG_W-1:0] tag;
@@ -56,7 +56,7 @@ module fv_alloc_route
       .dead_reset_i      (dead_reset_i),
       .flush_i           (1'b0),
       .lookup_entry_o    (),
-      .lookup_route_o    (lookup_route),
+      .lookup_train_o    (lookup_train),
       .routed_o          (routed),
       .sample_demand_o   (),
       .sample_alloc_o    (),
@@ -115,7 +115,7 @@ module fv_alloc_route
   for (genvar e = 0; e < YD_NUM_ENGINES; e++) begin : g_engine
     blocked_lookup_no_train :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(blocked[e] && lookup_route.eng[e].train));
+      !(blocked[e] && lookup_train[e]));
     blocked_routed_no_train :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(routed.demand.valid && blocked_q[e] && routed.route.eng[e].train));

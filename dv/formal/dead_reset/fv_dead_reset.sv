@@ -101,7 +101,7 @@ module fv_dead_reset
       .dead_reset_i      (dead_reset),
       .flush_i           (1'b0),
       .lookup_entry_o    (lookup_entry),
-      .lookup_route_o    (),
+      .lookup_train_o    (),
       .routed_o          (),
       .sample_demand_o   (sample_demand),
       .sample_alloc_o    (sample_alloc),

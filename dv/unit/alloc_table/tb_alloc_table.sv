@@ -99,7 +99,7 @@ module tb_alloc_table;
   yd_degree_t                                                       congestion;
   yd_eval_result_t                                                  eval_result;
   yd_dead_reset_t                                                   dead_reset;
-  yd_route_t                                                        lookup_route;
+  logic              [                       YD_NUM_ENGINES-1:0]    lookup_train;
   yd_routed_t                                                       routed;
   yd_sample_demand_t                                                sample_demand;
   logic                                                             sample_alloc;
@@ -134,7 +134,7 @@ module tb_alloc_table;
       .dead_reset_i      (dead_reset),
       .flush_i           (flush),
       .lookup_entry_o    (lookup_entry),
-      .lookup_route_o    (lookup_route),
+      .lookup_train_o    (lookup_train),
       .routed_o          (routed),
       .sample_demand_o   (sample_demand),
       .sample_alloc_o    (sample_alloc),
@@ -671,14 +671,16 @@ module tb_alloc_table;
       end
     endfunction
 
-    function automatic void check_comb(stim_t s, expect_t x, yd_route_t lookup_route,
+    function automatic void check_comb(stim_t s, expect_t x,
+                                       logic [YD_NUM_ENGINES-1:0] lookup_train,
                                        yd_state_update_t [Lanes-1:0] update,
                                        yd_par_error_t par_error, logic par_inject_taken,
                                        logic [Entries-1:0] state_lost);
-      if (s.demand.valid && lookup_route !== x.route)
+      logic [YD_NUM_ENGINES-1:0] train;
+      for (int e = 0; e < YD_NUM_ENGINES; e++) train[e] = x.route.eng[e].train;
+      if (s.demand.valid && lookup_train !== train)
         fail($sformatf(
-             "lookup_route_o %h, expected %h for hash %h", lookup_route, x.route, s.demand.pc_hash
-             ));
+             "lookup_train_o %b, expected %b for hash %h", lookup_train, train, s.demand.pc_hash));
       if (par_error.valid !== x.par_valid)
         fail($sformatf("par_error_o.valid %b, expected %b", par_error.valid, x.par_valid));
       if (x.par_valid && (par_error.table_id !== YD_PAR_ALLOC_STATE
@@ -877,7 +879,7 @@ module tb_alloc_table;
         if (pend_tag_valid[i] && tag[i] !== pend_tag[i])
           model.fail($sformatf("tag_o[%0d] %h, expected %h", i, tag[i], pend_tag[i]));
       end
-      model.check_comb(pend_s, pend_x, lookup_route, update, par_error, par_inject_taken,
+      model.check_comb(pend_s, pend_x, lookup_train, update, par_error, par_inject_taken,
                        state_lost);
       if (evt_dead_reset !== pend_x.update[LaneDead].valid) begin
         model.fail($sformatf("evt_dead_reset_o %b, expected %b", evt_dead_reset,

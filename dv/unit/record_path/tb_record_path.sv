@@ -117,7 +117,7 @@ module tb_record_path;
     issue_report_i <= issue_report_early;
   end
 
-  yd_route_t lookup_route;
+  logic [YD_NUM_ENGINES-1:0] lookup_train;
   yd_routed_t routed;
   yd_sample_demand_t sample_demand;
   yd_alloc_idx_t lookup_entry;
@@ -153,7 +153,7 @@ module tb_record_path;
       .dead_reset_i      (dead_reset),
       .flush_i           (1'b0),
       .lookup_entry_o    (lookup_entry),
-      .lookup_route_o    (lookup_route),
+      .lookup_train_o    (lookup_train),
       .routed_o          (routed),
       .sample_demand_o   (sample_demand),
       .sample_alloc_o    (sample_alloc),
@@ -695,16 +695,19 @@ module tb_record_path;
           now.has_ia |= is_ia(alloc_m[now.entry].state[engine]);
         end
       end
-      if (lookup_route !== now.route) begin
-        string held;
-        held = now.alloc ? "allocation" : states_text(alloc_m[now.entry].state);
-        fail($sformatf(
-             "lookup route %h for hash %h, expected %h (%s)",
-             lookup_route,
-             demand_i.pc_hash,
-             now.route,
-             held
-             ));
+      for (int engine = 0; engine < Engines; engine++) begin
+        if (lookup_train[engine] !== now.route.eng[engine].train) begin
+          string held;
+          held = now.alloc ? "allocation" : states_text(alloc_m[now.entry].state);
+          fail($sformatf(
+               "lookup train bit %b of engine %0d for hash %h, expected %b (%s)",
+               lookup_train[engine],
+               engine,
+               demand_i.pc_hash,
+               now.route.eng[engine].train,
+               held
+               ));
+        end
       end
       total_routes++;
     end
