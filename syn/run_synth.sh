@@ -56,7 +56,10 @@ libs=$(make -s -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$work" YD_TOP="$top
 YD_TOP="$top" YD_LIBS="$libs" YD_NETLIST="$netlist" YD_SDC="$root/syn/constraint.sdc" \
   sta -no_init -exit "$root/syn/report_synth.tcl" | tee "$work/timing.rpt"
 grep -q '^wns' "$work/timing.rpt" || { echo "synth: no wns line in the timing report" >&2; exit 1; }
-echo "synth: standard cells $((cells - macros)), budget 60000"
+echo "synth: standard cells $((cells - macros)), budget 66000 with parity"
+if ((cells - macros > 66000)); then
+  echo "synth: the standard cells exceed the budget by $((cells - macros - 66000))"
+fi
 echo "synth: flops $flops, clock gates $gates, buffers $buffers ($bufx2 BUFx2)"
 
 # Count the cells of every unit build in the hierarchical netlist, and fail

@@ -76,8 +76,9 @@ for unit in "${selected[@]}"; do
   [[ " ${units[*]} " == *" $unit "* ]] || units+=("$unit")
 done
 
-# Print what a layout depends on: its budget, the netlist of the budget, the
-# RTL and the flow settings
+# Print what a layout depends on: its budget, the netlist of the budget and
+# the flow settings. The hierarchical netlist stands for the RTL as synthesis
+# reads it, so code outside synthesis, such as assertions, keeps a layout.
 inputs() {
   local budget_hash=none
   if [[ -s $budget_dir/$1.sdc ]]; then
@@ -86,7 +87,7 @@ inputs() {
   echo "unit $1"
   echo "budget $budget_hash"
   echo "netlist $(sha256sum "$netlist" | awk '{print $1}')"
-  echo "sources $(cd "$root" && find rtl syn/config.mk syn/constraint.sdc \
+  echo "sources $(cd "$root" && find syn/config.mk syn/constraint.sdc \
     syn/report_corners.tcl syn/macro_corners.py syn/run_pnr.sh -type f -print0 \
     | sort -z | xargs -0 sha256sum | sha256sum | awk '{print $1}')"
   echo "flow $FLOW_HOME"
