@@ -327,7 +327,7 @@ interface specification says so.
      - the filter compare cycle *f*\+1, combinational
    * - ``u_sandbox.filter_report_o``
      - *f*\+1, registered at the filter stage
-   * - ``u_pf_queue.invalidate_valid_o``, ``evt_queue_drop_o``
+   * - ``u_pf_queue.evt_queue_drop_o``
      - the cycle of the push that overflows the queue (*f*\+1),
        combinational
    * - ``u_pf_queue.drop_armed_o``, with the oldest entry's location on
@@ -641,9 +641,11 @@ Pinning
 
 A line's entry stays pinned while the line waits in the queue or the output
 register. The queue unpins it (``unpin_valid_o``, ``unpin_loc_o``) when the
-prefetch is accepted on the issue port, and invalidates it
-(``invalidate_valid_o``, ``invalidate_loc_o``, clearing valid, which ends the
-pin as well) when the queue drops the line. The way state changes at the end
+prefetch is accepted on the issue port, and invalidates it (clearing
+valid, which ends the pin as well) when the queue drops the line. The
+sandbox takes that drop from ``drop_armed_o`` and its own survivor, with the
+location from ``invalidate_loc_o``; the queue's own ``invalidate_valid`` is a
+signal of the checks and no port. The way state changes at the end
 of the cycle, and the compares of that cycle see the releases in the order
 given under Ordering and hazards. An unpinned valid entry keeps filtering its
 line until it is replaced.

@@ -117,8 +117,10 @@ Drop report
 ~~~~~~~~~~~
 
 A push into a queue that holds 32 entries after the cycle's move drops the
-oldest entry and invalidates its sandbox location (``invalidate_valid_o``,
-``invalidate_loc_o``). The push comes from the sandbox's filter compare of
+oldest entry and invalidates its sandbox location (``invalidate_loc_o``).
+The queue forms the invalidate as ``invalidate_valid`` for its checks and
+puts it out on no port: the sandbox takes the drop from ``drop_armed_o`` and
+its own survivor, so no unit would read it. The push comes from the sandbox's filter compare of
 the same cycle, and that compare must know the drop beforehand to order it
 first for a candidate of the dropped line. The queue therefore drives
 ``drop_armed_o`` in every cycle, high when the last position is occupied and
@@ -127,9 +129,8 @@ oldest entry's location whatever the push while ``drop_armed_o`` is high.
 Outside the cycle after a failing pick, ``invalidate_loc_o`` shows the oldest
 entry's location in every cycle, and it does not depend on ``pf_ready_i``.
 An immediate assertion checks the armed location against the oldest entry
-(``armed_loc_oldest``). ``invalidate_valid_o`` equals
-``push_valid_i`` and ``drop_armed_o``, which an assertion checks
-(``invalidate_when_armed``). ``drop_armed_o`` is formed from
+(``armed_loc_oldest``). The drop equals ``push_valid_i`` and
+``drop_armed_o``, which an assertion checks (``invalidate_when_armed``). ``drop_armed_o`` is formed from
 ``occupied_q``, ``out_valid_q`` and ``pf_ready_i`` in a few gates.
 
 Register-file collisions
@@ -179,8 +180,7 @@ register empties. The output register keeps its content on a failed pick, so
 the failing word never reaches ``pf_o``.
 
 In the next cycle the queue invalidates the failed entry's sandbox way
-(``invalidate_valid_o`` with ``invalidate_loc_o`` from the release read of
-the failed entry's slot) and counts it in ``evt_queue_drop_o`` for its
+(``invalidate_loc_o`` from the release read of the failed entry's slot) and counts it in ``evt_queue_drop_o`` for its
 engine. ``failed_release_o``, driven from the flop that marks the failure,
 tells the sandbox that this invalidate is not a drop. The output register is
 empty in that cycle, so the take of that cycle leaves the queue short of

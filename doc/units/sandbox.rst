@@ -92,9 +92,12 @@ and the confirmation take the drop from ``drop_armed_i`` and the sandbox's own
 survivor, and the release of a failed pick from ``failed_release_i``, which
 the queue drives from a flop in the cycle of that release. The invalidate
 would otherwise come back from the queue late in the cycle, after the push
-that causes it, and the confirmation and the way state would wait on it. An
-assertion checks that the invalidate taken this way equals
-``invalidate_valid_i`` in every cycle (``invalidate_taken_locally``).
+that causes it, and the confirmation and the way state would wait on it. The sandbox
+therefore has no input for the queue's invalidate. The checks of ``yd_pf``
+(``invalidate_taken_locally`` in the system properties) and the formal run
+``issue_once`` check that the invalidate taken this way equals the queue's
+``invalidate_valid`` in every cycle, and the unit tests of the sandbox
+compare it with their model of the queue.
 
 ``drop_armed_i`` depends on ``pf_ready_i``, a block input, and reaches the
 hit, the victim and so the queue push within the same cycle. By the

@@ -37,6 +37,8 @@ module yd_pf_props
     input yd_pf_req_t pf_i,
     input yd_sb_loc_t unpin_loc_i,
     input logic invalidate_valid_i,
+    // Queue drop or failed release as the sandbox takes it, from its own inputs
+    input logic sandbox_invalidate_i,
     input yd_sb_loc_t invalidate_loc_i,
     input logic [YD_NUM_ENGINES-1:0] evt_queue_drop_i,
     input logic [YD_QUEUE_DEPTH-1:0] queue_occupied_i,
@@ -528,6 +530,9 @@ module yd_pf_props
   `YD_ASSERT(queue_push_new, push_known)
   `YD_ASSERT(queue_issue_queued, issue_known)
   `YD_ASSERT(queue_drop_queued, drop_known)
+  // The sandbox takes every queue drop and failed release in the cycle in
+  // which the queue invalidates the entry
+  `YD_ASSERT(invalidate_taken_locally, sandbox_invalidate_i == invalidate_valid_i)
   `YD_ASSERT(
       queue_drop_counted,
       invalidate_valid_i ? (evt_queue_drop_i == (Engines'(1) << (queue_failed_i ?
@@ -560,7 +565,8 @@ bind yd_pf yd_pf_props u_props (
     .pf_ready_i         (pf_ready_i),
     .pf_i               (pf_o),
     .unpin_loc_i        (unpin_loc),
-    .invalidate_valid_i (invalidate_valid),
+    .invalidate_valid_i (u_pf_queue.invalidate_valid),
+    .sandbox_invalidate_i(u_sandbox.invalidate_now),
     .invalidate_loc_i   (invalidate_loc),
     .evt_queue_drop_i   (evt_queue_drop),
     .queue_occupied_i   (u_pf_queue.occupied_q),

@@ -112,7 +112,6 @@ module yd_pf
   yd_queue_entry_t                                                 survivor;
   logic                                                            unpin_valid;
   yd_sb_loc_t                                                      unpin_loc;
-  logic                                                            invalidate_valid;
   logic                                                            failed_release;
   yd_sb_loc_t                                                      invalidate_loc;
   logic                                                            drop_armed;
@@ -434,7 +433,6 @@ module yd_pf
       .filter_i           (filter_req),
       .unpin_valid_i      (unpin_valid),
       .unpin_loc_i        (unpin_loc),
-      .invalidate_valid_i (invalidate_valid),
       .failed_release_i   (failed_release),
       .invalidate_loc_i   (invalidate_loc),
       .drop_armed_i       (drop_armed),
@@ -463,7 +461,6 @@ module yd_pf
       .pf_o              (pf_o),
       .unpin_valid_o     (unpin_valid),
       .unpin_loc_o       (unpin_loc),
-      .invalidate_valid_o(invalidate_valid),
       .failed_release_o  (failed_release),
       .invalidate_loc_o  (invalidate_loc),
       .drop_armed_o      (drop_armed),

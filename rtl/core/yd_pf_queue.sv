@@ -28,7 +28,6 @@ module yd_pf_queue
     output yd_pf_req_t                                pf_o,
     output logic                                      unpin_valid_o,
     output yd_sb_loc_t                                unpin_loc_o,
-    output logic                                      invalidate_valid_o,
     output logic                                      failed_release_o,
     output yd_sb_loc_t                                invalidate_loc_o,
     output logic                                      drop_armed_o,
@@ -137,6 +136,7 @@ module yd_pf_queue
   payload_t                   pick_payload;
   logic                       pick_fail;
   logic                       failed_q;
+  logic                       invalidate_valid;
 
   // Output register
   logic                       out_valid_q;
@@ -496,7 +496,9 @@ module yd_pf_queue
   // cycle's take and drops nothing, and no handshake unpins.
   assign unpin_valid_o = handshake;
   assign unpin_loc_o = out_q.loc;
-  assign invalidate_valid_o = drop || failed_q;
+  // The sandbox takes a drop from drop_armed_o and a failed release from
+  // failed_release_o, so the invalidate itself is a signal of the checks
+  assign invalidate_valid = drop || failed_q;
   assign failed_release_o = failed_q;
   assign invalidate_loc_o = slot_release.loc;
   assign drop_armed_o = occupied_q[DEPTH-1] && !take;
@@ -565,7 +567,6 @@ module yd_pf_queue
   `YD_ASSERT(unpin_on_issue, unpin_valid_o |-> pf_valid_o)
   `YD_ASSERT(drop_on_push, drop |-> push_valid_i && occupied_q[DEPTH-1])
   `YD_ASSERT(invalidate_when_armed, drop == (push_valid_i && drop_armed_o))
-  `YD_ASSERT(invalidate_has_cause, invalidate_valid_o == (drop || failed_q))
   `YD_ASSERT_NEVER(failed_release_meets_drop, failed_q && (drop_armed_o || handshake))
   `YD_ASSERT(payload_report_on_take, par_error_o[ParPayload].valid |-> take && !staged_push_q)
   `YD_ASSERT(payload_inject_on_push, par_inject_taken_o[ParPayload] |-> par_inject_i[ParPayload])
@@ -582,14 +583,14 @@ module yd_pf_queue
   `YD_ASSERT(push_known, push_valid_i |-> !$isunknown(push_i))
   `YD_ASSERT_KNOWN(pf_valid_known, pf_valid_o)
   `YD_ASSERT_KNOWN(unpin_valid_known, unpin_valid_o)
-  `YD_ASSERT_KNOWN(invalidate_valid_known, invalidate_valid_o)
+  `YD_ASSERT_KNOWN(invalidate_valid_known, invalidate_valid)
   `YD_ASSERT_KNOWN(drop_armed_known, drop_armed_o)
   `YD_ASSERT_KNOWN(issue_report_valid_known, issue_report_o.valid)
   `YD_ASSERT_KNOWN(issued_known, evt_issued_o)
   `YD_ASSERT_KNOWN(drop_known, evt_queue_drop_o)
   `YD_ASSERT(pf_known, pf_valid_o |-> !$isunknown(pf_o))
   `YD_ASSERT(unpin_loc_known, unpin_valid_o |-> !$isunknown(unpin_loc_o))
-  `YD_ASSERT(invalidate_loc_known, invalidate_valid_o |-> !$isunknown(invalidate_loc_o))
+  `YD_ASSERT(invalidate_loc_known, invalidate_valid |-> !$isunknown(invalidate_loc_o))
   `YD_ASSERT(issue_report_known, issue_report_o.valid |-> !$isunknown(issue_report_o))
 
 `ifndef SYNTHESIS

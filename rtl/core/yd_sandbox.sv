@@ -19,7 +19,6 @@ module yd_sandbox
     input yd_filter_req_t filter_i,
     input logic           unpin_valid_i,
     input yd_sb_loc_t     unpin_loc_i,
-    input logic           invalidate_valid_i,
     // The invalidate of this cycle releases a failed pick, not a drop
     input logic           failed_release_i,
     input yd_sb_loc_t     invalidate_loc_i,
@@ -628,16 +627,14 @@ module yd_sandbox
              unpin_valid_i |-> way_pinned[unpin_loc_i.bank][unpin_loc_i.set][unpin_loc_i.way])
   `YD_ASSERT(
       invalidate_names_pinned,
-      invalidate_valid_i |-> way_pinned[invalidate_loc_i.bank][invalidate_loc_i.set][invalidate_loc_i.way])
+      invalidate_now |-> way_pinned[invalidate_loc_i.bank][invalidate_loc_i.set][invalidate_loc_i.way])
   `YD_ASSERT_NEVER(release_same_entry,
-                   unpin_valid_i && invalidate_valid_i && (unpin_loc_i == invalidate_loc_i))
+                   unpin_valid_i && invalidate_now && (unpin_loc_i == invalidate_loc_i))
   `YD_ASSERT_NEVER(fresh_not_valid, |(fresh_q & ~valid_q))
 
-  // The queue drops exactly when a survivor meets an armed drop, and the
-  // armed location is a pinned entry. An invalidate without an armed drop
-  // releases a queue entry whose payload failed.
-  `YD_ASSERT(invalidate_follows_survivor, drop_armed_i |-> (invalidate_valid_i == insert_valid))
-  `YD_ASSERT(invalidate_taken_locally, invalidate_now == invalidate_valid_i)
+  // The armed location is a pinned entry, and a failed release never meets
+  // an armed drop. That the queue invalidates exactly when invalidate_now is
+  // set is checked where both units are present.
   `YD_ASSERT_NEVER(failed_release_when_armed, failed_release_i && drop_armed_i)
   `YD_ASSERT(
       armed_names_pinned,
@@ -646,7 +643,7 @@ module yd_sandbox
   // A candidate of the line being dropped is new, passes, and takes an
   // invalid way
   `YD_ASSERT(reuse_passes, filter_valid_q && filter_reuse && !(|filter_fail) |->
-                               survivor_valid_o && invalidate_valid_i && !evt_filter_dup_o)
+                               survivor_valid_o && invalidate_now && !evt_filter_dup_o)
   `YD_ASSERT(reuse_takes_invalid_way,
              insert_valid && filter_reuse |-> !filter_set_valid[victim] || filter_drop[victim])
 
@@ -666,7 +663,7 @@ module yd_sandbox
                filter_scrub[way] |=> !valid_q[$past(filter_bank)][$past(filter_set)][way])
     `YD_ASSERT(failing_pinned_way_kept,
                filter_fail[way] && filter_set_pinned[way]
-               && !(invalidate_valid_i && (invalidate_loc_i.bank == filter_bank)
+               && !(invalidate_now && (invalidate_loc_i.bank == filter_bank)
                     && (invalidate_loc_i.set == filter_set) && (invalidate_loc_i.way == way_t'(way)))
                |=> valid_q[$past(filter_bank)][$past(filter_set)][way])
   end
@@ -801,7 +798,7 @@ module yd_sandbox
             filter_valid_q && filter_forward && filter_match[insert_q.way])
   `YD_COVER(cover_confirm_count, confirm_count)
   `YD_COVER(cover_set_full, evt_filter_pinned_o)
-  `YD_COVER(cover_invalidate, invalidate_valid_i)
+  `YD_COVER(cover_invalidate, invalidate_now)
   `YD_COVER(cover_unpin_meets_confirm, |(confirm_match & confirm_unpin))
   `YD_COVER(cover_reuse, filter_valid_q && filter_reuse)
   `YD_COVER(cover_reuse_lower_way, filter_valid_q && filter_reuse && !filter_drop[victim])

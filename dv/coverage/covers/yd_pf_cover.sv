@@ -111,7 +111,7 @@ bind yd_pf yd_pf_cover u_cover (
     .pf_valid_i        (pf_valid_o),
     .pf_ready_i        (pf_ready_i),
     .pf_i              (pf_o),
-    .invalidate_valid_i(invalidate_valid),
+    .invalidate_valid_i(u_pf_queue.invalidate_valid),
     .filter_pinned_i   (evt_filter_pinned),
     .epoch_postponed_i (evt_epoch_postponed)
 );

@@ -110,6 +110,6 @@ bind yd_sandbox yd_sandbox_cover u_cover (
     .filter_pinned_i       (filter_set_pinned),
     .unpin_valid_i         (unpin_valid_i),
     .unpin_loc_i           (unpin_loc_i),
-    .invalidate_valid_i    (invalidate_valid_i),
+    .invalidate_valid_i    (invalidate_now),
     .invalidate_loc_i      (invalidate_loc_i)
 );

@@ -104,7 +104,6 @@ module fv_issue_once
       .filter_i           (filter),
       .unpin_valid_i      (unpin_valid),
       .unpin_loc_i        (unpin_loc),
-      .invalidate_valid_i (invalidate_valid),
       .failed_release_i   (failed_release),
       .invalidate_loc_i   (invalidate_loc),
       .drop_armed_i       (drop_armed),
@@ -134,7 +133,6 @@ module fv_issue_once
       .pf_o              (pf),
       .unpin_valid_o     (unpin_valid),
       .unpin_loc_o       (unpin_loc),
-      .invalidate_valid_o(invalidate_valid),
       .failed_release_o  (failed_release),
       .invalidate_loc_o  (invalidate_loc),
       .drop_armed_o      (drop_armed),
@@ -145,6 +143,9 @@ module fv_issue_once
       .par_inject_taken_o(),
       .par_error_o       ()
   );
+
+  // The queue's invalidate is a signal of its checks, not a port
+  assign invalidate_valid = u_pf_queue.invalidate_valid;
 
   // Choose the tracked line once, as a free constant
   always_ff @(posedge clk_i) begin
@@ -264,6 +265,10 @@ module fv_issue_once
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(live_q && issued_q && issue));
   insert_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(live_q && insert && !entry_dropped));
+
+  // The sandbox takes every drop and failed release in the cycle of the queue's invalidate
+  invalidate_taken_locally :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_sandbox.invalidate_now == invalidate_valid);
 
   // Helpers for the induction
   entry_holds :

@@ -44,7 +44,6 @@ module fv_queue_parity
       .pf_o              (pf),
       .unpin_valid_o     (),
       .unpin_loc_o       (),
-      .invalidate_valid_o(),
       .failed_release_o  (),
       .invalidate_loc_o  (),
       .drop_armed_o      (),

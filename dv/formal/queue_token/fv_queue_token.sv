@@ -80,7 +80,6 @@ module fv_queue_token
       .pf_o              (pf),
       .unpin_valid_o     (),
       .unpin_loc_o       (unpin_loc),
-      .invalidate_valid_o(invalidate_valid),
       .failed_release_o  (failed_release),
       .invalidate_loc_o  (invalidate_loc),
       .drop_armed_o      (),
@@ -91,6 +90,9 @@ module fv_queue_token
       .par_inject_taken_o(),
       .par_error_o       (par_error)
   );
+
+  // The queue's invalidate is a signal of its checks, not a port
+  assign invalidate_valid = u_dut.invalidate_valid;
 
   // Pick the token's line and location once, as free constants
   always_ff @(posedge clk_i) begin

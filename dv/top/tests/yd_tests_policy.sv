@@ -559,7 +559,7 @@ task automatic test_o5_queue_overflow();
   fork
     while (!stop) begin
       @(posedge clk);
-      if (!in_reset && u_dut.u_pf_queue.invalidate_valid_o === 1'b1) invalidates++;
+      if (!in_reset && u_dut.u_pf_queue.invalidate_valid === 1'b1) invalidates++;
     end
     begin
       // Warm-up and eight jump/match pairs: 36 survivors with the issue port closed

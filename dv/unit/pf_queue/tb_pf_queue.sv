@@ -49,7 +49,6 @@ module tb_pf_queue;
       .pf_o              (pf),
       .unpin_valid_o     (unpin_valid),
       .unpin_loc_o       (unpin_loc),
-      .invalidate_valid_o(invalidate_valid),
       .failed_release_o  (),
       .invalidate_loc_o  (invalidate_loc),
       .drop_armed_o      (drop_armed),
@@ -60,6 +59,9 @@ module tb_pf_queue;
       .par_inject_taken_o(par_inject_taken),
       .par_error_o       (par_error)
   );
+
+  // The queue's invalidate is a signal of its checks, not a port
+  assign invalidate_valid = u_pf_queue.invalidate_valid;
 
   // Clock and watchdog
   initial begin

@@ -42,7 +42,6 @@ module tb_sandbox;
       .filter_i           (filter_req),
       .unpin_valid_i      (unpin_valid),
       .unpin_loc_i        (unpin_loc),
-      .invalidate_valid_i (invalidate_valid),
       .failed_release_i   (1'b0),
       .invalidate_loc_i   (invalidate_loc),
       .drop_armed_i       (drop_armed),
@@ -145,6 +144,7 @@ module tb_sandbox;
     if (evt_filter_pinned !== (sandbox.filter_result == FILTER_SET_PINNED))
       fail("pinned-set event differs");
     if (invalidate_valid !== sandbox.dropped) fail("drop differs from the model");
+    if (u_sandbox.invalidate_now !== invalidate_valid) fail("sandbox takes a drop the queue does not make");
 
     // Parity reports, one cycle after their outcomes, and taken flips
     if (par_inject_taken !== {sandbox.taken_tree, sandbox.taken_ways})

@@ -59,7 +59,6 @@ module tb_sandbox_queue;
       .filter_i           (filter_req),
       .unpin_valid_i      (unpin_valid),
       .unpin_loc_i        (unpin_loc),
-      .invalidate_valid_i (invalidate_valid),
       .failed_release_i   (failed_release),
       .invalidate_loc_i   (invalidate_loc),
       .drop_armed_i       (drop_armed),
@@ -87,7 +86,6 @@ module tb_sandbox_queue;
       .pf_o              (pf),
       .unpin_valid_o     (unpin_valid),
       .unpin_loc_o       (unpin_loc),
-      .invalidate_valid_o(invalidate_valid),
       .failed_release_o  (failed_release),
       .invalidate_loc_o  (invalidate_loc),
       .drop_armed_o      (drop_armed),
@@ -98,6 +96,9 @@ module tb_sandbox_queue;
       .par_inject_taken_o(queue_inject_taken),
       .par_error_o       (queue_par_error)
   );
+
+  // The queue's invalidate is a signal of its checks, not a port
+  assign invalidate_valid = u_pf_queue.invalidate_valid;
 
   // Every pinned sandbox entry belongs to exactly one queued or issuing line,
   // or to a failed entry that the queue releases in this cycle
@@ -316,6 +317,7 @@ module tb_sandbox_queue;
     if (evt_issued !== (queue.issued ? 4'(1 << queue.issued_entry.engine) : 4'd0))
       fail("issued event differs");
     if (invalidate_valid !== queue.dropped) fail("invalidate differs from the model");
+    if (u_sandbox.invalidate_now !== invalidate_valid) fail("sandbox drop differs from the queue's");
     if (invalidate_valid && (invalidate_loc !== queue.dropped_entry.loc))
       fail("invalidate location differs");
     if (evt_queue_drop !== (queue.dropped ? 4'(1 << queue.dropped_entry.engine) : 4'd0))
