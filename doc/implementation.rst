@@ -20,11 +20,14 @@ synthesized netlist is also simulated at gate level with Icarus Verilog.
        counts of standard cells, macros, flops, clock gates and buffers, and
        the cells of every unit build (see Unit builds).
    * - ``make pnr``
-     - ``syn/run_pnr.sh``. The flow from synthesis to the final report in
-       ``build/pnr/<top>``, then ``syn/report_pnr.py`` on its reports.
+     - ``syn/run_pnr.sh``, which without ``YD_TOP`` runs
+       ``syn/run_units.sh``: ``make budget``, every unit build through the
+       flow and ``syn/report_pnr.py``, and ``make assemble`` (see
+       Unit-by-unit sign-off). ``YD_TOP=<unit>`` runs one unit build and
+       ``YD_TOP=yd_pf`` the whole block, to the final report in
+       ``build/pnr/<top>``, and neither is the sign-off.
    * - ``make pnr-units``
-     - ``syn/run_units.sh``. ``make budget`` once, then ``make pnr`` of every
-       unit build (see Port budgets of a unit build).
+     - Another name for the sign-off of ``make pnr``.
    * - ``make assemble``
      - ``syn/run_assemble.sh``. One OpenSTA run over the routed unit builds
        that times every path between units (see Assembled timing check).
@@ -270,15 +273,14 @@ units on the net are constrained by it.
        own wires and buffers after layout.
    * - Boundary time t
      - The time from the clock to the data at the driving pin of the net,
-       (A + R) / 2, where A and R are the block's arrival and required time
-       at that pin as defined below.
+       A + (R - A) (kb + 1) / (kb + 1 + ka), where A, R, kb and ka are the
+       figures of that pin defined below.
 
 ``make budget`` times the hierarchical netlist of ``make synth``
 (``build/syn/hier``), in which every unit keeps its port pins, in OpenSTA
 with ``syn/constraint.sdc``, an ideal clock and the reset synchronizer as a
-false path, as in ``make synth``. In the WC run every net arc from a leaf
-driver in one unit to a leaf load in another gets a delay of
-C = S + W + RHO = 230 ps, rising and falling (``set_assigned_delay -net``,
+false path, as in ``make synth``. In the WC run every net arc from a leaf driver in one unit
+to a leaf load in another gets a delay of C = S + W + RHO = 230 ps, rising and falling (``set_assigned_delay -net``,
 OpenSTA's form of ``set_annotated_delay``). Wires have no delay before
 placement, so the arc delay is C alone. At every driver of such a net the
 run then reads the latest arrival A and the setup required time R. R holds
@@ -294,13 +296,32 @@ every net. The receiving allowance holds the capture's setup time and the
 setup uncertainty. The driving unit's build applies the same uncertainty
 to its outputs, so its maximum output delay gives the 50 ps back.
 
-The rule is consistent along every path through a unit. Along a segment of
-delay d inside a unit, A and R both grow by at least d, and across a
-crossing both grow by C, so t at the next driver, or the required time at
-a capture, is at least t at the start of the crossing plus C + d. A through
-or capture segment therefore gets at least its own synthesized delay plus
-RHO, and a launching segment gets at least its own delay plus half the
-slack at its pin.
+The boundary time gives the driving side the fraction
+f = (kb + 1) / (kb + 1 + ka) of the slack R - A at the driver. kb is the
+largest number of crossings on any path into the driver, and ka the largest
+number on any path from the driver to a capture, the driver's own crossing
+included. The WC run counts them with one more timing in which every
+crossing arc gets C + D, with D = 100,000 ps. It reads A' and R' at every
+driver in the same way as A and R, and takes kb = round((A' - A) / D) and
+ka = round((R - R') / D). It then sets C again and times the block once
+more, so every figure written comes from the timing with C. A net whose
+paths all run from a flop in one unit to a flop in the next has f = 1/2. On
+a single path with n crossings, every segment gets (R - A) / (n + 1) of the
+slack.
+
+The rule is consistent along every path. Across a crossing kb grows and ka
+falls by at least one, so f grows strictly along every path. Take a segment
+of delay d inside a unit, from the input pin fed by driver x to driver y.
+From x to y, A and R both grow by at least C + d, so t_y - t_x is at least
+C + d + (f_y - f_x) (R_x - A_x). The unit's allowance for the segment,
+t_y - t_x - S - W, therefore holds its own synthesized delay, RHO and the
+share f_y - f_x of the slack at x. A launching segment gets its own delay
+plus f (R - A), and a capturing segment its own delay, RHO and
+(1 - f) (R - A). Both allowances of a net come from its one t, so every net
+still adds up to exactly T. With t halfway between A and R, as before, a
+through segment got only its own delay and RHO, which the layouts of
+``yd_alloc_table`` exceeded on its paths from ``demand_i`` to
+``lookup_route_o``.
 
 A net with loads in several units has one t, at its driver, so every
 receiving pin on the net has the same input delay. Logic of ``yd_pf``
@@ -347,8 +368,8 @@ reach the driver, the skew was taken off at the port where the path entered
 the driving unit, so the receiver takes it off no more. Where E equals
 E_in, a through path may still come within S of E_in, and the promise is
 then harder than needed, which the driving unit's own run checks. On the
-netlist of this tree 25 output bits have only through paths and 19 have a
-through path first (``make budget``).
+netlist of the figures below 33 output bits have only through paths and 92
+have a through path first.
 
 .. list-table:: Delays of a budgeted port bit
    :header-rows: 1
@@ -375,9 +396,8 @@ tightest drivers, lowers RHO in steps of 10 ps to the largest value that
 leaves no negative slack, and uses that value for every crossing. When even
 RHO = 0 leaves negative slack, RHO goes back to 80 ps, because the short nets
 then fail at any reserve and the other nets keep their room. The value is
-written at the head of every unit's file. On the netlist of the tree with
-parity no reserve leaves every crossing room (see the third attempt under
-Unit-by-unit sign-off), so RHO is 80 ps.
+written at the head of every unit's file. On the netlist of the figures
+below every crossing has room at RHO = 80 ps.
 
 A bit in one of the classes below keeps the delays of
 ``syn/constraint.sdc`` and is listed as a comment in the unit's file.
@@ -395,28 +415,35 @@ A bit in one of the classes below keeps the delays of
        constant on the driver.
    * - ``unloaded``
      - An input without a load inside the unit, or an output without a load
-       outside it.
+       outside it. Such an output keeps the block's 1,000 ps model in its
+       unit build although no unit reads it, so a unit should not put out
+       bits that no unit reads.
    * - ``reset``
      - ``rst_ni`` of a unit or ``rst_no`` of the synchronizer, untimed
        because the reset tree is a false path before placement.
 
 A bit with R < A means that the block cannot take S + W + RHO on some path
-through it. Its t still lies halfway between A and R, so both units on the
-net get a budget that they cannot meet, and their sign-off reports fail on
-that net. The step names such bits, writes every file, marks the file of each
-unit on such a net with a ``FAIL`` line, and then fails. ``make pnr-units``
-lays out every unit all the same and fails at the end. The step fails
+through it. Its t lies halfway between A and R, whatever its crossing
+counts, so both units on the net get a budget that they cannot meet, and
+their sign-off reports fail on that net. The step names such bits, writes
+every file, marks the file of each unit on such a net with a ``FAIL`` line,
+and then fails. ``make pnr`` lays out every unit all the same and fails
+at the end. The step fails
 before it writes any file when a unit port bit fits none of the classes
 above (untimed, or a net with several drivers), when an output is driven
 from outside its unit or an input from inside it, when the two corners
-classify a bit differently, and when a unit asked for has no instance, or
-several, in the netlist.
+classify a bit differently, when a budgeted bit has no crossing counts, or
+counts that do not give its fraction, and when a unit asked for has no
+instance, or several, in the netlist. OpenSTA stops when a count is not
+within 0.25 of a whole number.
 
 You write the budgets of every unit build with one ``make budget`` after
 ``make synth``. ``YD_UNITS`` picks units (every unit of
 ``syn/unit_builds.txt`` by default), ``YD_BUDGET_DIR`` moves the output
 from ``build/budget``, and ``YD_SYN_WORK`` names another synthesis folder.
-The two OpenSTA runs take under a minute.
+The two OpenSTA runs go in parallel. The BC run takes about a minute, and
+the WC run, which times the block once for every step of RHO and twice
+more for the counts, took ten minutes when RHO stepped down to zero.
 
 .. list-table:: Files of ``make budget``
    :header-rows: 1
@@ -430,16 +457,22 @@ The two OpenSTA runs take under a minute.
    * - ``<unit>.nets``
      - One line per port bit: the pins at the other end of its net (unit
        port pins, or ``top:`` cells of ``yd_pf``), A and R at the driver
-       (WC), t, the unit's allowance and its margin over the unit's own
-       delay, the BC earliest arrival E, the promise P, the receiver's
-       earliest arrival, the class of its earliest paths (``only`` or
-       ``first`` through a port, or ``-``), and the BC hold spare (the
-       block's hold slack less the skew charged on the net, which the
-       receiving unit must make up with delay when it is negative).
+       (WC), kb, ka and f, t, the unit's allowance and its margin over the
+       unit's own delay, the BC earliest arrival E, the promise P, the
+       receiver's earliest arrival, the class of its earliest paths
+       (``only`` or ``first`` through a port, or ``-``), and the BC hold
+       spare (the block's hold slack less the skew charged on the net,
+       which the receiving unit must make up with delay when it is
+       negative).
    * - ``pairs.nets``
-     - Every pair of a driving and a receiving unit pin on one net, with t,
-       both allowances, their sum with S and W, E, P, the receiver's
-       earliest arrival and the class of the driver's earliest paths.
+     - Every pair of a driving and a receiving unit pin on one net, with kb,
+       ka, f and t of the driver, both allowances, their sum with S and W,
+       E, P, the receiver's earliest arrival and the class of the driver's
+       earliest paths.
+   * - ``ports_WC.txt``, ``ports_BC.txt``
+     - The figures that OpenSTA read for every port bit at each corner, with
+       kb, ka and f in the WC file. ``sta_WC.log`` and ``sta_BC.log`` hold
+       the runs.
    * - ``netlist.txt``
      - The netlist that the budgets were taken from.
 
@@ -448,58 +481,77 @@ The two OpenSTA runs take under a minute.
 than the hierarchical netlist, or was written from another netlist. It
 copies the file into its work folder as ``port_budget.sdc`` and passes it
 in ``YD_PORT_BUDGET``, which ``syn/constraint.sdc`` sources after its own
-port delays in a unit build only. ``make pnr-units`` (``syn/run_units.sh``)
-runs ``make budget`` once and then ``make pnr`` of every unit build, largest
-first by the standard cells that ``syn/unit_builds.py`` counts,
-``YD_PNR_PARALLEL`` at a time (4 by default) with ``NUM_CORES=2`` each. Each
-unit runs in ``build/pnr/<unit>`` with its log ``pnr.log`` there. The target
-prints one PASS or FAIL line per unit from its sign-off report, and fails
-when any unit fails.
+port delays in a unit build only. The sign-off run of ``make pnr``
+(``syn/run_units.sh``) runs ``make budget`` once and then every unit build,
+largest first by the standard cells that ``syn/unit_builds.py`` counts, as
+described under Unit-by-unit sign-off.
 
 The figures below come from ``make budget`` on the hierarchical netlist of
-``make synth`` of this tree, which keeps all 15 unit builds. With the clock
-ideal, OpenSTA gives a worst setup slack of +697.2 ps and a worst hold slack
-of -55.0 ps at WC before the crossings are charged, and +127.2 ps of setup
-slack after.
+``make synth`` of the sign-off tree (Unit-by-unit sign-off), which keeps all
+15 unit builds, as the first step of its ``make pnr``. With C charged on
+every crossing and RHO at 80 ps, the tightest nets keep 25.0 ps of slack,
+so every net has room.
 
-.. list-table:: Budget of the hierarchical netlist of this tree
+.. list-table:: Budget of the hierarchical netlist of the sign-off tree
    :header-rows: 1
    :widths: 50 50
 
    * - Figure
      - Value
    * - Net arcs between units charged with C
-     - 8,849, from 1,635 drivers
+     - 9,928, from 1,986 drivers
    * - RHO used
-     - 40 ps
+     - 80 ps
    * - Budgeted port bits
-     - 3,663
+     - 4,079
    * - Pairs of a driving and a receiving unit pin on one net
-     - 2,045, every one adding up to exactly 3,125.0 ps
+     - 2,253
+   * - Crossing counts (kb, ka) of the output bits
+     - (0, 3) 618, (0, 1) 493, (0, 2) 474, (1, 1) 194, (1, 2) 19, (2, 1) 14,
+       (3, 1) 8, (2, 2) 3, (0, 4) 2, (1, 3) 1. At most 4 crossings on one
+       path.
    * - Tightest bits (R - A at the driver)
-     - +127.1 ps on the loop from the queue's ``drop_armed_o`` through the
-       sandbox to its ``survivor_valid_o`` and back into the queue's
-       ``push_valid_i``, and +127.2 ps on the queue's
-       ``invalidate_valid_o`` into the sandbox. The next is +339.0 ps,
-       from the queue's ``evt_queue_drop_o[3]`` to the register block's
-       ``strobes_i[28]``.
+     - +25.0 ps, on the loop from the queue's ``drop_armed_o`` through the
+       sandbox's filter compare to its ``survivor_valid_o``, back into the
+       queue's ``push_valid_i`` and on to ``evt_queue_drop_o[3]`` and the
+       event counters' ``strobes_i[28]`` in ``yd_regs``
    * - Smallest driving allowance over own delay
-     - 63.5 ps, at the queue's ``drop_armed_o`` (allowance 1,393.2 ps)
+     - 6.2 ps, at ``drop_armed_o`` of ``yd_pf_queue`` (allowance 1,280.0 ps,
+       from ``pf_ready_i`` at the block's 1,000 ps input delay)
    * - Smallest receiving allowance over own delay
-     - 103.5 ps, at the queue's ``push_valid_i`` (allowance 1,051.0 ps)
+     - 86.2 ps, at the register block's ``strobes_i[28]`` (allowance
+       298.3 ps)
    * - Maximum input delays
-     - 819.0 to 2,706.5 ps (minimum -27.9 to +134.7 ps)
+     - 368.3 to 2,847.8 ps (minimum -34.2 to +142.7 ps)
    * - Maximum output delays
-     - 518.5 to 2,406.0 ps (minimum -174.7 to -12.1 ps)
+     - 377.2 to 2,856.7 ps (minimum -182.7 to +1.3 ps)
    * - Input bits whose BC hold slack in the block is less than S
-     - 819. Each receiving unit must add that delay in its own build.
+     - 797. Each receiving unit must add that delay in its own build.
+
+The budget times the block with the nets between units unloaded, while
+every unit build loads its outputs with 18 fF, so a driving allowance holds
+no time of its own for the output buffer that the load needs. The reserve
+RHO and the driver's share of the slack must cover it. A run that loaded
+every net between units with 18 fF in the block timing was tried and
+dropped: the synthesized netlist drives those nets from small gates without
+the buffer that a unit build adds, so the load cost about 100 ps per
+crossing and left 60 port bits without room at any reserve.
+
+The hierarchical run of ``make synth`` maps every unit anew whenever any
+part of the RTL changes, so the figures move between runs even for units
+whose RTL is the same. On the tree before the allocation table's lookup
+output was narrowed, with the same queue, sandbox and register RTL, the
+loop above kept 241.7 ps of slack and ``yd_pf_queue`` had 5,816 standard
+cells, against 25.0 ps and 5,696 on the sign-off tree. A unit layout
+therefore holds only for the budget and netlist that it was made with.
 
 The own delay of a receiving pin is here the cycle less the earliest
 required time at its loads inside the unit, which already holds the C of
 any later crossing.
 
-One unit was laid out with this budget, ``YD_TOP=yd_epoch_eval
-YD_PNR_TARGET=cts NUM_CORES=2 make pnr``, to clock tree synthesis. Its
+One unit was laid out to clock tree synthesis with an earlier budget, with
+the boundary time halfway between A and R and the nets between units
+unloaded (``YD_TOP=yd_epoch_eval YD_PNR_TARGET=cts NUM_CORES=2 make pnr``). Its
 reference pin is ``busy_q$_DFF_PN0_/CLK``, and ``4_cts.sdc`` carries the
 budget. Clock tree synthesis found no setup violation and inserted 126
 hold buffers, after which hold met the 20 ps margin (+20.06 ps at WC).
@@ -613,10 +665,12 @@ Synthesis with parity
 
 The figures above are those of the tree without parity, on which the unit
 layouts below were run. With parity on every register-file table,
-``make synth`` gives 65,535 standard cells in the flat run, within the limit
-of 66,000 for the block with parity, with 67 register file macros, 11,251
-flops, 338 clock gates and 5,461 buffers, and a worst setup slack at WC of
-+332.5 ps before placement (Block synthesis in ``doc/units/parity.rst``).
+``make synth`` gives 66,590 standard cells in the flat run, 590 over the
+limit of 66,000 for the block with parity (see the known issues), with 67
+register file macros, 11,230 flops, 338 clock gates and 5,533 buffers, and a
+worst setup slack at WC of +635.5 ps before placement, +855.7 ps register
+to register. Before the queue's release and the parity reports were
+changed to cut the chain between units, the same run gave 65,535.
 Parity bits go into spare columns where a table leaves them, and the tables
 whose data fill their macros take the added macros below, 22 in all.
 
@@ -773,21 +827,87 @@ cells and 46 macros. The flow's floorplan target alone shows the count::
 Place and route
 ---------------
 
-``make pnr`` runs the stock flow with ``make -C $FLOW_HOME
+``make pnr``, run after ``make synth``, is the layout sign-off. The block
+is about 65,500 standard cells, and a detailed route of the whole block needs
+more than the machine's 24 GB and many hours, so the release is signed off
+unit by unit, as the requirements allow past 40,000 cells. Every unit build
+is laid out alone from the one ``syn/config.mk`` and ``syn/constraint.sdc``.
+``make pnr`` runs three steps in order:
+
+1. ``make budget`` writes the port budget of every unit build from the
+   hierarchical ``make synth`` netlist (Port budgets of a unit build).
+2. Every unit build of ``syn/unit_builds.txt`` is laid out with its budget,
+   largest first, ``YD_PNR_PARALLEL`` at a time with two threads each, in
+   ``build/pnr/<unit>`` with its log in ``pnr.log``.
+3. ``make assemble`` times the paths between the routed units (Assembled
+   timing check).
+
+Every unit is laid out even when the budget fails. The run then prints one
+verdict line for the budget, one for every unit and one for the assembled
+check, and it fails when any of them fails. A unit passes only when its run
+ended with status 0, its sign-off report passed and it wrote
+``yd_reference.txt``, so a run that crashed or was killed counts as failed.
+Without the ``make synth`` netlist the run lays out nothing and fails.
+``make pnr-units`` is another name for the same run.
+
+Each unit starts from empty flow folders. The flow reruns a step only when
+a file that it tracks has changed. The port budget is read inside the
+constraints and is not tracked, so a layout left from an earlier budget
+would otherwise be reported again.
+
+.. list-table:: Settings of the sign-off run
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Variable
+     - Default
+     - Effect
+   * - ``YD_PNR_PARALLEL``
+     - 4
+     - Unit layouts at a time, each with ``NUM_CORES=2``
+   * - ``YD_PNR_REUSE``
+     - 0
+     - At 1, a unit whose layout passed in an earlier sign-off run is kept
+       when its budget file, the ``make synth`` netlist, the RTL and the
+       flow files (``syn/config.mk``, ``syn/constraint.sdc``,
+       ``syn/report_corners.tcl``, ``syn/macro_corners.py`` and
+       ``syn/run_pnr.sh``) are unchanged. Its report is read again, and the
+       unit is laid out again unless that report passes. The run names the
+       reused units, and their verdict lines say so.
+   * - ``YD_PNR_ROOT``
+     - ``build/pnr``
+     - Folder of the unit layouts
+   * - ``YD_ASSEMBLE_WORK``
+     - ``build/assemble``
+     - Folder of the assembled check
+   * - ``YD_SYN_WORK``, ``YD_BUDGET_DIR``
+     - ``build/syn``, ``build/budget``
+     - Folders of ``make synth`` and ``make budget``
+   * - ``YD_PNR_UNITS``
+     - all units
+     - Development run on the listed units, with a partial assembled check.
+       Its pass is marked as not a sign-off.
+
+A layout is marked for reuse only when it passed and its inputs did not
+change while it ran. Any later run of ``syn/run_pnr.sh`` in the same folder
+removes that mark.
+
+``YD_TOP=<unit> make pnr`` builds one unit alone with its budget from
+``make budget``, and ``YD_TOP=yd_pf make pnr`` builds the whole block.
+Neither is the sign-off. Both run the stock flow with ``make -C $FLOW_HOME
 DESIGN_CONFIG=syn/config.mk WORK_HOME=build/pnr/<top>`` and its ``finish``
-target, then the report script. ``YD_TOP`` builds one unit alone from the
-same configuration and constraints, for example ``YD_TOP=yd_intake make
-pnr``. ``YD_PNR_TARGET`` stops at another flow target, and ``YD_PNR_WORK``
-moves the work folder.
+target, then the report script. ``YD_PNR_TARGET`` stops at another flow
+target, ``YD_PNR_WORK`` moves the work folder, and ``YD_PNR_CLEAN=1`` clears
+the flow's folders first. The sign-off refuses these settings.
 
 Every file of a run, the flow's logs, objects, reports and results included,
 is written in its work folder, and ``syn/run_pnr.sh`` locks the folder for
 the length of the run. A second run on the same folder stops at once, so you
 give two runs of one unit their own ``YD_PNR_WORK``. The settings of the run
 (top, target, threads and commit) are kept in ``yd_run.txt`` in the folder.
-The flow reruns any step whose inputs changed since the layout was made, so
-to report an existing layout you set ``YD_PNR_REPORT_ONLY=1``, which runs
-the report script alone.
+A single build reruns only the flow steps whose tracked inputs changed since
+the layout was made, so to report an existing layout you set
+``YD_PNR_REPORT_ONLY=1``, which runs the report script alone.
 
 Every step up to global routing of the whole block stays under 2.4 GB.
 Detailed routing with six threads grew to 22.9 GB in its first iteration,
@@ -807,8 +927,8 @@ hierarchical ``make synth`` netlist sits in exactly one of the 15 builds of
 settings that differ between builds are the fixed die of ``yd_flush_ctrl``
 and ``yd_reset_sync`` and the row halo of ``yd_temporal_engine`` and
 ``yd_sandbox`` (Flow
-configuration). ``make assemble`` then times
-every path between the routed builds.
+configuration). ``make pnr`` lays out every build and then times every
+path between the routed builds with ``make assemble``.
 
 The third attempt ran on the tree with parity (commits ``96bdedc`` and, for
 ``yd_sandbox``, ``97336bb``, which moves that build to the 2 um row halo),
@@ -1982,7 +2102,9 @@ Assembled timing check
 ----------------------
 
 ``make assemble`` times every path between the routed unit builds in one
-OpenSTA run (``syn/run_assemble.sh`` and ``syn/assemble.tcl``). It first runs
+OpenSTA run (``syn/run_assemble.sh`` and ``syn/assemble.tcl``). It is the
+last step of ``make pnr``, and you can also run it alone on the layouts in
+``build/pnr``. It first runs
 ``syn/unit_builds.py`` on the hierarchical netlist of ``make synth`` and
 stops when a cell lies in no build or in two. It then requires, for every
 build, the routed netlist ``6_final.v``, the parasitics ``6_final.spef`` and
@@ -2006,16 +2128,17 @@ paths.
      - Value
      - How it is applied
    * - Clock latency of each unit
-     - the latest reference insertion delay of all units, less the unit's
-       own, per corner, early and late apart
+     - the target less the clock arrival at the unit's reference pin in
+       this run before any latency, per corner, early and late apart. The
+       target is the latest reference insertion delay of the unit reports.
      - The net arcs from ``clk_i`` to the unit's first clock pins get their
        delay from the routed parasitics plus the latency, with
        ``set_assigned_delay -net`` (OpenSTA's form of
        ``set_annotated_delay``), which replaces an arc's delay. The run
        reads the clock arrival at every reference pin before and after, and
-       fails when a pin did not move by its latency to within 0.05 ps, or
-       when its arrival before differs from the unit's report, or its
-       arrival after from the target, by more than 2 ps.
+       fails when a pin did not move by exactly its latency (to 0.05 ps, the
+       rounding of the report), when it does not sit on the target to
+       within 0.5 ps afterwards, or when a latency is below zero.
    * - Clock uncertainty
      - S
      - ``set_clock_uncertainty`` for setup and for hold
@@ -2039,7 +2162,9 @@ Arcs from tie cells are counted apart and not timed.
 either corner, on a corner or check with no path, on a load pin between
 units without a timed path, on a reference pin that did not move or line
 up, on an unparsed line and on a report cut short. It also fails when
-OpenSTA stops.
+OpenSTA stops. For every unit it prints the lost ``clk_i`` wire, the unit
+report's insertion delay less the arrival in this run before the latency,
+and the largest per corner.
 
 The check does not model the top-level route or the clock tree that joins
 the units. Both are stood in for by S and W alone, and the clock reaches
@@ -2047,9 +2172,13 @@ every unit from an ideal port with the latencies above. No SPEF covers the
 top level, so OpenSTA annotates every net between units, ``clk_i``
 included, only partly (the run prints the count) and gives its wire arcs no
 delay. The wire inside a unit from its pin to the first cell is therefore
-lost as well, and a reference pin arrives up to about 1 ps earlier than in
-its unit's report. The block's own ports are not timed here, because each
-unit build times them against its own reference pin.
+lost as well, and a reference pin arrives earlier than in its unit's
+report, by up to 20.33 ps at WC in the second attempt's development run.
+Each latency is taken from the arrival in this run, so the lost wire is made
+up on the clock and every reference pin sits on the target. On the data
+nets it stays lost (see ``doc/known_issues.rst``). The block's own ports are
+not timed here, because each unit build times them against its own
+reference pin.
 
 For development, ``YD_ASSEMBLE_UNITS`` lists the units to include::
 
@@ -2062,6 +2191,82 @@ the missing units have no driver or no load), and ends with a pass that is
 marked as not a sign-off. The release run sets no ``YD_ASSEMBLE_UNITS``.
 ``YD_SYN_WORK``, ``YD_PNR_ROOT`` and ``YD_ASSEMBLE_WORK`` move the synthesis,
 layout and output folders.
+
+Development run with the latency from the assembled arrival
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The present alignment was tried on commit ``903d1c8`` with the ``make synth``
+netlist and ``make budget`` folder of that commit. That budget fails on
+other units, which does not stop a unit with a budget of its own. The three
+smallest builds were laid out alone with ``YD_TOP=<unit> NUM_CORES=2 make
+pnr``, two at a time. Their RTL is that of the commit.
+
+.. list-table:: Unit builds of the development run (``make pnr`` report of each)
+   :header-rows: 1
+   :widths: 18 20 16 16 16 14
+
+   * - Build
+     - Standard cells after routing, nets routed, unrouted nets, router DRC violations
+     - Worst setup slack, WC and BC
+     - Worst hold slack, WC and BC
+     - Reference flop insertion, late, WC and BC
+     - Result
+   * - ``yd_epoch_eval``
+     - 1,673, 1,766, 0, 0
+     - 158.33, 285.28 ps
+     - 29.75, 18.23 ps
+     - 176.52, 92.56 ps
+     - PASS (648 s of flow time)
+   * - ``yd_flush_ctrl``
+     - 76, 94, 0, 0
+     - -113.91, -16.05 ps
+     - 40.72, 12.02 ps
+     - 59.22, 31.99 ps
+     - FAIL, setup at WC and BC on output paths
+   * - ``yd_reset_sync``
+     - 16, 19, 0, 0
+     - 1,839.71, 1,963.89 ps
+     - 57.26, 20.86 ps
+     - 57.08, 30.56 ps
+     - PASS (291 s of flow time)
+
+The worst path of ``yd_flush_ctrl`` is the one of the third attempt, from
+``rst_ni`` (1,000 ps, a reset bit without a budget) to
+``engine_clk_en_o[3]``, whose budget requires it by 1,129.92 ps at WC.
+
+``YD_ASSEMBLE_UNITS`` with all three units stopped before OpenSTA, because
+``yd_flush_ctrl`` has no passed sign-off report. With ``yd_reset_sync`` and
+``yd_epoch_eval`` the run passed, marked as not a sign-off. The two units
+share one net arc, the synchronized reset into ``yd_epoch_eval``.
+
+.. list-table:: Development run of ``make assemble`` on ``yd_reset_sync`` and ``yd_epoch_eval``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Value
+   * - Target, early and late
+     - 173.91 and 176.52 ps at WC, 91.35 and 92.56 ps at BC (the insertion
+       delay of ``yd_epoch_eval``)
+   * - Lost ``clk_i`` wire, early and late
+     - ``u_epoch_eval`` 0.13 and 0.17 ps at WC, 0.13 and 0.16 ps at BC.
+       ``u_reset_sync`` 1.11 and 1.27 ps at WC, 1.05 and 1.21 ps at BC
+   * - Latency, early and late
+     - ``u_epoch_eval`` +0.13 and +0.17 ps at WC, +0.13 and +0.16 ps at BC.
+       ``u_reset_sync`` +118.94 and +120.71 ps at WC, +62.35 and +63.21 ps
+       at BC
+   * - Reference arrival after the latency
+     - on the target at both corners, to the 0.01 ps of the printout
+   * - Clock arcs with latency
+     - 3
+   * - Net arcs between units
+     - 1, from ``u_reset_sync`` to ``u_epoch_eval``
+   * - Setup, WC and BC
+     - 5 endpoints, worst +2,715.73 and +2,853.39 ps
+   * - Hold, WC and BC
+     - 5 endpoints, worst +179.40 and +54.08 ps
+   * - Untimed load pins
+     - 0
 
 Development runs on an earlier tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -51,6 +51,22 @@ Missed targets
    * - Target
      - Best figure
      - Reason
+   * - At most 66,000 standard cells after synthesis for the block with
+       parity
+     - 66,590 flat in ``make synth`` on the present tree. The best figure
+       with the present chain cuts was 66,294, on the tree before the
+       allocation table's lookup output was narrowed.
+     - The temporal engine registers its parity reports, which takes the
+       error count in ``yd_regs`` off the end of its paths from the
+       metadata port. In its unit build the registers add 153 cells, but in
+       the flat synthesis every variant with them gave 66,294 to 67,196
+       cells (nine runs of the flow's synthesis step on functionally equal
+       variants), and every variant without them 65,461 to 65,834 (five
+       runs). Registering only the line and slot reports gave 66,532. The
+       cause of the flat growth was not traced. Without the registers
+       ``make budget`` leaves 26 port bits of ``yd_temporal_engine`` and
+       ``yd_regs`` without room (worst -357.3 ps, the line report's valid
+       bit), so they are kept and the cell budget is missed.
    * - Place and route of the whole block at 320 MHz, no negative setup or
        hold slack at WC and BC, every net routed, no DRC violation
      - With the reference-pin port model, in two runs: no setup violation
@@ -91,8 +107,11 @@ Missed targets
        weaknesses). Both engines miss on one
        path from ``lookup_train_i`` to ``activity_o[1]``, whose skew the
        budget charges twice, and the allocation table's paths from its
-       demand input to its routing outputs take more than the reserve (see
-       Implementation under Known weaknesses).
+       demand input to its routing outputs took more than the reserve,
+       which was all that the budget's halfway split gave them. With the
+       nets between units loaded, ``make budget`` on a later netlist with
+       parity finds nets without room at any reserve (see Implementation
+       under Known weaknesses).
        ``make assemble`` needs every build to pass, so it has run only in
        development mode on the builds that pass.
 
@@ -130,8 +149,9 @@ Units over their guide shares
 -----------------------------
 
 Without parity the block met its budget of 60,000 standard cells (57,746
-flat in ``make synth``). With parity on every table it gives 65,535 flat in
-``make synth``, under the 66,000 allowed for the block with parity. The
+flat in ``make synth``). With parity on every table it gives 66,590 flat in
+``make synth`` on the present tree, over the 66,000 allowed for the block
+with parity (see Missed targets). The
 shares of the architecture are a guide. The table
 below holds the figures of the hierarchical run without parity, whose total
 (61,483) is higher than the flat figure because it optimizes each unit
@@ -351,14 +371,21 @@ Implementation
   bits into ``yd_regs`` and between the queue's release and its drop, is
   the fix, and it changes the cycle of the parity reports and of the
   queue's drop, so it has not been made.
-- The budget's block timing charges each net between units with its
-  crossing delay but no load, while every unit build loads its outputs with
-  18 fF. A driving allowance therefore holds no time for the output buffer
-  that the load needs, 35.3 ps on the worst path of ``yd_flush_ctrl``. The
-  third attempt's setup misses of ``yd_flush_ctrl``, ``yd_cand_merge`` and
-  ``yd_throttle`` all end at outputs, and only the first was traced. The
-  budget run should load the nets between units as the unit builds load
-  their outputs.
+- The budgets of the three unit attempts were taken with the nets between
+  units unloaded, while every unit build loads its outputs with 18 fF. A
+  driving allowance therefore held no time for the output buffer that the
+  load needs, 35.3 ps on the worst path of ``yd_flush_ctrl``. The third
+  attempt's setup misses of ``yd_flush_ctrl``, ``yd_cand_merge`` and
+  ``yd_throttle`` all end at outputs, and only the first was traced.
+  ``make budget`` now loads every net between units with the same 18 fF.
+  The synthesized netlist drives those nets from small gates without the
+  buffer, so on the queue and sandbox loop the load costs about 100 ps per
+  crossing. On the netlist of the budget figures in
+  ``doc/implementation.rst``, which had room at RHO = 10 ps without the
+  load, 60 port bits on the nets of 20 drivers have no room at any reserve.
+  The worst is -485.0 ps on the loop between the queue's ``drop_armed_o``
+  and the sandbox's ``survivor_valid_o``, and ``make budget`` fails. No
+  unit has been laid out with the loaded budget.
 - OpenSTA's ``write_sdc`` leaves out ``set_clock_gating_check``, so the
   margin of 50 ps for setup and 20 ps for hold on gates inferred on a clock
   net is in force only where ``syn/constraint.sdc`` is read itself (the
@@ -371,10 +398,17 @@ Implementation
   its report.
 - ``yd_alloc_table`` misses setup at WC by 81.66 ps on the paths from its
   demand input through the lookup to ``lookup_route_o``, which pass through
-  the unit without a flop. The budget gives such a segment its synthesized
-  delay plus RHO (80 ps), and the layout adds more. The block keeps 90.4 ps
-  of slack per crossing at the tightest nets, so RHO cannot grow much, and
-  the segment needs either a larger share of its net's slack or a flop.
+  the unit without a flop. The budget of that attempt placed every boundary
+  time halfway between A and R, which gives such a segment only its
+  synthesized delay plus RHO (80 ps), and the layout adds more. The budget
+  now gives every segment a share of the slack by the crossings before and
+  after it (Port budgets of a unit build in ``doc/implementation.rst``). On
+  the netlist of the budget figures the worst path from ``demand_i[112]``
+  to ``lookup_route_o[7]`` gets 420.0 ps over its own delay, against
+  343.9 ps from the halfway split without the load at RHO = 10 ps. The net
+  of ``demand_i[112]`` has no room in that budget, and neither has
+  ``lookup_route_o[23]``. The unit has not been laid out with the new
+  budget.
 - The hold budget charges S twice on a path that enters a unit through a
   port whose driver is itself reached first through a port. The driver
   promises its block arrival less S, because the skew was taken off where
@@ -390,17 +424,31 @@ Implementation
   arrival, removes the double charge, but the flow cannot repair that check
   unless the constraints carry it. Reported under that rule, ``yd_intake``'s
   flop paths to ``demand_o[112]`` arrive 30.79 ps early. The rule was
-  therefore not kept.
+  therefore not kept. With the slack now shared by crossing counts, the
+  segment from ``lookup_train_i`` to ``activity_o[1]`` gets 173.2 ps over
+  its own delay at WC in ``yd_stream_engine`` and 174.4 ps in
+  ``yd_stride_engine`` on the netlist of the budget figures, against 12.9
+  and 14.0 ps from the halfway split without the load at RHO = 10 ps. No
+  layout has tried whether the flow then adds the hold delay.
 - Before parity the reserve RHO of 80 ps left the tightest nets, between the
   queue and the sandbox, 90.4 ps of slack, and the tightest setup slack
   after layout among the builds that passed was 5.52 ps at WC in
   ``yd_sandbox``. With parity those nets have no room (see the chain
   above).
-- In the development run of ``make assemble`` on the twelve builds that
-  pass, the reference flops arrive up to 20.33 ps earlier at WC than in
-  their unit reports, because the ``clk_i`` net into each unit is only
-  partly annotated without a top-level SPEF. The run fails its own
-  alignment check on that, although no path between the units fails.
+- Without a top-level SPEF the ``clk_i`` net into each unit is only partly
+  annotated, and the assembled check loses the wire from the unit's clock
+  pin to its first cell. In the development run of ``make assemble`` on the
+  twelve builds of the second attempt that pass, the reference flops arrived
+  up to 20.33 ps earlier at WC (``u_sandbox``) and 17.83 ps at BC than in
+  their unit reports. That run took each latency from the unit report and
+  failed its own alignment check, although no path between the units
+  failed. The check now takes each latency from the arrival in the
+  assembled run, so every reference flop sits on the target, and it prints
+  the lost wire of every unit. In the next run, on ``yd_reset_sync`` and
+  ``yd_epoch_eval`` alone (commit ``903d1c8``), the lost wire was at most
+  1.27 ps at WC and 1.21 ps at BC (``u_reset_sync``). The latency makes up
+  the lost wire exactly only on the branch of the reference flop, and the
+  lost wire of the large units has not been measured with the new check.
 - ``make assemble`` has not been run on a complete set of routed unit
   builds, because not every unit passed. Its development runs on the builds
   that pass are described in ``doc/implementation.rst`` and are not a
@@ -408,9 +456,9 @@ Implementation
 - No SPEF covers the top level, so OpenSTA annotates a net between units,
   ``clk_i`` included, only partly, and in the development run it gave the
   wire arcs of such nets no delay. The wire inside each unit from its pin
-  to the first cell is lost with the top-level route, and the reference
-  pins arrived up to 1.06 ps earlier than in the unit reports. W stands in
-  for the lost delay on setup. On hold nothing does.
+  to the first cell is lost with the top-level route. On the clock the
+  latencies make it up (see above). On a data net W stands in for the lost
+  delay on setup, and on hold nothing does.
 - A unit layout needs up to about 3.8 GB. Fifteen unit layouts side by side
   with two threads each, beside simulations, ran the 24 GB machine out of
   memory once (the sample table's detailed routing was killed and

@@ -34,8 +34,8 @@ design specification is built and runs inside `yd_pf`, which holds only the
 unit instances, and no port or unit is tied off. The clock tree has one gate
 level, every output of `yd_pf` comes from a flop, and no combinational path
 joins an input port to an output port (`make elab` checks both). With parity
-the block is 65,535 standard cells after synthesis, within the 66,000 that
-the requirements allow for the block with parity. Without parity, on the
+the block is 66,590 standard cells after synthesis, 590 over the 66,000
+allowed for the block with parity (a listed miss). Without parity, on the
 tree of the sign-off attempts, it is 58,026, within its budget of 60,000.
 
 Two whole-block layouts passed clock tree synthesis and global routing but
@@ -43,8 +43,8 @@ need more than a working session and the machine's whole memory in detailed
 routing, so the release is to be signed off unit by unit, as the
 requirements allow past 40,000 cells. Each of the 15 unit builds of
 `syn/unit_builds.txt` is laid out alone from one `syn/config.mk` and
-`syn/constraint.sdc` with its port budget (`make pnr-units`), and
-`make assemble` then times every path between them. That check models the
+`syn/constraint.sdc` with its port budget, and an assembled timing check
+then times every path between them, all in one `make pnr`. That check models the
 top-level route and clock tree only by S and W (a clock uncertainty and a
 setup allowance on each net between units, `doc/implementation.rst`), and
 leaves out the route and tree above the units beyond them.
@@ -136,15 +136,17 @@ open and `rst_ni` bypasses the reset synchronizer.
 | `make formal` | the eight SymbiYosys proofs and seven covers of `dv/formal` in one run |
 | `make mutants` | every mutant of `dv/mutants/table.tsv` against its unit test |
 | `make synth` | the OpenROAD flow's synthesis step for ASAP7, flat and hierarchical, the flop, clock-gate and buffer counts, a timing report at the slow corner, and the standard cells and macros of every unit build; fails on a cell in no build or in two |
-| `make pnr` | the OpenROAD flow for ASAP7 to the final report, then the sign-off report (`syn/report_pnr.py`); `YD_TOP=<unit>` builds one unit alone with its port budget from the folder of `make budget` (`YD_BUDGET_DIR`, `build/budget` by default), and stops if that budget is missing or older than the hierarchical netlist |
-| `make pnr-units` | `make budget` once, then `make pnr` of every unit build, largest first, `YD_PNR_PARALLEL` at a time (4 by default) with two threads each, each in `build/pnr/<unit>` with its log; prints a PASS or FAIL line per unit from its sign-off report and fails if any unit fails |
-| `make assemble` | one OpenSTA run over the routed unit builds at WC and BC that lines up their reference flops and times every path between units; fails on negative slack or a missing unit (`YD_ASSEMBLE_UNITS` picks units for development, which is not a sign-off) |
+| `make pnr` | the layout sign-off, unit by unit, after `make synth`: `make budget`, then the OpenROAD flow for ASAP7 and the sign-off report (`syn/report_pnr.py`) of every unit build, largest first, `YD_PNR_PARALLEL` at a time (4 by default) with two threads each, in `build/pnr/<unit>` from empty flow folders, then `make assemble`; prints a PASS or FAIL line for the budget, every unit and the assembled check, and fails if any fails, a unit run crashed or the netlist is missing (`YD_PNR_REUSE=1` keeps units that passed on the same budget, netlist, RTL and flow files, and names them) |
+| `YD_TOP=<unit> make pnr` | one unit alone with its port budget from the folder of `make budget` (`YD_BUDGET_DIR`, `build/budget` by default); stops if that budget is missing or older than the hierarchical netlist; not the sign-off |
+| `YD_TOP=yd_pf make pnr` | the whole block through the same flow and report; not the sign-off |
+| `make pnr-units` | another name for the sign-off of `make pnr` |
+| `make assemble` | the last step of `make pnr` on its own: one OpenSTA run over the routed unit builds at WC and BC that lines up their reference flops and times every path between units; fails on negative slack, a reference flop off its target or a missing unit (`YD_ASSEMBLE_UNITS` picks units for development, which is not a sign-off) |
 | `make budget` | the port budgets of every unit build from the block's own timing of the hierarchical `make synth` netlist at WC and BC, in one run (`YD_UNITS` to pick units) |
 | `make gls` | the register file model check, then the gate-level stride test on the RTL (Verilator) and on the `make synth` netlist (Icarus Verilog 13) |
 | `make traces` | rebuilds the RISC-V kernel traces (needs `gcc-riscv64-unknown-elf` and `qemu-user`) |
 
 The test command is `make lint elab test coverage formal mutants`, which is
-what `.ci/run` calls. `make synth`, `make budget`, `make pnr`, `make pnr-units`, `make assemble` and `make gls` run outside it.
+what `.ci/run` calls. `make synth`, `make budget`, `make pnr`, `make assemble` and `make gls` run outside it.
 `.ci/run` starts `ib_release:cover` first and on its own, runs `make formal`
 without it, and fails when the cover fails.
 
@@ -181,12 +183,12 @@ verification in `doc/verification.rst` and `doc/formal.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| standard cells after synthesis | at most 60,000, and at most 66,000 with parity | with parity: 65,535 flat, with 67 register file macros, 11,251 flops, 338 clock gates and 5,461 buffers; without parity (tree of the sign-off attempts): 58,026 flat, with 46 register file macros, 10,731 flops, 306 clock gates and 4,528 buffers | `make synth` |
-| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | with parity +332.5 ps (from `md_req_ready_i` to PARITY_ERROR.COUNT), +606.6 ps register to register, with the macros at their WC copies; without parity +668.2 ps and +1,240.3 ps; before placement; no path from an input port to an output port | `make synth`, `make elab` |
-| place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | open: with the reference-pin port model two runs passed clock tree synthesis and global routing with no setup violation and hold repaired (second run: 1,853 and 1,502 hold buffers, worst hold +17.0 ps and worst setup +304.8 ps at WC after global routing, no overflow); the second run left 23,769 violations after its first detailed routing iteration and was stopped before it finished, so the sign-off report was not run | `make pnr` |
-| clock tree skew of the whole block | about 100 ps at WC | 207.07 ps at WC (158.00 ps at BC), best of eleven clock tree passes | `YD_PNR_TARGET=cts make pnr` with timing repair skipped |
-| place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | third attempt (commit `96bdedc`, with parity and the present constraints): `make budget` leaves 70 port bits of `yd_pf_queue`, `yd_sandbox`, `yd_regs` and `yd_temporal_engine` without room; 4 of the 14 builds laid out pass (`yd_sample_table`, `yd_intake`, `yd_epoch_eval`, `yd_reset_sync`), every one routed with no unrouted net and no router DRC violation, worst misses -610.23 ps setup at WC (`yd_pf_queue`) and -61.02 ps hold at BC (`yd_stream_engine`); `yd_temporal_engine` laid out on commit `2a11f93` (the present engine) passes its report, 18,622 cells, +30.01 ps setup at WC, +4.56 ps hold at BC, no unrouted net or router DRC violation, while that commit's `make budget` leaves 78 port bits of four units, 13 of the engine's, without room. Second attempt (commit `6a7202a`, without parity): 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net and no router DRC violation. First attempt: 3 of 15 passed. `make assemble` ran only in development mode on the builds that pass (see `doc/implementation.rst`) | `make pnr-units` |
-| layout memory of the whole block | within the machine's 24 GB | 2.4 GB through global routing; 22.9 GB in detailed routing with six threads, run with a swap area | `make pnr` |
+| standard cells after synthesis | at most 60,000, and at most 66,000 with parity | with parity: 66,590 flat, over the budget by 590, with 67 register file macros, 11,230 flops, 338 clock gates and 5,533 buffers; without parity (tree of the sign-off attempts): 58,026 flat, with 46 register file macros, 10,731 flops, 306 clock gates and 4,528 buffers | `make synth` |
+| worst setup slack at 320 MHz, WC corner, after synthesis | not negative | with parity +635.5 ps (from `md_req_ready_i` to the temporal engine's `fix_line_q`), +855.7 ps register to register, with the macros at their WC copies; without parity +668.2 ps and +1,240.3 ps; before placement; no path from an input port to an output port | `make synth`, `make elab` |
+| place and route of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | open: with the reference-pin port model two runs passed clock tree synthesis and global routing with no setup violation and hold repaired (second run: 1,853 and 1,502 hold buffers, worst hold +17.0 ps and worst setup +304.8 ps at WC after global routing, no overflow); the second run left 23,769 violations after its first detailed routing iteration and was stopped before it finished, so the sign-off report was not run | `YD_TOP=yd_pf make pnr` |
+| clock tree skew of the whole block | about 100 ps at WC | 207.07 ps at WC (158.00 ps at BC), best of eleven clock tree passes | `YD_TOP=yd_pf YD_PNR_TARGET=cts make pnr` with timing repair skipped |
+| place and route of every unit build with its port budget | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every data port bit timed, every unit | third attempt (commit `96bdedc`, with parity and the present constraints): `make budget` leaves 70 port bits of `yd_pf_queue`, `yd_sandbox`, `yd_regs` and `yd_temporal_engine` without room; 4 of the 14 builds laid out pass (`yd_sample_table`, `yd_intake`, `yd_epoch_eval`, `yd_reset_sync`), every one routed with no unrouted net and no router DRC violation, worst misses -610.23 ps setup at WC (`yd_pf_queue`) and -61.02 ps hold at BC (`yd_stream_engine`); `yd_temporal_engine` laid out on commit `2a11f93` (the present engine) passes its report, 18,622 cells, +30.01 ps setup at WC, +4.56 ps hold at BC, no unrouted net or router DRC violation, while that commit's `make budget` leaves 78 port bits of four units, 13 of the engine's, without room. Second attempt (commit `6a7202a`, without parity): 12 of its 15 unit builds pass their report, `yd_alloc_table` misses setup at WC by 81.66 ps, and `yd_stream_engine` and `yd_stride_engine` miss hold at BC by 50.14 and 51.09 ps. Every build routed with no unrouted net and no router DRC violation. First attempt: 3 of 15 passed. `make assemble` ran only in development mode on the builds that pass (see `doc/implementation.rst`) | `make pnr` |
+| layout memory of the whole block | within the machine's 24 GB | 2.4 GB through global routing; 22.9 GB in detailed routing with six threads, run with a swap area | `YD_TOP=yd_pf make pnr` |
 | gate-level simulation | control outputs known after reset, one top-level test passes | on the `make synth` netlist with parity (65,535 cells), control outputs X before reset and known, with `err_irq_o` low, from the first cycle after it, no register file enable or address unknown after reset release, and `gls_stride_aggressive` passes (59 prefetches in order at their cycles, ISSUED1 59 and CONFIRMED1 53, APB wait states checked); before the first reset the register file test models hold random data where the design has not written | `make gls` |
 | table activity, allocated against bypass, mixed trace set | at least 35% lower | 54.4% lower (5,749.2 against 12,618.5 reads and writes per 1,000 records) | `make test` (`top_trace_activity`) |
 | table activity per kernel | reported | copy 85.6%, column 82.8%, gather 20.7%, list 0.5%, mixed 52.0% lower | `make test` (`top_trace_activity`) |
